@@ -1,0 +1,223 @@
+package bc_pkg;
+
+  // full-size organization
+  localparam int NUM_CORES = 128;
+  localparam int FILES_PER_CORE = 4;
+  localparam int NUM_FILES = NUM_CORES * FILES_PER_CORE;
+  localparam int NUM_IDS = 1024;
+  localparam int WORD_BITS = 64;
+  localparam int WORDS_PER_FILE = NUM_IDS / WORD_BITS;
+  localparam int NUM_BANKS = 8;
+  localparam int FILES_PER_BANK = NUM_FILES / NUM_BANKS;
+  localparam int ROWS_PER_BANK = FILES_PER_BANK * WORDS_PER_FILE;
+  localparam int NUM_WIRED = 256;
+  localparam int NUM_CORE_SETS = 16;
+  localparam int WINDOW_ROWS = 4;
+
+  // Field widths are fixed at the full size. Reduced builds keep these types and
+  // leave the upper bits of each field at zero.
+  localparam int FILE_W = 9;
+  localparam int SLOT_W = FILE_W;
+  localparam int CORE_W = 7;
+  localparam int ID_W = 10;
+  localparam int WORD_W = 4;
+  localparam int BIT_W = 6;
+  localparam int BANK_W = 3;
+  localparam int LOCAL_W = 6;
+  localparam int ROW_W = LOCAL_W + WORD_W;
+  localparam int DATA_W = 64;
+  localparam int CHECK_W = 8;
+  localparam int CODE_W = DATA_W + CHECK_W;
+  localparam int ROW_BITS = 2 * CODE_W;
+  localparam int SET_COUNT_W = 4;
+  localparam int TAG_W = 5;
+  localparam int SUMMARY_W = 16;
+
+  // bus widths
+  localparam int AXI_ADDR_W = 32;
+  localparam int AXI_DATA_W = 64;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int AXI_ID_W = 8;
+  localparam int APB_ADDR_W = 16;
+  localparam int APB_DATA_W = 32;
+
+  // AXI encodings
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
+  localparam logic [2:0] AXI_SIZE_4B = 3'd2;
+  localparam logic [2:0] AXI_SIZE_8B = 3'd3;
+
+  // page layout of both AXI ports
+  localparam int PAGE_W = 12;
+  localparam int PAGE_BYTES = 1 << PAGE_W;
+
+  // doorbell page
+  localparam logic [PAGE_W-1:0] DB_SET = 12'h000;
+
+  // register page of a slot
+  localparam logic [PAGE_W-1:0] REG_CLAIM = 12'h000;
+  localparam logic [PAGE_W-1:0] REG_TOP = 12'h008;
+  localparam logic [PAGE_W-1:0] REG_THRESHOLD = 12'h010;
+  localparam logic [PAGE_W-1:0] REG_DELIVER = 12'h018;
+  localparam logic [PAGE_W-1:0] REG_SET_PEND = 12'h020;
+  localparam logic [PAGE_W-1:0] REG_CLEAR_PEND = 12'h028;
+  localparam logic [PAGE_W-1:0] REG_SET_EN = 12'h030;
+  localparam logic [PAGE_W-1:0] REG_CLEAR_EN = 12'h038;
+  localparam logic [PAGE_W-1:0] REG_COMPLETE = 12'h040;
+  localparam logic [PAGE_W-1:0] REG_PEND_ARRAY = 12'h100;
+  localparam logic [PAGE_W-1:0] REG_EN_ARRAY = 12'h180;
+  localparam logic [PAGE_W-1:0] REG_TAKE_ARRAY = 12'h200;
+  localparam logic [PAGE_W-1:0] REG_RESTORE_ARRAY = 12'h280;
+  localparam int ARRAY_BYTES = 128;
+
+  // claim and top result fields
+  localparam int CLAIM_ID_LSB = 0;
+  localparam int CLAIM_FILE_LSB = 16;
+
+  // configuration registers
+  localparam logic [APB_ADDR_W-1:0] CFG_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] CFG_STATUS = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] CFG_ERR_CTRL = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] CFG_ERR_STATUS = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] CFG_ERR_LOC = 16'h0018;
+  localparam logic [APB_ADDR_W-1:0] CFG_ERR_CE_COUNT = 16'h001C;
+  localparam logic [APB_ADDR_W-1:0] CFG_ERR_UE_COUNT = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] CFG_INJECT = 16'h0024;
+  localparam logic [APB_ADDR_W-1:0] CFG_DB_DROP_COUNT = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] CFG_DB_ERR_COUNT = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] CFG_REG_ERR_COUNT = 16'h0038;
+  localparam logic [APB_ADDR_W-1:0] CFG_BANK_IDLE = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] CFG_BANK_STATUS = 16'h0044;
+  localparam logic [APB_ADDR_W-1:0] CFG_SRAM_READS = 16'h0048;
+  localparam logic [APB_ADDR_W-1:0] CFG_SRAM_WRITES = 16'h004C;
+  localparam logic [APB_DATA_W-1:0] CFG_ID_VALUE = 32'h4243_0100;
+
+  // bank operations
+  typedef enum logic [3:0] {
+    OP_SET        = 4'd0,
+    OP_CLEAR      = 4'd1,
+    OP_SET_EN     = 4'd2,
+    OP_CLEAR_EN   = 4'd3,
+    OP_WRITE_PEND = 4'd4,
+    OP_WRITE_EN   = 4'd5,
+    OP_READ_PEND  = 4'd6,
+    OP_READ_EN    = 4'd7,
+    OP_TAKE_PEND  = 4'd8,
+    OP_CLAIM      = 4'd9,
+    OP_TOP        = 4'd10,
+    OP_REG_WRITE  = 4'd11,
+    OP_REG_READ   = 4'd12
+  } op_kind_e;
+
+  typedef enum logic {
+    FREG_THRESHOLD = 1'b0,
+    FREG_DELIVER   = 1'b1
+  } file_reg_e;
+
+  // data carries the mask of set and clear operations, the word of writes and
+  // the value of a file register write
+  typedef struct packed {
+    op_kind_e kind;
+    logic [LOCAL_W-1:0] local_file;
+    logic [WORD_W-1:0] word;
+    logic [DATA_W-1:0] data;
+    file_reg_e reg_sel;
+    logic [TAG_W-1:0] tag;
+    logic [SET_COUNT_W-1:0] sets;
+  } bank_op_t;
+
+  typedef struct packed {
+    logic [BANK_W-1:0] bank;
+    bank_op_t op;
+  } bank_req_t;
+
+  // row update from the write stage
+  typedef struct packed {
+    logic [LOCAL_W-1:0] local_file;
+    logic [WORD_W-1:0] word;
+    logic nonzero;
+    logic multi;
+    logic [BIT_W-1:0] best_bit;
+    logic rescan;
+    logic [SET_COUNT_W-1:0] sets;
+  } row_update_t;
+
+  typedef struct packed {
+    logic [LOCAL_W-1:0] local_file;
+    file_reg_e reg_sel;
+    logic [ID_W-1:0] value;
+  } file_reg_write_t;
+
+  typedef struct packed {
+    logic [LOCAL_W-1:0] local_file;
+    logic [WORD_W-1:0] word;
+  } rescan_req_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [DATA_W-1:0] data;
+  } bank_resp_t;
+
+  // SECDED events
+  typedef enum logic [1:0] {
+    ECC_NONE   = 2'd0,
+    ECC_SINGLE = 2'd1,
+    ECC_DOUBLE = 2'd2
+  } ecc_kind_e;
+
+  typedef struct packed {
+    logic [ROW_W-1:0] row;
+    ecc_kind_e pend_kind;
+    ecc_kind_e en_kind;
+  } ecc_event_t;
+
+  typedef struct packed {
+    logic two_bits;
+    logic [7:0] first_bit;
+    logic [7:0] second_bit;
+  } ecc_inject_t;
+
+  // line event to the line router
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic level;
+  } line_event_t;
+
+  // file placement
+  function automatic logic [BANK_W-1:0] file_bank(input logic [FILE_W-1:0] file,
+                                                  input int bank_bits);
+    logic [BANK_W-1:0] bank;
+    bank = '0;
+    if (bank_bits > 0) begin
+      for (int chunk = 0; chunk < FILE_W; chunk += bank_bits) begin
+        for (int b = 0; b < bank_bits; b++) begin
+          if (chunk + b < FILE_W) bank[b] ^= file[chunk+b];
+        end
+      end
+    end
+    return bank;
+  endfunction
+
+  function automatic logic [LOCAL_W-1:0] file_local(input logic [FILE_W-1:0] file,
+                                                    input int bank_bits);
+    return LOCAL_W'(file >> bank_bits);
+  endfunction
+
+  function automatic logic [FILE_W-1:0] file_of(input logic [BANK_W-1:0] bank,
+                                                input logic [LOCAL_W-1:0] local_file,
+                                                input int bank_bits);
+    logic [FILE_W-1:0] file;
+    logic [BANK_W-1:0] fold;
+    file = FILE_W'(local_file) << bank_bits;
+    fold = file_bank(file, bank_bits) ^ bank;
+    for (int b = 0; b < BANK_W; b++) begin
+      if (b < bank_bits) file[b] = fold[b];
+    end
+    return file;
+  endfunction
+
+endpackage
