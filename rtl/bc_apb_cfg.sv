@@ -1,0 +1,332 @@
+module bc_apb_cfg
+  import bc_pkg::*;
+#(
+    parameter int NUM_BANKS = bc_pkg::NUM_BANKS,
+    parameter int COUNT_W   = APB_DATA_W
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_psel,
+    input  logic                         i_penable,
+    input  logic                         i_pwrite,
+    input  logic        [APB_ADDR_W-1:0] i_paddr,
+    input  logic        [APB_DATA_W-1:0] i_pwdata,
+    input  logic        [           3:0] i_pstrb,
+    input  logic        [           2:0] i_pprot,
+    output logic        [APB_DATA_W-1:0] o_prdata,
+    output logic                         o_pready,
+    output logic                         o_pslverr,
+    input  logic                         i_ecc_valid   [NUM_BANKS],
+    input  ecc_event_t                   i_ecc         [NUM_BANKS],
+    output logic                         o_inject_valid[NUM_BANKS],
+    output ecc_inject_t                  o_inject,
+    input  logic                         i_inject_taken[NUM_BANKS],
+    input  logic                         i_init_done,
+    input  logic                         i_db_drop,
+    input  logic                         i_db_error,
+    input  logic                         i_reg_error,
+    input  logic                         i_sram_read   [NUM_BANKS],
+    input  logic                         i_sram_write  [NUM_BANKS],
+    input  logic                         i_bank_gated  [NUM_BANKS],
+    output logic        [           7:0] o_idle_limit,
+    output logic                         o_err_irq
+);
+
+  localparam int EVENT_W = $clog2(2 * NUM_BANKS + 1);
+  localparam int ACCESS_W = $clog2(NUM_BANKS + 1);
+  localparam logic [7:0] IDLE_RESET = 8'd32;
+
+  // error location fields
+  localparam int LOC_BANK_LSB = 10;
+  localparam int LOC_WORD_BIT = 13;
+  localparam int LOC_KIND_BIT = 14;
+  localparam int LOC_VALID_BIT = 31;
+
+  // inject fields
+  localparam int INJ_SECOND_LSB = 8;
+  localparam int INJ_BANK_LSB = 16;
+  localparam int INJ_TWO_BIT = 24;
+  localparam int INJ_ARMED_BIT = 31;
+
+  localparam int STATUS_CE = 0;
+  localparam int STATUS_UE = 1;
+
+  typedef struct packed {
+    logic [BANK_W-1:0] bank;
+    logic two_bits;
+    logic [7:0] first_bit;
+    logic [7:0] second_bit;
+  } inject_reg_t;
+
+  logic ready_r;
+  logic access;
+  logic write;
+  logic mapped;
+  logic [APB_DATA_W-1:0] read_data;
+
+  logic wr_err_ctrl;
+  logic wr_err_status;
+  logic wr_ce_count;
+  logic wr_ue_count;
+  logic wr_inject;
+  logic wr_drop_count;
+  logic wr_db_err_count;
+  logic wr_reg_err_count;
+  logic wr_bank_idle;
+  logic wr_sram_reads;
+  logic wr_sram_writes;
+
+  logic ue_irq_en_r;
+  logic [1:0] err_status_r;
+  logic [1:0] err_status_kept;
+  logic [APB_DATA_W-1:0] err_loc_r;
+  logic [COUNT_W-1:0] ce_count_r;
+  logic [COUNT_W-1:0] ue_count_r;
+  logic inject_armed_r;
+  inject_reg_t inject_r;
+  logic [COUNT_W-1:0] drop_count_r;
+  logic [COUNT_W-1:0] db_err_count_r;
+  logic [COUNT_W-1:0] reg_err_count_r;
+  logic [7:0] bank_idle_r;
+  logic [COUNT_W-1:0] sram_reads_r;
+  logic [COUNT_W-1:0] sram_writes_r;
+
+  logic ecc_any_r;
+  logic [APB_DATA_W-1:0] ecc_loc_r;
+  logic [EVENT_W-1:0] ce_events_r;
+  logic [EVENT_W-1:0] ue_events_r;
+  logic [ACCESS_W-1:0] reads_r;
+  logic [ACCESS_W-1:0] writes_r;
+  logic db_drop_r;
+  logic db_error_r;
+  logic reg_error_r;
+
+  logic ecc_any;
+  logic [APB_DATA_W-1:0] ecc_loc;
+  logic [EVENT_W-1:0] ce_events;
+  logic [EVENT_W-1:0] ue_events;
+  logic [ACCESS_W-1:0] reads;
+  logic [ACCESS_W-1:0] writes;
+  logic [NUM_BANKS-1:0] gated;
+  logic inject_taken;
+
+  // the port has no wait states but holds pready low in reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ready_r <= 1'b0;
+    else ready_r <= 1'b1;
+  end
+
+  assign access = i_psel && i_penable && ready_r;
+  assign write = access && i_pwrite;
+
+  // write decode
+  assign wr_err_ctrl = write && i_paddr == CFG_ERR_CTRL;
+  assign wr_err_status = write && i_paddr == CFG_ERR_STATUS;
+  assign wr_ce_count = write && i_paddr == CFG_ERR_CE_COUNT;
+  assign wr_ue_count = write && i_paddr == CFG_ERR_UE_COUNT;
+  assign wr_inject = write && i_paddr == CFG_INJECT;
+  assign wr_drop_count = write && i_paddr == CFG_DB_DROP_COUNT;
+  assign wr_db_err_count = write && i_paddr == CFG_DB_ERR_COUNT;
+  assign wr_reg_err_count = write && i_paddr == CFG_REG_ERR_COUNT;
+  assign wr_bank_idle = write && i_paddr == CFG_BANK_IDLE;
+  assign wr_sram_reads = write && i_paddr == CFG_SRAM_READS;
+  assign wr_sram_writes = write && i_paddr == CFG_SRAM_WRITES;
+
+  // event collection
+  always_comb begin
+    ecc_any = 1'b0;
+    ecc_loc = '0;
+    ce_events = '0;
+    ue_events = '0;
+    reads = '0;
+    writes = '0;
+    inject_taken = 1'b0;
+    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+      if (i_ecc_valid[b]) begin
+        ce_events += EVENT_W'(i_ecc[b].pend_kind == ECC_SINGLE);
+        ce_events += EVENT_W'(i_ecc[b].en_kind == ECC_SINGLE);
+        ue_events += EVENT_W'(i_ecc[b].pend_kind == ECC_DOUBLE);
+        ue_events += EVENT_W'(i_ecc[b].en_kind == ECC_DOUBLE);
+        if (i_ecc[b].pend_kind != ECC_NONE || i_ecc[b].en_kind != ECC_NONE) begin
+          ecc_any = 1'b1;
+          ecc_loc = '0;
+          ecc_loc[ROW_W-1:0] = i_ecc[b].row;
+          ecc_loc[LOC_BANK_LSB+:BANK_W] = BANK_W'(b);
+          ecc_loc[LOC_VALID_BIT] = 1'b1;
+          if (i_ecc[b].pend_kind != ECC_NONE) begin
+            ecc_loc[LOC_KIND_BIT] = i_ecc[b].pend_kind == ECC_DOUBLE;
+          end else begin
+            ecc_loc[LOC_WORD_BIT] = 1'b1;
+            ecc_loc[LOC_KIND_BIT] = i_ecc[b].en_kind == ECC_DOUBLE;
+          end
+        end
+      end
+      reads += ACCESS_W'(i_sram_read[b]);
+      writes += ACCESS_W'(i_sram_write[b]);
+      gated[b] = i_bank_gated[b];
+      if (i_inject_taken[b] && int'(inject_r.bank) == b) inject_taken = 1'b1;
+    end
+  end
+
+  // events are registered once before they reach the counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_any_r <= 1'b0;
+      ecc_loc_r <= '0;
+      ce_events_r <= '0;
+      ue_events_r <= '0;
+      reads_r <= '0;
+      writes_r <= '0;
+      db_drop_r <= 1'b0;
+      db_error_r <= 1'b0;
+      reg_error_r <= 1'b0;
+    end else begin
+      ecc_any_r <= ecc_any;
+      ecc_loc_r <= ecc_loc;
+      ce_events_r <= ce_events;
+      ue_events_r <= ue_events;
+      reads_r <= reads;
+      writes_r <= writes;
+      db_drop_r <= i_db_drop;
+      db_error_r <= i_db_error;
+      reg_error_r <= i_reg_error;
+    end
+  end
+
+  function automatic logic [COUNT_W-1:0] saturate_add(input logic [COUNT_W-1:0] count,
+                                                      input logic [COUNT_W-1:0] step);
+    logic [COUNT_W:0] sum;
+    sum = {1'b0, count} + {1'b0, step};
+    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+  endfunction
+
+  // error status and location
+  assign err_status_kept = wr_err_status ? err_status_r & ~i_pwdata[1:0] : err_status_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ue_irq_en_r <= 1'b0;
+      err_status_r <= '0;
+      err_loc_r <= '0;
+    end else begin
+      if (wr_err_ctrl) ue_irq_en_r <= i_pwdata[0];
+
+      err_status_r[STATUS_CE] <= err_status_kept[STATUS_CE] || ce_events_r != '0;
+      err_status_r[STATUS_UE] <= err_status_kept[STATUS_UE] || ue_events_r != '0;
+
+      // an error that meets the clearing write is recorded as the first of the new period
+      if (err_status_kept == '0) err_loc_r <= ecc_any_r ? ecc_loc_r : '0;
+    end
+  end
+
+  // counters, cleared by a write, then this cycle's events added
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ce_count_r <= '0;
+      ue_count_r <= '0;
+      drop_count_r <= '0;
+      db_err_count_r <= '0;
+      reg_err_count_r <= '0;
+      sram_reads_r <= '0;
+      sram_writes_r <= '0;
+    end else begin
+      ce_count_r <= saturate_add(wr_ce_count ? '0 : ce_count_r, COUNT_W'(ce_events_r));
+      ue_count_r <= saturate_add(wr_ue_count ? '0 : ue_count_r, COUNT_W'(ue_events_r));
+      drop_count_r <= saturate_add(wr_drop_count ? '0 : drop_count_r, COUNT_W'(db_drop_r));
+      db_err_count_r <= saturate_add(wr_db_err_count ? '0 : db_err_count_r, COUNT_W'(db_error_r));
+      reg_err_count_r <= saturate_add(
+          wr_reg_err_count ? '0 : reg_err_count_r, COUNT_W'(reg_error_r)
+      );
+      sram_reads_r <= (wr_sram_reads ? '0 : sram_reads_r) + COUNT_W'(reads_r);
+      sram_writes_r <= (wr_sram_writes ? '0 : sram_writes_r) + COUNT_W'(writes_r);
+    end
+  end
+
+  // injection and idle limit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inject_armed_r <= 1'b0;
+      inject_r <= '0;
+      bank_idle_r <= IDLE_RESET;
+    end else begin
+      if (wr_inject) begin
+        inject_armed_r <= i_pwdata[INJ_ARMED_BIT];
+        inject_r.first_bit <= i_pwdata[7:0];
+        inject_r.second_bit <= i_pwdata[INJ_SECOND_LSB+:8];
+        inject_r.bank <= i_pwdata[INJ_BANK_LSB+:BANK_W];
+        inject_r.two_bits <= i_pwdata[INJ_TWO_BIT];
+      end else if (inject_taken) begin
+        inject_armed_r <= 1'b0;
+      end
+      if (wr_bank_idle) bank_idle_r <= i_pwdata[7:0];
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      o_inject_valid[b] = inject_armed_r && int'(inject_r.bank) == b;
+    end
+  end
+
+  assign o_inject.two_bits = inject_r.two_bits;
+  assign o_inject.first_bit = inject_r.first_bit;
+  assign o_inject.second_bit = inject_r.second_bit;
+  assign o_idle_limit = bank_idle_r;
+  assign o_err_irq = err_status_r[STATUS_UE] && ue_irq_en_r;
+
+  // read mux
+  always_comb begin
+    mapped = 1'b1;
+    read_data = '0;
+    case (i_paddr)
+      CFG_ID: read_data = CFG_ID_VALUE;
+      CFG_STATUS: read_data[0] = i_init_done;
+      CFG_ERR_CTRL: read_data[0] = ue_irq_en_r;
+      CFG_ERR_STATUS: read_data[1:0] = err_status_r;
+      CFG_ERR_LOC: read_data = err_loc_r;
+      CFG_ERR_CE_COUNT: read_data = APB_DATA_W'(ce_count_r);
+      CFG_ERR_UE_COUNT: read_data = APB_DATA_W'(ue_count_r);
+      CFG_INJECT: begin
+        read_data[7:0] = inject_r.first_bit;
+        read_data[INJ_SECOND_LSB+:8] = inject_r.second_bit;
+        read_data[INJ_BANK_LSB+:BANK_W] = inject_r.bank;
+        read_data[INJ_TWO_BIT] = inject_r.two_bits;
+        read_data[INJ_ARMED_BIT] = inject_armed_r;
+      end
+      CFG_DB_DROP_COUNT: read_data = APB_DATA_W'(drop_count_r);
+      CFG_DB_ERR_COUNT: read_data = APB_DATA_W'(db_err_count_r);
+      CFG_REG_ERR_COUNT: read_data = APB_DATA_W'(reg_err_count_r);
+      CFG_BANK_IDLE: read_data[7:0] = bank_idle_r;
+      CFG_BANK_STATUS: read_data = APB_DATA_W'(gated);
+      CFG_SRAM_READS: read_data = APB_DATA_W'(sram_reads_r);
+      CFG_SRAM_WRITES: read_data = APB_DATA_W'(sram_writes_r);
+      default: mapped = 1'b0;
+    endcase
+  end
+
+  assign o_pready  = ready_r;
+  assign o_prdata  = access && !i_pwrite ? read_data : '0;
+  assign o_pslverr = access && !mapped;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{i_pstrb, i_pprot, i_pwdata[30:25], i_pwdata[23:19]};
+
+`ifndef SYNTHESIS
+  logic [NUM_BANKS-1:0] inject_valid_bits;
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) inject_valid_bits[b] = o_inject_valid[b];
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inject_valid_bits))
+  else $error("injection armed for two banks");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_loc_r[LOC_VALID_BIT] |-> err_status_r != '0)
+  else $error("error location kept with the status clear");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable |-> $past(
+      i_psel && !i_penable
+  ))
+  else $error("apb access phase without a setup phase");
+`endif
+
+endmodule

@@ -1,0 +1,371 @@
+module bc_doorbell_port
+  import bc_pkg::*;
+#(
+    parameter int NUM_CORES      = bc_pkg::NUM_CORES,
+    parameter int FILES_PER_CORE = bc_pkg::FILES_PER_CORE,
+    parameter int NUM_IDS        = bc_pkg::NUM_IDS,
+    parameter int NUM_BANKS      = bc_pkg::NUM_BANKS
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic      [  AXI_ID_W-1:0] i_awid,
+    input  logic      [AXI_ADDR_W-1:0] i_awaddr,
+    input  logic      [           7:0] i_awlen,
+    input  logic      [           2:0] i_awsize,
+    input  logic      [           1:0] i_awburst,
+    input  logic                       i_awvalid,
+    output logic                       o_awready,
+    input  logic      [AXI_DATA_W-1:0] i_wdata,
+    input  logic      [AXI_STRB_W-1:0] i_wstrb,
+    input  logic                       i_wlast,
+    input  logic                       i_wvalid,
+    output logic                       o_wready,
+    output logic      [  AXI_ID_W-1:0] o_bid,
+    output logic      [           1:0] o_bresp,
+    output logic                       o_bvalid,
+    input  logic                       i_bready,
+    input  logic      [  AXI_ID_W-1:0] i_arid,
+    input  logic      [AXI_ADDR_W-1:0] i_araddr,
+    input  logic      [           7:0] i_arlen,
+    input  logic      [           2:0] i_arsize,
+    input  logic      [           1:0] i_arburst,
+    input  logic                       i_arvalid,
+    output logic                       o_arready,
+    output logic      [  AXI_ID_W-1:0] o_rid,
+    output logic      [AXI_DATA_W-1:0] o_rdata,
+    output logic      [           1:0] o_rresp,
+    output logic                       o_rlast,
+    output logic                       o_rvalid,
+    input  logic                       i_rready,
+    input  logic                       i_enable,
+    output logic                       o_req_valid,
+    output bank_req_t                  o_req,
+    input  logic                       i_req_ready,
+    output logic                       o_drop,
+    output logic                       o_error,
+    output logic                       o_busy
+);
+
+  localparam int NUM_FILES = NUM_CORES * FILES_PER_CORE;
+  localparam int BANK_BITS = $clog2(NUM_BANKS);
+  localparam int PAGE_NUM_W = AXI_ADDR_W - PAGE_W;
+  localparam int MAX_WRITES = 32;
+  localparam int OUTSTANDING_W = $clog2(MAX_WRITES + 1);
+  localparam int B_PTR_W = $clog2(MAX_WRITES);
+  localparam int HOLD_DEPTH = 2;
+  localparam int HOLD_W = $clog2(HOLD_DEPTH + 1);
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0] resp;
+    logic [7:0] len;
+    logic [BANK_W-1:0] bank;
+    logic [LOCAL_W-1:0] local_file;
+  } aw_entry_t;
+
+  typedef struct packed {
+    logic strobe_ok;
+    logic id_ok;
+    logic [ID_W-1:0] identity;
+  } w_entry_t;
+
+  typedef struct packed {
+    logic is_set;
+    logic drop;
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0] resp;
+    bank_req_t req;
+  } txn_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0] resp;
+  } b_entry_t;
+
+  logic aw_hs;
+  logic w_hs;
+  logic b_hs;
+  logic ar_hs;
+  logic r_hs;
+
+  aw_entry_t aw_in;
+  aw_entry_t aw_hold_r[HOLD_DEPTH];
+  logic [HOLD_W-1:0] aw_count_r;
+  logic [7:0] aw_beat_r;
+  aw_entry_t aw_cur;
+  logic aw_cur_valid;
+  logic aw_push;
+  logic aw_pop;
+  logic [HOLD_W-1:0] aw_slot;
+
+  w_entry_t w_in;
+  w_entry_t w_hold_r[HOLD_DEPTH];
+  logic [HOLD_W-1:0] w_count_r;
+  w_entry_t w_cur;
+  logic w_cur_valid;
+  logic w_push;
+  logic w_pop;
+  logic [HOLD_W-1:0] w_slot;
+
+  logic fire;
+  logic last_beat;
+  logic complete;
+  txn_t txn_new;
+
+  logic main_valid_r;
+  txn_t main_r;
+  logic skid_valid_r;
+  txn_t skid_r;
+  logic retire;
+  logic main_free;
+
+  b_entry_t b_fifo_r[MAX_WRITES];
+  logic [B_PTR_W-1:0] b_wr_ptr_r;
+  logic [B_PTR_W-1:0] b_rd_ptr_r;
+  logic [OUTSTANDING_W-1:0] b_count_r;
+  logic [OUTSTANDING_W-1:0] outstanding_r;
+
+  logic rd_active_r;
+  logic [AXI_ID_W-1:0] rd_id_r;
+  logic [1:0] rd_resp_r;
+  logic [7:0] rd_left_r;
+  logic rd_error_pending_r;
+  logic write_error;
+
+  assign aw_hs = i_awvalid && o_awready;
+  assign w_hs = i_wvalid && o_wready;
+  assign b_hs = o_bvalid && i_bready;
+  assign ar_hs = i_arvalid && o_arready;
+  assign r_hs = o_rvalid && i_rready;
+
+  // readies
+  assign o_awready = i_enable && aw_count_r != HOLD_W'(HOLD_DEPTH)
+      && outstanding_r != OUTSTANDING_W'(MAX_WRITES);
+  assign o_wready = i_enable && w_count_r != HOLD_W'(HOLD_DEPTH);
+  assign o_arready = i_enable && !rd_active_r && !rd_error_pending_r;
+
+  // address decode
+  always_comb begin
+    logic [PAGE_NUM_W-1:0] page;
+    logic [FILE_W-1:0] file;
+    logic legal;
+
+    page = i_awaddr[AXI_ADDR_W-1:PAGE_W];
+    file = page[FILE_W-1:0];
+    legal = i_awaddr[PAGE_W-1:0] == DB_SET && i_awlen == 8'd0 && i_awsize == AXI_SIZE_4B
+        && (i_awburst == AXI_BURST_FIXED || i_awburst == AXI_BURST_INCR);
+
+    aw_in.id = i_awid;
+    aw_in.len = i_awlen;
+    aw_in.bank = file_bank(file, BANK_BITS);
+    aw_in.local_file = file_local(file, BANK_BITS);
+    if (page >= PAGE_NUM_W'(NUM_FILES)) aw_in.resp = AXI_RESP_DECERR;
+    else if (!legal) aw_in.resp = AXI_RESP_SLVERR;
+    else aw_in.resp = AXI_RESP_OKAY;
+  end
+
+  // data decode
+  always_comb begin
+    logic [31:0] value;
+    value = i_wdata[31:0];
+    w_in.strobe_ok = i_wstrb == 8'h0F;
+    w_in.id_ok = value != 32'd0 && value < 32'(NUM_IDS);
+    w_in.identity = value[ID_W-1:0];
+  end
+
+  // pairing of address and data, queue heads first
+  assign aw_cur_valid = aw_count_r != '0 || aw_hs;
+  assign aw_cur = aw_count_r != '0 ? aw_hold_r[0] : aw_in;
+  assign w_cur_valid = w_count_r != '0 || w_hs;
+  assign w_cur = w_count_r != '0 ? w_hold_r[0] : w_in;
+
+  assign fire = aw_cur_valid && w_cur_valid && !skid_valid_r;
+  assign last_beat = aw_beat_r == aw_cur.len;
+  assign complete = fire && last_beat;
+
+  assign aw_pop = aw_count_r != '0 && complete;
+  assign aw_push = aw_hs && !(aw_count_r == '0 && complete);
+  assign w_pop = w_count_r != '0 && fire;
+  assign w_push = w_hs && !(w_count_r == '0 && fire);
+
+  always_comb begin
+    logic [1:0] resp;
+    resp = aw_cur.resp;
+    if (resp == AXI_RESP_OKAY && !w_cur.strobe_ok) resp = AXI_RESP_SLVERR;
+
+    txn_new.id = aw_cur.id;
+    txn_new.resp = resp;
+    txn_new.is_set = resp == AXI_RESP_OKAY && w_cur.id_ok;
+    txn_new.drop = resp == AXI_RESP_OKAY && !w_cur.id_ok;
+    txn_new.req.bank = aw_cur.bank;
+    txn_new.req.op.kind = OP_SET;
+    txn_new.req.op.local_file = aw_cur.local_file;
+    txn_new.req.op.word = w_cur.identity[BIT_W+:WORD_W];
+    txn_new.req.op.data = DATA_W'(1) << w_cur.identity[BIT_W-1:0];
+    txn_new.req.op.reg_sel = FREG_THRESHOLD;
+    txn_new.req.op.tag = '0;
+    txn_new.req.op.sets = SET_COUNT_W'(1);
+  end
+
+  // address and data holding queues
+  assign aw_slot = aw_count_r - HOLD_W'(aw_pop);
+  assign w_slot  = w_count_r - HOLD_W'(w_pop);
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < HOLD_DEPTH; i++) begin
+      if (aw_push && i == int'(aw_slot)) aw_hold_r[i] <= aw_in;
+      else if (aw_pop && i < HOLD_DEPTH - 1) aw_hold_r[i] <= aw_hold_r[i+1];
+
+      if (w_push && i == int'(w_slot)) w_hold_r[i] <= w_in;
+      else if (w_pop && i < HOLD_DEPTH - 1) w_hold_r[i] <= w_hold_r[i+1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_count_r <= '0;
+      w_count_r  <= '0;
+      aw_beat_r  <= '0;
+    end else begin
+      aw_count_r <= aw_count_r + HOLD_W'(aw_push) - HOLD_W'(aw_pop);
+      w_count_r  <= w_count_r + HOLD_W'(w_push) - HOLD_W'(w_pop);
+      if (complete) aw_beat_r <= '0;
+      else if (fire) aw_beat_r <= aw_beat_r + 8'd1;
+    end
+  end
+
+  // push register with a skid entry
+  assign retire = main_valid_r && (!main_r.is_set || i_req_ready);
+  assign main_free = !main_valid_r || retire;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      main_valid_r <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else if (main_free) begin
+      main_valid_r <= skid_valid_r || complete;
+      skid_valid_r <= 1'b0;
+    end else if (complete) begin
+      skid_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (main_free) main_r <= skid_valid_r ? skid_r : txn_new;
+    if (!main_free && complete) skid_r <= txn_new;
+  end
+
+  assign o_req_valid = main_valid_r && main_r.is_set;
+  assign o_req = main_r.req;
+  assign o_drop = main_valid_r && main_r.drop;
+  assign write_error = main_valid_r && main_r.resp != AXI_RESP_OKAY;
+
+  // write responses in address order
+  always_ff @(posedge i_clk) begin
+    if (retire) b_fifo_r[b_wr_ptr_r] <= '{id: main_r.id, resp: main_r.resp};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_wr_ptr_r <= '0;
+      b_rd_ptr_r <= '0;
+      b_count_r <= '0;
+      outstanding_r <= '0;
+    end else begin
+      if (retire) b_wr_ptr_r <= b_wr_ptr_r + 1'b1;
+      if (b_hs) b_rd_ptr_r <= b_rd_ptr_r + 1'b1;
+      b_count_r <= b_count_r + OUTSTANDING_W'(retire) - OUTSTANDING_W'(b_hs);
+      outstanding_r <= outstanding_r + OUTSTANDING_W'(aw_hs) - OUTSTANDING_W'(b_hs);
+    end
+  end
+
+  assign o_bvalid = b_count_r != '0;
+  assign o_bid = b_fifo_r[b_rd_ptr_r].id;
+  assign o_bresp = b_fifo_r[b_rd_ptr_r].resp;
+
+  // reads get error beats only
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_active_r <= 1'b0;
+      rd_error_pending_r <= 1'b0;
+    end else begin
+      if (ar_hs) rd_active_r <= 1'b1;
+      else if (r_hs && rd_left_r == 8'd0) rd_active_r <= 1'b0;
+
+      // the read's count pulse yields to a write error in the same cycle
+      if (ar_hs) rd_error_pending_r <= 1'b1;
+      else if (!write_error) rd_error_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_hs) begin
+      rd_id_r <= i_arid;
+      rd_left_r <= i_arlen;
+      rd_resp_r <= i_araddr[AXI_ADDR_W-1:PAGE_W] >= PAGE_NUM_W'(NUM_FILES) ?
+          AXI_RESP_DECERR : AXI_RESP_SLVERR;
+    end else if (r_hs) begin
+      rd_left_r <= rd_left_r - 8'd1;
+    end
+  end
+
+  assign o_rvalid = rd_active_r;
+  assign o_rid = rd_id_r;
+  assign o_rresp = rd_resp_r;
+  assign o_rdata = '0;
+  assign o_rlast = rd_left_r == 8'd0;
+
+  assign o_error = write_error || rd_error_pending_r;
+  assign o_busy = outstanding_r != '0 || w_count_r != '0 || rd_active_r || rd_error_pending_r;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{i_wlast, i_wdata[AXI_DATA_W-1:32], i_arsize, i_arburst,
+                           i_araddr[PAGE_W-1:0]};
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   outstanding_r <= OUTSTANDING_W'(MAX_WRITES) && b_count_r <= outstanding_r)
+  else $error("write response count out of range");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   aw_count_r <= HOLD_W'(HOLD_DEPTH) && w_count_r <= HOLD_W'(HOLD_DEPTH))
+  else $error("holding queue overflow");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> main_valid_r)
+  else $error("skid entry without a main entry");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !i_enable |-> !o_awready && !o_wready && !o_arready)
+  else $error("ready asserted before enable");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_req_valid && !i_req_ready |=> o_req_valid && $stable(
+      o_req
+  ))
+  else $error("push request dropped or changed while waiting");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_bvalid && !i_bready |=> o_bvalid && $stable(
+      o_bid
+  ) && $stable(
+      o_bresp
+  ))
+  else $error("write response dropped or changed while waiting");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rvalid && !i_rready |=> o_rvalid && $stable(
+      {o_rid, o_rresp, o_rlast}
+  ))
+  else $error("read beat dropped or changed while waiting");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> $onehot(
+      o_req.op.data
+  ) && o_req.op.kind == OP_SET)
+  else $error("doorbell push is not a one-hot set");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_req_valid |-> int'(o_req.bank) < NUM_BANKS)
+  else $error("doorbell push to a missing bank");
+`endif
+
+endmodule
