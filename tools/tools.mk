@@ -1,0 +1,20 @@
+SYNTH_TOOL ?= gatesyn
+SIM_TOOL ?= poppy
+EQUIV_TOOL ?= eqcheck
+
+# design rule check of the elaborated design
+# The clock gate and the macros stay black boxes. Their models are read as
+# trusted sources only so that their ports are declared.
+ELAB = $(SYNTH_TOOL) lint --top $(TOP) --rules chip --no-latches \
+	--blackbox bc_clock_gate $(addprefix --blackbox ,$(MACRO_CELLS)) \
+	$(addprefix --ours ,$(MACRO_MODELS)) -f $(RTL_F)
+
+# synthesis, with its settings in SYNTH_* variables of the environment
+SYNTH = $(SYNTH_TOOL) tools/synth.tcl
+
+# simulation: four-state runs, and Verilator builds of C++ harnesses
+SIM_RUN = $(SIM_TOOL) sim
+SIM_VERILATE = $(SIM_TOOL) verilate
+
+# equivalence of a netlist and its reference, given a job file
+EQUIV_RUN = $(EQUIV_TOOL) --config
