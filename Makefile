@@ -1,0 +1,138 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+TOP ?= bc_top
+RESET ?= i_rst_n
+RTL_F ?= rtl/bc_top.f
+MACRO_F := dv/macros/macros.f
+WAIVERS := rtl/lint_waivers.vlt
+BUILD ?= build
+DV ?= dv
+
+PARAMS ?=
+PROOF_PARAMS := NUM_CORES=1 FILES_PER_CORE=2 NUM_IDS=64 NUM_BANKS=2
+
+MACRO_MODELS := $(strip $(file < $(MACRO_F)))
+MACRO_CELLS := $(filter-out bc_%,$(basename $(notdir $(MACRO_MODELS))))
+
+include tools/tools.mk
+
+# slow corner of the ASAP7 platform
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+LEF_DIR := $(PLATFORM_DIR)/lef
+RAM_CELLS := $(filter fakeram%,$(MACRO_CELLS))
+SLOW_LIBS := \
+	$(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+RAM_LIBS := $(foreach cell,$(RAM_CELLS),$(LIB_DIR)/$(cell).lib)
+LEFS := \
+	$(LEF_DIR)/asap7_tech_1x_201209.lef \
+	$(LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
+	$(foreach cell,$(RAM_CELLS),$(LEF_DIR)/$(cell).lef)
+DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
+
+VERILATOR_LINT = verilator --lint-only -Wall --Mdir $(BUILD)/lint \
+	--top-module $(TOP) $(WAIVERS) -f $(MACRO_F) -f $(RTL_F)
+# slang's extra group is left out because it objects to a default arm in a
+# unique case, which the RTL keeps on purpose.
+SLANG_LINT = slang -Wpedantic -Werror --top $(TOP) -f $(MACRO_F) -f $(RTL_F)
+PROOF_OVERRIDES := $(addprefix -G,$(PROOF_PARAMS))
+
+TEST_DIR := $(BUILD)/test
+TEST_TIMEOUT ?= 600
+JOBS ?= $(shell nproc)
+TESTS = $(shell $(MAKE) -s --no-print-directory -C $(DV) list)
+
+# settings of this makefile do not reach dv/
+MAKEOVERRIDES =
+unexport TOP RESET RTL_F BUILD DV TEST_TIMEOUT JOBS PLATFORM_DIR PARAMS
+
+.PHONY: all lint lint-verilator lint-slang elab test synth model clean \
+	lint-verilator-full lint-verilator-proof lint-slang-full lint-slang-proof \
+	test-results test-build FORCE
+
+all: lint elab test
+
+# lint
+lint: lint-verilator lint-slang
+
+lint-verilator: lint-verilator-full lint-verilator-proof
+
+lint-slang: lint-slang-full lint-slang-proof
+
+lint-verilator-full:
+	$(VERILATOR_LINT)
+
+lint-verilator-proof:
+	$(VERILATOR_LINT) $(PROOF_OVERRIDES)
+
+lint-slang-full:
+	$(SLANG_LINT)
+
+lint-slang-proof:
+	$(SLANG_LINT) $(PROOF_OVERRIDES)
+
+elab:
+	$(ELAB)
+
+# tests
+# Each test leaves PASS or FAIL in its result file and its output in its log,
+# so one failure does not stop the others.
+test:
+	@$(MAKE) -s --no-print-directory -C $(DV) list > /dev/null || { echo "the test list cannot be read"; exit 1; }
+	@[ -n "$(strip $(TESTS))" ] || { echo "the test list is empty"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j $(JOBS) BUILD=$(BUILD) DV=$(DV) TEST_TIMEOUT=$(TEST_TIMEOUT) test-results
+	@passed=0; failed=0; \
+	for name in $(TESTS); do \
+	  if grep -qsx PASS $(TEST_DIR)/$$name.result; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "FAIL $$name (log in $(TEST_DIR)/$$name.log)"; fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+.SECONDEXPANSION:
+test-results: $$(patsubst %,$(TEST_DIR)/%.result,$$(TESTS))
+
+# The simulator is built once, before any test runs.
+test-build:
+	@rm -rf $(TEST_DIR)
+	@mkdir -p $(TEST_DIR)
+	@if $(MAKE) -s --no-print-directory -C $(DV) -n build > /dev/null 2>&1; then \
+	  $(MAKE) --no-print-directory -C $(DV) build; fi
+
+$(TEST_DIR)/%.result: test-build FORCE
+	@timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory -C $(DV) run T=$* > $(TEST_DIR)/$*.log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 124 ]; then echo "stopped after $(TEST_TIMEOUT) s" >> $(TEST_DIR)/$*.log; fi; \
+	if [ $$status -eq 0 ]; then echo PASS > $@; else echo FAIL > $@; fi; \
+	echo "$$(cat $@) $*"
+
+FORCE:
+
+# synthesis
+synth: export SYNTH_TOP = $(TOP)
+synth: export SYNTH_FILELIST = $(RTL_F)
+synth: export SYNTH_PARAMS = $(PARAMS)
+synth: export SYNTH_RESET = $(RESET)
+synth: export SYNTH_LIBS = $(SLOW_LIBS) $(RAM_LIBS)
+synth: export SYNTH_LEFS = $(LEFS)
+synth: export SYNTH_DONT_USE = $(DONT_USE)
+synth: export SYNTH_SDC = syn/constraints.sdc
+synth: export SYNTH_OUT = $(BUILD)/synth
+synth: export SYNTH_THREADS = $(shell nproc)
+synth: export SYNTH_PATHS = 20
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH) 2>&1 | tee $(BUILD)/synth/synth.log
+	@cat $(BUILD)/synth/results.rpt $(BUILD)/synth/endpoints.rpt
+
+model:
+	$(MAKE) -C dv/murphi
+
+clean:
+	rm -rf $(BUILD)
+	-$(MAKE) -C $(DV) clean
