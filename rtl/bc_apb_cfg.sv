@@ -219,7 +219,8 @@ module bc_apb_cfg
     end
   end
 
-  // counters, cleared by a write, then this cycle's events added
+  // counters, a clearing write restarts them at this cycle's events
+  // the clear selects after the adder to keep the address decode off the carry chain
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ce_count_r <= '0;
@@ -230,15 +231,23 @@ module bc_apb_cfg
       sram_reads_r <= '0;
       sram_writes_r <= '0;
     end else begin
-      ce_count_r <= saturate_add(wr_ce_count ? '0 : ce_count_r, COUNT_W'(ce_events_r));
-      ue_count_r <= saturate_add(wr_ue_count ? '0 : ue_count_r, COUNT_W'(ue_events_r));
-      drop_count_r <= saturate_add(wr_drop_count ? '0 : drop_count_r, COUNT_W'(db_drop_r));
-      db_err_count_r <= saturate_add(wr_db_err_count ? '0 : db_err_count_r, COUNT_W'(db_error_r));
-      reg_err_count_r <= saturate_add(
-          wr_reg_err_count ? '0 : reg_err_count_r, COUNT_W'(reg_error_r)
+      ce_count_r <= wr_ce_count ? COUNT_W'(ce_events_r) : saturate_add(
+          ce_count_r, COUNT_W'(ce_events_r)
       );
-      sram_reads_r <= (wr_sram_reads ? '0 : sram_reads_r) + COUNT_W'(reads_r);
-      sram_writes_r <= (wr_sram_writes ? '0 : sram_writes_r) + COUNT_W'(writes_r);
+      ue_count_r <= wr_ue_count ? COUNT_W'(ue_events_r) : saturate_add(
+          ue_count_r, COUNT_W'(ue_events_r)
+      );
+      drop_count_r <= wr_drop_count ? COUNT_W'(db_drop_r) : saturate_add(
+          drop_count_r, COUNT_W'(db_drop_r)
+      );
+      db_err_count_r <= wr_db_err_count ? COUNT_W'(db_error_r) : saturate_add(
+          db_err_count_r, COUNT_W'(db_error_r)
+      );
+      reg_err_count_r <= wr_reg_err_count ? COUNT_W'(reg_error_r) : saturate_add(
+          reg_err_count_r, COUNT_W'(reg_error_r)
+      );
+      sram_reads_r <= wr_sram_reads ? COUNT_W'(reads_r) : sram_reads_r + COUNT_W'(reads_r);
+      sram_writes_r <= wr_sram_writes ? COUNT_W'(writes_r) : sram_writes_r + COUNT_W'(writes_r);
     end
   end
 
