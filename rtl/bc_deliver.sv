@@ -1,0 +1,121 @@
+module bc_deliver #(
+    parameter int BANK = 0,
+    parameter int NUM_CORES = 128,
+    parameter int FILES_PER_CORE = 4,
+    parameter int NUM_IDS = 1024,
+    parameter int NUM_BANKS = 8,
+    localparam int NUM_FILES = NUM_CORES * FILES_PER_CORE,
+    localparam int FILES_PER_BANK = NUM_FILES / NUM_BANKS,
+    localparam int BANK_BITS = $clog2(NUM_BANKS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                    i_best_known[FILES_PER_BANK],
+    input logic [bc_pkg::ID_W-1:0] i_best_id   [FILES_PER_BANK],
+
+    input logic                    i_freg_valid,
+    input bc_pkg::file_reg_write_t i_freg,
+
+    output logic [bc_pkg::ID_W-1:0] o_threshold [FILES_PER_BANK],
+    output logic                    o_deliver_en[FILES_PER_BANK],
+
+    output logic                o_line_valid,
+    output bc_pkg::line_event_t o_line,
+
+    input logic                       i_slot_write_valid,
+    input logic [bc_pkg::LOCAL_W-1:0] i_slot_write_file,
+    input logic [ bc_pkg::SLOT_W-1:0] i_slot_write_slot
+);
+
+  import bc_pkg::*;
+
+  logic [SLOT_W-1:0] slot_r[FILES_PER_BANK];
+
+  logic [FILES_PER_BANK-1:0] level_r;
+  logic [FILES_PER_BANK-1:0] mark_r;
+  logic [FILES_PER_BANK-1:0] mark_nxt;
+  logic [FILES_PER_BANK-1:0] deliverable;
+  logic [FILES_PER_BANK-1:0] sent;
+  logic [FILES_PER_BANK-1:0] freg_hit;
+  logic [FILES_PER_BANK-1:0] slot_hit;
+
+  // moderation is not built, so every file is released
+  logic [FILES_PER_BANK-1:0] released;
+  assign released = '1;
+
+  for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_file
+    logic level_nxt;
+
+    assign freg_hit[f] = i_freg_valid && i_freg.local_file == LOCAL_W'(f);
+    assign slot_hit[f] = i_slot_write_valid && i_slot_write_file == LOCAL_W'(f);
+
+    assign deliverable[f] = i_best_known[f] && i_best_id[f] != '0 && o_deliver_en[f]
+        && (o_threshold[f] == '0 || i_best_id[f] < o_threshold[f]);
+
+    // an unknown best leaves the line where it is
+    assign level_nxt = i_best_known[f] ? deliverable[f] && released[f] : level_r[f];
+
+    // A slot write marks the file so its level reaches the new slot.
+    assign mark_nxt[f] = (mark_r[f] && !sent[f]) || level_nxt != level_r[f] || slot_hit[f];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        o_threshold[f] <= '0;
+        o_deliver_en[f] <= 1'b0;
+        slot_r[f] <= file_of(BANK_W'(BANK), LOCAL_W'(f), BANK_BITS);
+        level_r[f] <= 1'b0;
+      end else begin
+        if (freg_hit[f] && i_freg.reg_sel == FREG_THRESHOLD) o_threshold[f] <= i_freg.value;
+        if (freg_hit[f] && i_freg.reg_sel == FREG_DELIVER) o_deliver_en[f] <= i_freg.value[0];
+        if (slot_hit[f]) slot_r[f] <= i_slot_write_slot;
+        level_r[f] <= level_nxt;
+      end
+    end
+  end
+
+  // one line event a cycle
+  line_event_t line_nxt;
+
+  assign sent = mark_r & (~mark_r + FILES_PER_BANK'(1));
+
+  always_comb begin
+    line_nxt = '0;
+    for (int f = 0; f < FILES_PER_BANK; f++) begin
+      if (sent[f]) begin
+        line_nxt.slot  = line_nxt.slot | slot_r[f];
+        line_nxt.level = line_nxt.level | level_r[f];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_r <= '0;
+      o_line_valid <= 1'b0;
+      o_line <= '0;
+    end else begin
+      mark_r <= mark_nxt;
+      o_line_valid <= |mark_r;
+      o_line <= line_nxt;
+    end
+  end
+
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  assert property (i_freg_valid |-> freg_hit != '0);
+  assert property (i_slot_write_valid |-> slot_hit != '0);
+
+  // line rules
+  for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_check
+    assert property (i_best_known[f] |-> 32'(i_best_id[f]) < NUM_IDS);
+    assert property (!i_best_known[f] |=> $stable(level_r[f]));
+    assert property (i_best_known[f] && (i_best_id[f] == '0 || !o_deliver_en[f]) |=> !level_r[f]);
+    assert property (i_best_known[f] && o_threshold[f] != '0 && i_best_id[f] >= o_threshold[f]
+                     |=> !level_r[f]);
+    assert property ($changed(level_r[f]) |-> mark_r[f]);
+  end
+
+endmodule

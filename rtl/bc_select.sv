@@ -1,0 +1,272 @@
+module bc_select #(
+    parameter int NUM_CORES = 128,
+    parameter int FILES_PER_CORE = 4,
+    parameter int NUM_IDS = 1024,
+    parameter int NUM_BANKS = 8,
+    localparam int NUM_FILES = NUM_CORES * FILES_PER_CORE,
+    localparam int WORDS_PER_FILE = NUM_IDS / bc_pkg::WORD_BITS,
+    localparam int FILES_PER_BANK = NUM_FILES / NUM_BANKS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                i_upd_valid,
+    input bc_pkg::row_update_t i_upd,
+
+    input logic                       i_claim_valid,
+    input logic [bc_pkg::LOCAL_W-1:0] i_claim_file,
+
+    output logic                o_rescan_valid,
+    output bc_pkg::rescan_req_t o_rescan,
+    input  logic                i_rescan_ready,
+
+    output logic                    o_best_known[FILES_PER_BANK],
+    output logic [bc_pkg::ID_W-1:0] o_best_id   [FILES_PER_BANK],
+    output logic                    o_busy
+);
+
+  import bc_pkg::*;
+
+  typedef logic [WORDS_PER_FILE-1:0] summary_t;
+
+  function automatic logic [WORD_W-1:0] lowest_word(input summary_t bits);
+    logic [WORD_W-1:0] word;
+    word = '0;
+    for (int w = WORDS_PER_FILE - 1; w >= 0; w--) begin
+      if (bits[w]) word = WORD_W'(w);
+    end
+    return word;
+  endfunction
+
+  function automatic summary_t word_onehot(input logic [WORD_W-1:0] word);
+    summary_t onehot;
+    for (int w = 0; w < WORDS_PER_FILE; w++) begin
+      onehot[w] = word == WORD_W'(w);
+    end
+    return onehot;
+  endfunction
+
+  function automatic summary_t words_below(input logic [WORD_W-1:0] word);
+    summary_t below;
+    for (int w = 0; w < WORDS_PER_FILE; w++) begin
+      below[w] = WORD_W'(w) < word;
+    end
+    return below;
+  endfunction
+
+  // per-file state
+  summary_t                      summary_r    [FILES_PER_BANK];
+  logic                          cvalid_r     [FILES_PER_BANK];
+  logic     [        WORD_W-1:0] cw_r         [FILES_PER_BANK];
+  logic     [         BIT_W-1:0] cbit_r       [FILES_PER_BANK];
+  logic                          cmulti_r     [FILES_PER_BANK];
+  logic                          outstanding_r[FILES_PER_BANK];
+
+  logic     [FILES_PER_BANK-1:0] upd_hit;
+  logic     [FILES_PER_BANK-1:0] claim_hit;
+  logic     [FILES_PER_BANK-1:0] load_hit;
+  logic     [FILES_PER_BANK-1:0] need;
+  logic     [FILES_PER_BANK-1:0] early_needed;
+  logic     [        WORD_W-1:0] early_word   [FILES_PER_BANK];
+
+  summary_t                      upd_onehot;
+  summary_t                      upd_below;
+
+  assign upd_onehot = word_onehot(i_upd.word);
+  assign upd_below  = words_below(i_upd.word);
+
+  // moderation takes the set count, not this slice
+  logic [SET_COUNT_W-1:0] unused_sets;
+  assign unused_sets = i_upd.sets;
+
+  // rescan request register
+  logic        rescan_free;
+  logic        rescan_valid_nxt;
+  rescan_req_t rescan_nxt;
+
+  for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_file
+    summary_t              summary_nxt;
+    summary_t              cw_onehot;
+    summary_t              rest;
+    logic                  cvalid_nxt;
+    logic     [WORD_W-1:0] cw_nxt;
+    logic     [ BIT_W-1:0] cbit_nxt;
+    logic                  cmulti_nxt;
+    logic                  outstanding_nxt;
+
+    assign upd_hit[f]      = i_upd_valid && i_upd.local_file == LOCAL_W'(f);
+    assign claim_hit[f]    = i_claim_valid && i_claim_file == LOCAL_W'(f);
+    assign need[f]         = !o_best_known[f] && !outstanding_r[f] && !upd_hit[f];
+
+    // early rescan target if this file is claimed now
+    assign cw_onehot       = word_onehot(cw_r[f]);
+    assign rest            = cmulti_r[f] ? summary_r[f] : summary_r[f] & ~cw_onehot;
+    assign early_needed[f] = |rest;
+    assign early_word[f]   = lowest_word(rest);
+
+    always_comb begin
+      summary_nxt = summary_r[f];
+      cvalid_nxt = cvalid_r[f];
+      cw_nxt = cw_r[f];
+      cbit_nxt = cbit_r[f];
+      cmulti_nxt = cmulti_r[f];
+      outstanding_nxt = outstanding_r[f];
+
+      // row update
+      if (upd_hit[f]) begin
+        summary_nxt = (summary_r[f] & ~upd_onehot) | (upd_onehot & {WORDS_PER_FILE{i_upd.nonzero}});
+        if (i_upd.nonzero && !(|(summary_r[f] & upd_below))) begin
+          cvalid_nxt = 1'b1;
+          cw_nxt = i_upd.word;
+          cbit_nxt = i_upd.best_bit;
+          cmulti_nxt = i_upd.multi;
+        end else if (!i_upd.nonzero && cw_r[f] == i_upd.word) begin
+          cvalid_nxt = 1'b0;
+        end
+        if (i_upd.rescan) outstanding_nxt = 1'b0;
+      end
+
+      // claim took the cached bit
+      if (claim_hit[f]) begin
+        cvalid_nxt = 1'b0;
+        if (!cmulti_r[f]) summary_nxt = summary_nxt & ~cw_onehot;
+      end
+
+      if (load_hit[f]) outstanding_nxt = 1'b1;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        summary_r[f] <= '0;
+        cvalid_r[f] <= 1'b0;
+        cw_r[f] <= '0;
+        cbit_r[f] <= '0;
+        cmulti_r[f] <= 1'b0;
+        outstanding_r[f] <= 1'b0;
+        o_best_known[f] <= 1'b1;
+        o_best_id[f] <= '0;
+      end else begin
+        summary_r[f] <= summary_nxt;
+        cvalid_r[f] <= cvalid_nxt;
+        cw_r[f] <= cw_nxt;
+        cbit_r[f] <= cbit_nxt;
+        cmulti_r[f] <= cmulti_nxt;
+        outstanding_r[f] <= outstanding_nxt;
+        o_best_known[f] <= cvalid_nxt || summary_nxt == '0;
+        o_best_id[f] <= cvalid_nxt ? {cw_nxt, cbit_nxt} : '0;
+      end
+    end
+  end
+
+  // pick a file that needs a rescan
+  logic     [FILES_PER_BANK-1:0] pick;
+  logic     [       LOCAL_W-1:0] pick_file;
+  summary_t                      pick_summary;
+  logic                          early_valid;
+  logic     [        WORD_W-1:0] claim_word;
+  logic                          claim_outstanding;
+  logic                          claim_early;
+
+  assign pick = need & (~need + FILES_PER_BANK'(1));
+
+  always_comb begin
+    pick_file = '0;
+    pick_summary = '0;
+    claim_word = '0;
+    claim_outstanding = 1'b0;
+    claim_early = 1'b0;
+    for (int f = 0; f < FILES_PER_BANK; f++) begin
+      if (pick[f]) begin
+        pick_file = pick_file | LOCAL_W'(f);
+        pick_summary = pick_summary | summary_r[f];
+      end
+      if (claim_hit[f]) begin
+        claim_word = claim_word | early_word[f];
+        claim_outstanding = claim_outstanding | outstanding_r[f];
+        claim_early = claim_early | early_needed[f];
+      end
+    end
+  end
+
+  // A claim whose file already has a rescan in flight sends no early one, so the
+  // file never has two. The rescan result then leaves it unknown and the picker
+  // asks again.
+  assign early_valid = claim_early && !claim_outstanding;
+  assign rescan_free = !o_rescan_valid || i_rescan_ready;
+
+  always_comb begin
+    rescan_valid_nxt = o_rescan_valid && !i_rescan_ready;
+    rescan_nxt = o_rescan;
+    load_hit = '0;
+    if (rescan_free) begin
+      if (early_valid) begin
+        rescan_valid_nxt = 1'b1;
+        rescan_nxt.local_file = i_claim_file;
+        rescan_nxt.word = claim_word;
+        load_hit = claim_hit;
+      end else if (|need) begin
+        rescan_valid_nxt = 1'b1;
+        rescan_nxt.local_file = pick_file;
+        rescan_nxt.word = lowest_word(pick_summary);
+        load_hit = pick;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rescan_valid <= 1'b0;
+      o_rescan <= '0;
+    end else begin
+      o_rescan_valid <= rescan_valid_nxt;
+      o_rescan <= rescan_nxt;
+    end
+  end
+
+  always_comb begin
+    o_busy = 1'b0;
+    for (int f = 0; f < FILES_PER_BANK; f++) begin
+      o_busy = o_busy | !o_best_known[f];
+    end
+  end
+
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // interface rules
+  assert property (o_rescan_valid && !i_rescan_ready |=> o_rescan_valid && $stable(o_rescan));
+  assert property (i_upd_valid |-> upd_hit != '0 && upd_onehot != '0);
+  assert property (i_claim_valid |-> claim_hit != '0);
+  assert property (i_claim_valid && i_upd_valid |-> i_claim_file != i_upd.local_file);
+  assert property ($onehot0(load_hit));
+
+  for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_check
+    summary_t cached;
+    summary_t below;
+    logic     cached_lowest;
+
+    assign cached = word_onehot(cw_r[f]);
+    assign below = words_below(cw_r[f]);
+    assign cached_lowest = |(summary_r[f] & cached) && !(|(summary_r[f] & below));
+
+    // a known best is the cached bit of the lowest summary word
+    assert property (o_best_known[f] && summary_r[f] == '0 |-> o_best_id[f] == '0);
+    assert property (o_best_known[f] && summary_r[f] != '0 |-> cvalid_r[f]);
+    assert property (cvalid_r[f] |-> o_best_known[f] && cached_lowest);
+    assert property (cvalid_r[f] |-> o_best_id[f] == {cw_r[f], cbit_r[f]});
+    assert property (!o_best_known[f] |-> !cvalid_r[f] && summary_r[f] != '0);
+
+    // claims take a known, non-empty best
+    assert property (claim_hit[f] |-> cvalid_r[f]);
+
+    // at most one rescan outstanding
+    assert property (load_hit[f] |-> !outstanding_r[f]);
+    assert property (upd_hit[f] && i_upd.rescan |-> outstanding_r[f]);
+    assert property (o_rescan_valid && o_rescan.local_file == LOCAL_W'(f) |-> outstanding_r[f]);
+
+    // rescans only for a file whose best is unknown
+    assert property (load_hit[f] |=> !o_best_known[f]);
+  end
+
+endmodule
