@@ -1,0 +1,53 @@
+module bc_reg_fifo #(
+    parameter  int DEPTH   = 2,
+    parameter  int WIDTH   = 8,
+    localparam int PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic             i_push,
+    input  logic [WIDTH-1:0] i_push_data,
+    output logic             o_full,
+
+    input  logic             i_pop,
+    output logic [WIDTH-1:0] o_pop_data,
+    output logic             o_empty
+);
+
+  logic [WIDTH-1:0] entry_r[DEPTH];
+  logic [PTR_W-1:0] write_ptr_r;
+  logic [PTR_W-1:0] read_ptr_r;
+  logic [COUNT_W-1:0] count_r;
+
+  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_ptr_r <= '0;
+      read_ptr_r  <= '0;
+      count_r     <= '0;
+    end else begin
+      if (i_push) write_ptr_r <= next_ptr(write_ptr_r);
+      if (i_pop) read_ptr_r <= next_ptr(read_ptr_r);
+      if (i_push && !i_pop) count_r <= count_r + 1'b1;
+      else if (i_pop && !i_push) count_r <= count_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_push) entry_r[write_ptr_r] <= i_push_data;
+  end
+
+  assign o_full     = count_r == COUNT_W'(DEPTH);
+  assign o_empty    = count_r == '0;
+  assign o_pop_data = entry_r[read_ptr_r];
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+
+endmodule
