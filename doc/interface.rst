@@ -519,6 +519,13 @@ unmapped address is answered with ``PSLVERR`` and reads 0.
      - 0
      - SRAM row writes of all banks after initialization, wrapping
 
+A counter or status bit shows an event at most 4 cycles after the response
+handshake of the transfer that caused it, or after the SRAM read that found a
+memory error. When a write that clears a counter meets an event in the same
+cycle, the counter restarts at the count of that cycle, so no event is lost.
+When the write that clears ``ERR_STATUS`` meets a new error, that error is
+recorded in ``ERR_LOC`` as the first one after the clear.
+
 Row numbers in ``ERR_LOC`` are ``local * WORDS_PER_FILE + word``, where the
 bank of file ``f`` is the XOR of its number folded into ``log2(NUM_BANKS)``
 bits (for 8 banks, ``f[2:0] ^ f[5:3] ^ f[8:6]``) and ``local`` is
