@@ -362,8 +362,10 @@ file's order. The controller guarantees this contract:
 * A read (``CLAIM``, ``TOP``, a register read, an array read or ``TAKE``)
   sees every set and write to the same file whose response handshake
   completed before the read's address handshake.
-* A read sees no set or write whose address handshake, or last data
-  handshake, came after the read's data handshake.
+* A read sees no set and no beat of a write whose address handshake or data
+  handshake came after the read's data handshake. Each beat of a read burst
+  is a read of its own for this rule, and each beat of a write burst is a
+  write of its own, ordered once its own data handshake has completed.
 * A set or write between these two points may be ordered either way.
 
 In particular, a doorbell and a claim for the same identity in the same cycle
