@@ -574,3 +574,9 @@ These rules are fixed for the units that will drive these ports:
   it is held.
 * Steering that has to wake a core of a set picks one core and keeps picking
   it for that set until a core of the set is awake, so a burst wakes one core.
+  With no awake core it picks first a core that will be woken anyway (its wake
+  is requested, or one of its lines is asserted or rising), then the core it
+  picked before.
+* A Q-Channel request is accepted only while ``o_qactive`` is low.
+* An identity that a level source is routed to must not also be a doorbell
+  target, so that every completion of it matches the outstanding message.
