@@ -173,7 +173,8 @@ protocol error of the master and is not checked.
 Reset and initialization
 ------------------------
 
-While ``i_rst_n`` is low every ready and valid output is low, ``o_irq``,
+From the first clock edge that samples ``i_rst_n`` low, and for as long as
+it stays low, every ready and valid output is low, ``o_irq``,
 ``o_wake_req``, ``o_err_irq``, ``o_qdeny`` and ``o_qactive`` are low,
 ``o_qacceptn`` is high and ``o_apb_pready`` is low. Reset clears every pending
 bit, enable bit, threshold, delivery enable, counter and error record, and
@@ -368,6 +369,11 @@ file's order. The controller guarantees this contract:
   write of its own, ordered once its own data handshake has completed.
 * A set or write between these two points may be ordered either way.
 
+The same holds between writes. A write whose response handshake completed
+before the address handshake of another operation on the same file is ordered
+before that operation. Other writes to one file, from one port or both, may be
+ordered either way, except that one AXI channel keeps its own order (below).
+
 In particular, a doorbell and a claim for the same identity in the same cycle
 may execute in either order. If the set executes first, the claim may return
 the identity and the identity is no longer pending afterwards. If the claim
@@ -425,7 +431,9 @@ bank, and within a row the pending word, is recorded. ``o_err_irq`` is
 asserted while ``ERR_STATUS.UE`` and ``ERR_CTRL.UE_IRQ`` are both 1.
 
 ``INJECT`` flips one or two bits of the next SRAM write of the chosen bank
-after it is armed. Row bits 63:0 are the pending word, 71:64 its check bits,
+after it is armed. An operation writes its row only when it changes the row,
+or to repair an error it found, and initialization writes are never
+injected. Row bits 63:0 are the pending word, 71:64 its check bits,
 135:72 the enable word and 143:136 its check bits. A bit number above 143
 flips nothing.
 
@@ -535,7 +543,8 @@ bits (for 8 banks, ``f[2:0] ^ f[5:3] ^ f[8:6]``) and ``local`` is
 
 A bank stops its clock and puts its SRAM into light sleep after it has had
 no operation, queued or in flight, and no rescan waiting, for ``BANK_IDLE``
-cycles. The next operation restarts it within two cycles, and the
+cycles. Writing 0 does not restart a bank that has already stopped. The
+next operation restarts it within two cycles, and the
 doorbell-to-line and claim bounds above include that restart.
 
 Sources and power not yet present
