@@ -402,7 +402,8 @@ have both completed, when that doorbell makes an idle file deliverable. A
 line is deasserted at most 16 cycles after the address handshake of a read,
 or the last data handshake of a write, that leaves the file with nothing
 deliverable. When the bank has a backlog these bounds grow by the time spent
-in the queue. Every line equals its file's deliverable state once no
+in the queue, or in the port behind earlier transactions of the same port.
+Every line equals its file's deliverable state once no
 operation has been accepted for 64 cycles.
 
 A claim, with no other operation of its file in the bank, answers at most 10
@@ -422,7 +423,9 @@ identity has to be found again, for example after a claim empties a word.
 A single-bit error is corrected. A double-bit error in a pending word sets
 every pending bit of that word (except the bit of identity 0), and one in an
 enable word clears every enable bit of that word, so that no interrupt is lost
-and no storm starts. In both cases the repaired row is written back, so each
+and no storm starts. A claim whose own row holds a double-bit error returns
+the identity chosen before the repair and clears that identity in the
+repaired word. In both cases the repaired row is written back, so each
 error is detected and counted once. Each word with an error counts once in
 ``ERR_CE_COUNT`` or ``ERR_UE_COUNT`` and sets ``ERR_STATUS.CE`` or
 ``ERR_STATUS.UE``. ``ERR_LOC`` records the first error found while
