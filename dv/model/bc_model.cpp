@@ -1,0 +1,634 @@
+#include "bc_model.h"
+
+#include <algorithm>
+
+namespace bc {
+
+namespace {
+
+constexpr uint32_t ID_MASK = 0x3FF;
+constexpr uint32_t INJECT_MASK = 0x8107FFFF;
+constexpr uint32_t INJECT_ARMED = 0x80000000;
+constexpr unsigned ROW_DATA_BITS = 72;
+constexpr unsigned ROW_BITS = 144;
+
+uint64_t word_mask(unsigned word) { return word == 0 ? ~uint64_t{1} : ~uint64_t{0}; }
+
+bool valid_identity(uint64_t identity, const Geometry& geometry) {
+  return identity >= 1 && identity < geometry.num_ids;
+}
+
+uint32_t saturating_add(uint32_t value) { return value == UINT32_MAX ? value : value + 1; }
+
+}  // namespace
+
+unsigned Geometry::bank_bits() const {
+  unsigned bits = 0;
+  while ((1u << bits) < num_banks) ++bits;
+  return bits;
+}
+
+unsigned Geometry::bank_of(unsigned file) const {
+  const unsigned bits = bank_bits();
+  if (bits == 0) return 0;
+  unsigned bank = 0;
+  for (unsigned rest = file; rest != 0; rest >>= bits) bank ^= rest & ((1u << bits) - 1);
+  return bank;
+}
+
+const char* resp_name(Resp resp) {
+  switch (resp) {
+    case Resp::Okay:
+      return "OKAY";
+    case Resp::ExOkay:
+      return "EXOKAY";
+    case Resp::SlvErr:
+      return "SLVERR";
+    case Resp::DecErr:
+      return "DECERR";
+  }
+  return "?";
+}
+
+bool FileState::operator==(const FileState& other) const {
+  return pending == other.pending && enable == other.enable && threshold == other.threshold &&
+         deliver == other.deliver;
+}
+
+size_t FileState::hash() const {
+  uint64_t value = 0x9E3779B97F4A7C15ull ^ threshold ^ (uint64_t{deliver} << 32);
+  for (unsigned w = 0; w < MAX_WORDS; ++w) {
+    value = (value ^ pending[w]) * 0x100000001B3ull;
+    value = (value ^ enable[w]) * 0x100000001B3ull;
+  }
+  return static_cast<size_t>(value ^ (value >> 29));
+}
+
+unsigned best_identity(const FileState& state, const Geometry& geometry) {
+  for (unsigned w = 0; w < geometry.words(); ++w) {
+    const uint64_t ready = state.pending[w] & state.enable[w] & word_mask(w);
+    if (ready != 0) return w * 64 + static_cast<unsigned>(__builtin_ctzll(ready));
+  }
+  return 0;
+}
+
+unsigned deliverable_identity(const FileState& state, const Geometry& geometry) {
+  if (!state.deliver) return 0;
+  const unsigned best = best_identity(state, geometry);
+  if (best == 0) return 0;
+  if (state.threshold != 0 && best >= state.threshold) return 0;
+  return best;
+}
+
+bool is_deliverable(const FileState& state, const Geometry& geometry) {
+  return deliverable_identity(state, geometry) != 0;
+}
+
+uint32_t claim_result(unsigned file, unsigned identity) {
+  if (identity == 0) return 0;
+  return (file << CLAIM_FILE_LSB) | (identity & ID_MASK);
+}
+
+const char* op_name(OpKind kind) {
+  switch (kind) {
+    case OpKind::Set:
+      return "SET";
+    case OpKind::ClearPend:
+      return "CLEAR_PEND";
+    case OpKind::SetEn:
+      return "SET_EN";
+    case OpKind::ClearEn:
+      return "CLEAR_EN";
+    case OpKind::WritePend:
+      return "PENDING write";
+    case OpKind::WriteEn:
+      return "ENABLE write";
+    case OpKind::Restore:
+      return "RESTORE";
+    case OpKind::WriteThreshold:
+      return "THRESHOLD write";
+    case OpKind::WriteDeliver:
+      return "DELIVER write";
+    case OpKind::Complete:
+      return "COMPLETE";
+    case OpKind::ReadPend:
+      return "PENDING read";
+    case OpKind::ReadEn:
+      return "ENABLE read";
+    case OpKind::Take:
+      return "TAKE";
+    case OpKind::Claim:
+      return "CLAIM";
+    case OpKind::Top:
+      return "TOP";
+    case OpKind::ReadThreshold:
+      return "THRESHOLD read";
+    case OpKind::ReadDeliver:
+      return "DELIVER read";
+  }
+  return "?";
+}
+
+bool op_is_read(OpKind kind) { return kind >= OpKind::ReadPend; }
+
+bool op_touches_word(const FileOp& op, unsigned word, const FileState& before,
+                     const Geometry& geometry) {
+  switch (op.kind) {
+    case OpKind::Set:
+    case OpKind::ClearPend:
+    case OpKind::SetEn:
+    case OpKind::ClearEn:
+      return op.data / 64 == word;
+    case OpKind::WritePend:
+    case OpKind::WriteEn:
+    case OpKind::Restore:
+    case OpKind::ReadPend:
+    case OpKind::ReadEn:
+    case OpKind::Take:
+      return op.word == word;
+    case OpKind::Claim: {
+      const unsigned identity = deliverable_identity(before, geometry);
+      return identity != 0 && identity / 64 == word;
+    }
+    default:
+      return false;
+  }
+}
+
+uint64_t apply_op(FileState& state, unsigned file, const FileOp& op, const Geometry& geometry) {
+  const unsigned word = op.word;
+  switch (op.kind) {
+    case OpKind::Set:
+      state.pending[op.data / 64] |= uint64_t{1} << (op.data % 64);
+      return 0;
+    case OpKind::ClearPend:
+      state.pending[op.data / 64] &= ~(uint64_t{1} << (op.data % 64));
+      return 0;
+    case OpKind::SetEn:
+      state.enable[op.data / 64] |= uint64_t{1} << (op.data % 64);
+      return 0;
+    case OpKind::ClearEn:
+      state.enable[op.data / 64] &= ~(uint64_t{1} << (op.data % 64));
+      return 0;
+    case OpKind::WritePend:
+      state.pending[word] = op.data & word_mask(word);
+      return 0;
+    case OpKind::WriteEn:
+      state.enable[word] = op.data & word_mask(word);
+      return 0;
+    case OpKind::Restore:
+      state.pending[word] |= op.data & word_mask(word);
+      return 0;
+    case OpKind::WriteThreshold:
+      state.threshold = static_cast<uint32_t>(op.data) & ID_MASK;
+      return 0;
+    case OpKind::WriteDeliver:
+      state.deliver = (op.data & 1) != 0;
+      return 0;
+    case OpKind::Complete:
+      return 0;
+    case OpKind::ReadPend:
+      return state.pending[word];
+    case OpKind::ReadEn:
+      return state.enable[word];
+    case OpKind::Take: {
+      const uint64_t value = state.pending[word];
+      state.pending[word] = 0;
+      return value;
+    }
+    case OpKind::Claim: {
+      const unsigned identity = deliverable_identity(state, geometry);
+      if (identity != 0) state.pending[identity / 64] &= ~(uint64_t{1} << (identity % 64));
+      return claim_result(file, identity);
+    }
+    case OpKind::Top:
+      return claim_result(file, deliverable_identity(state, geometry));
+    case OpKind::ReadThreshold:
+      return state.threshold;
+    case OpKind::ReadDeliver:
+      return state.deliver ? 1 : 0;
+  }
+  return 0;
+}
+
+WriteDecode decode_doorbell_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats,
+                                  const Geometry& geometry) {
+  WriteDecode decode;
+  if (aw.addr >= geometry.decoded_bytes()) {
+    decode.resp = Resp::DecErr;
+    decode.counted_error = true;
+    return decode;
+  }
+  decode.file = aw.addr / PAGE_BYTES;
+  const bool legal = aw.len == 0 && aw.burst <= 1 && aw.size == 2 &&
+                     (aw.addr % PAGE_BYTES) == 0 && beats.size() == 1 && beats[0].strb == 0x0F;
+  if (!legal) {
+    decode.resp = Resp::SlvErr;
+    decode.counted_error = true;
+    return decode;
+  }
+  const uint64_t identity = beats[0].data & 0xFFFFFFFFull;
+  if (!valid_identity(identity, geometry)) {
+    decode.dropped = true;
+    return decode;
+  }
+  decode.ops.push_back(FileOp{OpKind::Set, static_cast<unsigned>(identity / 64), identity});
+  return decode;
+}
+
+ReadDecode decode_doorbell_read(const AddrPhase& ar, const Geometry& geometry) {
+  ReadDecode decode;
+  decode.beats = ar.len + 1;
+  decode.counted_error = true;
+  decode.resp = ar.addr >= geometry.decoded_bytes() ? Resp::DecErr : Resp::SlvErr;
+  decode.file = ar.addr / PAGE_BYTES;
+  return decode;
+}
+
+namespace {
+
+enum class Access { None, Read, Write, ReadWrite };
+
+struct RegInfo {
+  bool mapped = false;
+  bool array = false;
+  Access access = Access::None;
+  uint32_t base = 0;
+  unsigned first_word = 0;
+};
+
+RegInfo lookup_register(uint32_t offset, const Geometry& geometry) {
+  RegInfo info;
+  if (offset % 8 != 0) return info;
+  if (offset <= reg::COMPLETE) {
+    info.mapped = true;
+    info.base = offset;
+    switch (offset) {
+      case reg::CLAIM:
+      case reg::TOP:
+        info.access = Access::Read;
+        break;
+      case reg::THRESHOLD:
+      case reg::DELIVER:
+        info.access = Access::ReadWrite;
+        break;
+      default:
+        info.access = Access::Write;
+        break;
+    }
+    return info;
+  }
+  if (offset < reg::PENDING || offset >= reg::RESTORE + 0x80) return info;
+  info.base = reg::PENDING + (offset - reg::PENDING) / 0x80 * 0x80;
+  info.first_word = (offset - info.base) / 8;
+  if (info.first_word >= geometry.words()) return info;
+  info.mapped = true;
+  info.array = true;
+  switch (info.base) {
+    case reg::PENDING:
+    case reg::ENABLE:
+      info.access = Access::ReadWrite;
+      break;
+    case reg::TAKE:
+      info.access = Access::Read;
+      break;
+    default:
+      info.access = Access::Write;
+      break;
+  }
+  return info;
+}
+
+bool shape_legal(const RegInfo& info, const AddrPhase& phase, const Geometry& geometry) {
+  if (info.array) {
+    if (phase.size != 3) return false;
+    if (phase.burst == 0) return phase.len == 0;
+    if (phase.burst != 1) return false;
+    return phase.len < 16 && info.first_word + phase.len < geometry.words();
+  }
+  return phase.size == 2 && phase.len == 0 && phase.burst <= 1;
+}
+
+bool can_read(Access access) { return access == Access::Read || access == Access::ReadWrite; }
+bool can_write(Access access) { return access == Access::Write || access == Access::ReadWrite; }
+
+}  // namespace
+
+WriteDecode decode_register_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats,
+                                  const Geometry& geometry) {
+  WriteDecode decode;
+  if (aw.addr >= geometry.decoded_bytes()) {
+    decode.resp = Resp::DecErr;
+    decode.counted_error = true;
+    return decode;
+  }
+  decode.file = aw.addr / PAGE_BYTES;
+  const RegInfo info = lookup_register(aw.addr % PAGE_BYTES, geometry);
+  if (!info.mapped || !can_write(info.access) || !shape_legal(info, aw, geometry) ||
+      beats.size() != aw.len + 1u) {
+    decode.resp = Resp::SlvErr;
+    decode.counted_error = true;
+    return decode;
+  }
+
+  // 32-bit registers
+  if (!info.array) {
+    if (beats[0].strb != 0x0F) {
+      decode.resp = Resp::SlvErr;
+      decode.counted_error = true;
+      return decode;
+    }
+    const uint64_t value = beats[0].data & 0xFFFFFFFFull;
+    const unsigned word = static_cast<unsigned>(value / 64);
+    switch (info.base) {
+      case reg::THRESHOLD:
+        decode.ops.push_back(FileOp{OpKind::WriteThreshold, 0, value & ID_MASK});
+        break;
+      case reg::DELIVER:
+        decode.ops.push_back(FileOp{OpKind::WriteDeliver, 0, value & 1});
+        break;
+      case reg::COMPLETE:
+        break;
+      default: {
+        if (!valid_identity(value, geometry)) break;
+        OpKind kind = OpKind::Set;
+        if (info.base == reg::CLEAR_PEND) kind = OpKind::ClearPend;
+        if (info.base == reg::SET_EN) kind = OpKind::SetEn;
+        if (info.base == reg::CLEAR_EN) kind = OpKind::ClearEn;
+        decode.ops.push_back(FileOp{kind, word, value});
+        break;
+      }
+    }
+    return decode;
+  }
+
+  // arrays, a bad strobe skips its beat only
+  OpKind kind = OpKind::Restore;
+  if (info.base == reg::PENDING) kind = OpKind::WritePend;
+  if (info.base == reg::ENABLE) kind = OpKind::WriteEn;
+  for (unsigned beat = 0; beat < beats.size(); ++beat) {
+    const unsigned word = info.first_word + (aw.burst == 1 ? beat : 0);
+    if (beats[beat].strb != 0xFF) {
+      decode.resp = Resp::SlvErr;
+      decode.counted_error = true;
+      continue;
+    }
+    decode.ops.push_back(FileOp{kind, word, beats[beat].data, beat});
+  }
+  return decode;
+}
+
+ReadDecode decode_register_read(const AddrPhase& ar, const Geometry& geometry) {
+  ReadDecode decode;
+  decode.beats = ar.len + 1;
+  if (ar.addr >= geometry.decoded_bytes()) {
+    decode.resp = Resp::DecErr;
+    decode.counted_error = true;
+    return decode;
+  }
+  decode.file = ar.addr / PAGE_BYTES;
+  const RegInfo info = lookup_register(ar.addr % PAGE_BYTES, geometry);
+  if (!info.mapped || !can_read(info.access) || !shape_legal(info, ar, geometry)) {
+    decode.resp = Resp::SlvErr;
+    decode.counted_error = true;
+    return decode;
+  }
+  if (!info.array) {
+    OpKind kind = OpKind::Claim;
+    if (info.base == reg::TOP) kind = OpKind::Top;
+    if (info.base == reg::THRESHOLD) kind = OpKind::ReadThreshold;
+    if (info.base == reg::DELIVER) kind = OpKind::ReadDeliver;
+    decode.ops.push_back(FileOp{kind, 0, 0});
+    return decode;
+  }
+  OpKind kind = OpKind::Take;
+  if (info.base == reg::PENDING) kind = OpKind::ReadPend;
+  if (info.base == reg::ENABLE) kind = OpKind::ReadEn;
+  for (unsigned beat = 0; beat < decode.beats; ++beat)
+    decode.ops.push_back(FileOp{kind, info.first_word + (ar.burst == 1 ? beat : 0), 0, beat});
+  return decode;
+}
+
+bool cfg_is_mapped(uint32_t addr) {
+  switch (addr) {
+    case cfg::ID:
+    case cfg::STATUS:
+    case cfg::ERR_CTRL:
+    case cfg::ERR_STATUS:
+    case cfg::ERR_LOC:
+    case cfg::ERR_CE_COUNT:
+    case cfg::ERR_UE_COUNT:
+    case cfg::INJECT:
+    case cfg::DB_DROP_COUNT:
+    case cfg::DB_ERR_COUNT:
+    case cfg::REG_ERR_COUNT:
+    case cfg::BANK_IDLE:
+    case cfg::BANK_STATUS:
+    case cfg::SRAM_READS:
+    case cfg::SRAM_WRITES:
+      return true;
+    default:
+      return false;
+  }
+}
+
+uint32_t cfg_write_mask(uint32_t addr) {
+  switch (addr) {
+    case cfg::ERR_CTRL:
+      return 0x1;
+    case cfg::ERR_STATUS:
+      return 0x3;
+    case cfg::INJECT:
+      return INJECT_MASK;
+    case cfg::BANK_IDLE:
+      return 0xFF;
+    default:
+      return 0;
+  }
+}
+
+Injection Injection::from_register(uint32_t value) {
+  Injection injection;
+  injection.first_bit = value & 0xFF;
+  injection.second_bit = (value >> 8) & 0xFF;
+  injection.bank = (value >> 16) & 0x7;
+  injection.two_bits = ((value >> 24) & 1) != 0;
+
+  // a bit number named twice flips once
+  unsigned bits[2] = {injection.first_bit, injection.second_bit};
+  const unsigned count = injection.two_bits && bits[1] != bits[0] ? 2 : 1;
+  for (unsigned i = 0; i < count; ++i) {
+    if (bits[i] >= ROW_BITS) continue;
+    if (bits[i] < ROW_DATA_BITS)
+      ++injection.pend_flips;
+    else
+      ++injection.en_flips;
+  }
+  return injection;
+}
+
+uint64_t repaired_pending(unsigned word) { return word_mask(word); }
+
+ErrLoc ErrLoc::from_register(uint32_t value) {
+  ErrLoc loc;
+  loc.row = value & 0x3FF;
+  loc.bank = (value >> 10) & 0x7;
+  loc.enable_word = ((value >> 13) & 1) != 0;
+  loc.double_bit = ((value >> 14) & 1) != 0;
+  loc.valid = ((value >> 31) & 1) != 0;
+  return loc;
+}
+
+uint32_t ErrLoc::to_register() const {
+  if (!valid) return 0;
+  return (row & 0x3FF) | (bank & 0x7) << 10 | uint32_t{enable_word} << 13 |
+         uint32_t{double_bit} << 14 | 1u << 31;
+}
+
+Model::Model(const Geometry& geometry) : geometry_(geometry) { reset(); }
+
+void Model::reset() {
+  files_.assign(geometry_.files(), FileState{});
+  err_ctrl_ = 0;
+  err_status_ = 0;
+  err_loc_ = 0;
+  ce_count_ = 0;
+  ue_count_ = 0;
+  inject_ = 0;
+  db_drop_count_ = 0;
+  db_err_count_ = 0;
+  reg_err_count_ = 0;
+  bank_idle_ = cfg::BANK_IDLE_RESET;
+}
+
+void Model::count(uint32_t& counter) { counter = saturating_add(counter); }
+
+Resp Model::doorbell_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats) {
+  const WriteDecode decode = decode_doorbell_write(aw, beats, geometry_);
+  if (decode.counted_error) count(db_err_count_);
+  if (decode.dropped) count(db_drop_count_);
+  for (const FileOp& op : decode.ops) apply_op(files_[decode.file], decode.file, op, geometry_);
+  return decode.resp;
+}
+
+Resp Model::register_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats) {
+  const WriteDecode decode = decode_register_write(aw, beats, geometry_);
+  if (decode.counted_error) count(reg_err_count_);
+  for (const FileOp& op : decode.ops) apply_op(files_[decode.file], decode.file, op, geometry_);
+  return decode.resp;
+}
+
+Resp Model::doorbell_read(const AddrPhase& ar, std::vector<uint64_t>& data) {
+  const ReadDecode decode = decode_doorbell_read(ar, geometry_);
+  count(db_err_count_);
+  data.assign(decode.beats, 0);
+  return decode.resp;
+}
+
+Resp Model::register_read(const AddrPhase& ar, std::vector<uint64_t>& data) {
+  const ReadDecode decode = decode_register_read(ar, geometry_);
+  data.assign(decode.beats, 0);
+  if (decode.counted_error) {
+    count(reg_err_count_);
+    return decode.resp;
+  }
+  for (unsigned beat = 0; beat < decode.ops.size(); ++beat)
+    data[beat] = apply_op(files_[decode.file], decode.file, decode.ops[beat], geometry_);
+  return decode.resp;
+}
+
+uint32_t Model::apb_read(uint32_t addr, bool& slverr) {
+  slverr = !cfg_is_mapped(addr);
+  switch (addr) {
+    case cfg::ID:
+      return cfg::ID_VALUE;
+    case cfg::STATUS:
+      return 1;
+    case cfg::ERR_CTRL:
+      return err_ctrl_;
+    case cfg::ERR_STATUS:
+      return err_status_;
+    case cfg::ERR_LOC:
+      return err_loc_;
+    case cfg::ERR_CE_COUNT:
+      return ce_count_;
+    case cfg::ERR_UE_COUNT:
+      return ue_count_;
+    case cfg::INJECT:
+      return inject_;
+    case cfg::DB_DROP_COUNT:
+      return db_drop_count_;
+    case cfg::DB_ERR_COUNT:
+      return db_err_count_;
+    case cfg::REG_ERR_COUNT:
+      return reg_err_count_;
+    case cfg::BANK_IDLE:
+      return bank_idle_;
+    default:
+      return 0;
+  }
+}
+
+bool Model::apb_write(uint32_t addr, uint32_t data) {
+  if (!cfg_is_mapped(addr)) return false;
+  switch (addr) {
+    case cfg::ERR_CTRL:
+      err_ctrl_ = data & 1;
+      break;
+    case cfg::ERR_STATUS:
+      err_status_ &= ~(data & 3);
+      if (err_status_ == 0) err_loc_ = 0;
+      break;
+    case cfg::ERR_CE_COUNT:
+      ce_count_ = 0;
+      break;
+    case cfg::ERR_UE_COUNT:
+      ue_count_ = 0;
+      break;
+    case cfg::INJECT:
+      inject_ = data & INJECT_MASK;
+      break;
+    case cfg::DB_DROP_COUNT:
+      db_drop_count_ = 0;
+      break;
+    case cfg::DB_ERR_COUNT:
+      db_err_count_ = 0;
+      break;
+    case cfg::REG_ERR_COUNT:
+      reg_err_count_ = 0;
+      break;
+    case cfg::BANK_IDLE:
+      bank_idle_ = data & 0xFF;
+      break;
+    default:
+      break;
+  }
+  return true;
+}
+
+void Model::record_error(unsigned bank, unsigned row, bool enable_word, bool double_bit) {
+  if (err_status_ == 0) err_loc_ = ErrLoc{row, bank, enable_word, double_bit, true}.to_register();
+  err_status_ |= double_bit ? 2u : 1u;
+  count(double_bit ? ue_count_ : ce_count_);
+}
+
+void Model::memory_error(unsigned bank, unsigned row, const Injection& injection) {
+  const unsigned words = geometry_.words();
+  const unsigned local = row / words;
+  const unsigned word = row % words;
+  unsigned file = 0;
+  for (unsigned f = 0; f < geometry_.files(); ++f) {
+    if (geometry_.bank_of(f) == bank && geometry_.local_of(f) == local) file = f;
+  }
+  if (injection.pend_flips != 0) record_error(bank, row, false, injection.pend_double());
+  if (injection.en_flips != 0) record_error(bank, row, true, injection.en_double());
+  if (injection.pend_double()) files_[file].pending[word] = repaired_pending(word);
+  if (injection.en_double()) files_[file].enable[word] = REPAIRED_ENABLE;
+  inject_ &= ~INJECT_ARMED;
+}
+
+bool Model::line(unsigned slot) const { return is_deliverable(files_[slot], geometry_); }
+
+bool Model::err_irq() const { return (err_status_ & 2) != 0 && (err_ctrl_ & 1) != 0; }
+
+}  // namespace bc

@@ -1,0 +1,780 @@
+#include <cinttypes>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "bc_model.h"
+#include "scoreboard.h"
+
+using namespace bc;
+
+namespace {
+
+unsigned failures = 0;
+unsigned passes = 0;
+
+void expect(bool ok, const std::string& what) {
+  if (ok) {
+    ++passes;
+    return;
+  }
+  ++failures;
+  printf("FAIL: %s\n", what.c_str());
+}
+
+AddrPhase phase(uint32_t addr, unsigned len, unsigned size, unsigned burst) {
+  return AddrPhase{addr, len, size, burst};
+}
+
+std::vector<WriteBeat> beat(uint64_t data, uint32_t strb) { return {WriteBeat{data, strb}}; }
+
+uint32_t page(unsigned file, uint32_t offset) { return file * PAGE_BYTES + offset; }
+
+// sequential model
+
+void test_geometry() {
+  const Geometry geometry = Geometry::full();
+  expect(geometry.files() == 512 && geometry.words() == 16, "full geometry");
+  expect(geometry.rows_per_bank() == 1024, "rows per bank");
+  expect(geometry.bank_of(0) == 0 && geometry.bank_of(1) == 1 && geometry.bank_of(9) == 0,
+         "bank fold of low files");
+  expect(geometry.bank_of(0x1FF) == 7 && geometry.bank_of(0x48) == 0 && geometry.bank_of(0x41) == 0,
+         "bank fold of high files");
+  expect(geometry.row_of(0x1FF, 3) == (0x1FF >> 3) * 16 + 3, "row number");
+  const Geometry proof = Geometry::proof();
+  expect(proof.files() == 2 && proof.words() == 1 && proof.bank_of(1) == 1, "proof geometry");
+}
+
+void test_doorbell_decode() {
+  const Geometry geometry = Geometry::full();
+  auto write = [&](AddrPhase aw, std::vector<WriteBeat> beats) {
+    return decode_doorbell_write(aw, beats, geometry);
+  };
+  WriteDecode legal = write(phase(page(7, 0), 0, 2, 1), beat(77, 0x0F));
+  expect(legal.resp == Resp::Okay && legal.ops.size() == 1 && legal.file == 7 &&
+             legal.ops[0].data == 77,
+         "legal doorbell");
+  expect(write(phase(page(7, 0), 0, 2, 0), beat(77, 0x0F)).resp == Resp::Okay, "FIXED doorbell");
+  WriteDecode zero = write(phase(page(7, 0), 0, 2, 1), beat(0, 0x0F));
+  expect(zero.resp == Resp::Okay && zero.dropped && zero.ops.empty(), "identity 0 dropped");
+  WriteDecode high = write(phase(page(7, 0), 0, 2, 1), beat(1024, 0x0F));
+  expect(high.dropped && !high.counted_error, "identity 1024 dropped");
+  expect(write(phase(page(7, 0), 0, 2, 1), beat(uint64_t{1} << 32 | 5, 0x0F)).ops.size() == 1,
+         "upper data lanes ignored");
+  expect(write(phase(page(7, 4), 0, 2, 1), beat(5, 0xF0)).resp == Resp::SlvErr, "other offset");
+  expect(write(phase(page(7, 0), 0, 3, 1), beat(5, 0xFF)).resp == Resp::SlvErr, "8-byte doorbell");
+  expect(write(phase(page(7, 0), 0, 2, 1), beat(5, 0x07)).resp == Resp::SlvErr, "short strobe");
+  expect(write(phase(page(7, 0), 0, 2, 2), beat(5, 0x0F)).resp == Resp::SlvErr, "WRAP doorbell");
+  WriteDecode burst = write(phase(page(7, 0), 1, 2, 1), {WriteBeat{5, 0x0F}, WriteBeat{6, 0x0F}});
+  expect(burst.resp == Resp::SlvErr && burst.ops.empty() && burst.counted_error, "burst doorbell");
+  expect(write(phase(512 * PAGE_BYTES, 0, 2, 1), beat(5, 0x0F)).resp == Resp::DecErr,
+         "doorbell above the files");
+  ReadDecode read = decode_doorbell_read(phase(page(3, 0), 3, 2, 1), geometry);
+  expect(read.resp == Resp::SlvErr && read.beats == 4 && read.ops.empty(), "doorbell read");
+  expect(decode_doorbell_read(phase(0x80000000u, 0, 2, 1), geometry).resp == Resp::DecErr,
+         "doorbell read above the files");
+}
+
+void test_register_decode() {
+  const Geometry geometry = Geometry::full();
+  auto write = [&](uint32_t offset, unsigned len, unsigned size, unsigned burst,
+                   std::vector<WriteBeat> beats) {
+    return decode_register_write(phase(page(2, offset), len, size, burst), beats, geometry);
+  };
+  auto read = [&](uint32_t offset, unsigned len, unsigned size, unsigned burst) {
+    return decode_register_read(phase(page(2, offset), len, size, burst), geometry);
+  };
+  expect(read(reg::CLAIM, 0, 2, 1).resp == Resp::Okay, "CLAIM read");
+  expect(write(reg::CLAIM, 0, 2, 1, beat(0, 0x0F)).resp == Resp::SlvErr, "CLAIM write");
+  expect(write(reg::TOP, 0, 2, 1, beat(0, 0x0F)).resp == Resp::SlvErr, "TOP write");
+  expect(read(reg::SET_PEND, 0, 2, 1).resp == Resp::SlvErr, "SET_PEND read");
+  expect(read(reg::COMPLETE, 0, 2, 1).resp == Resp::SlvErr, "COMPLETE read");
+  expect(write(reg::COMPLETE, 0, 2, 1, beat(0x10005, 0x0F)).resp == Resp::Okay &&
+             write(reg::COMPLETE, 0, 2, 1, beat(0x10005, 0x0F)).ops.empty(),
+         "COMPLETE has no effect");
+  expect(read(reg::THRESHOLD, 0, 3, 1).resp == Resp::SlvErr, "8-byte THRESHOLD read");
+  expect(read(reg::THRESHOLD, 1, 2, 1).resp == Resp::SlvErr, "THRESHOLD burst");
+  expect(read(reg::THRESHOLD, 0, 2, 2).resp == Resp::SlvErr, "THRESHOLD WRAP");
+  expect(read(0x004, 0, 2, 1).resp == Resp::SlvErr, "unmapped offset");
+  expect(read(0x300, 0, 3, 1).resp == Resp::SlvErr, "offset past the arrays");
+  expect(write(reg::THRESHOLD, 0, 2, 1, beat(0x5, 0x03)).resp == Resp::SlvErr,
+         "THRESHOLD short strobe");
+  WriteDecode threshold = write(reg::THRESHOLD, 0, 2, 1, beat(0xFFFFF405, 0x0F));
+  expect(threshold.ops.size() == 1 && threshold.ops[0].data == 0x005, "THRESHOLD keeps bits 9:0");
+  WriteDecode ignored = write(reg::SET_EN, 0, 2, 1, beat(0, 0x0F));
+  expect(ignored.resp == Resp::Okay && ignored.ops.empty() && !ignored.counted_error,
+         "SET_EN of identity 0 ignored");
+  expect(write(reg::CLEAR_PEND, 0, 2, 1, beat(1024, 0x0F)).ops.empty(), "CLEAR_PEND of 1024 ignored");
+
+  ReadDecode all = read(reg::PENDING, 15, 3, 1);
+  expect(all.resp == Resp::Okay && all.ops.size() == 16 && all.ops[15].word == 15,
+         "PENDING burst of 16");
+  expect(read(reg::PENDING + 8, 15, 3, 1).resp == Resp::SlvErr, "burst leaving its array");
+  expect(read(reg::ENABLE + 8 * 15, 0, 3, 1).resp == Resp::Okay, "last ENABLE word");
+  expect(read(reg::PENDING, 1, 3, 0).resp == Resp::SlvErr, "FIXED array burst");
+  expect(read(reg::PENDING, 0, 3, 0).resp == Resp::Okay, "FIXED single array beat");
+  expect(read(reg::PENDING, 1, 3, 2).resp == Resp::SlvErr, "WRAP array burst");
+  expect(read(reg::PENDING, 0, 2, 1).resp == Resp::SlvErr, "4-byte array read");
+  expect(read(reg::PENDING + 4, 0, 3, 1).resp == Resp::SlvErr, "unaligned array read");
+  expect(read(reg::RESTORE, 0, 3, 1).resp == Resp::SlvErr, "RESTORE read");
+  expect(write(reg::TAKE, 0, 3, 1, beat(1, 0xFF)).resp == Resp::SlvErr, "TAKE write");
+  expect(read(reg::TAKE + 8, 2, 3, 1).ops[2].kind == OpKind::Take, "TAKE burst");
+  WriteDecode strobe =
+      write(reg::ENABLE, 2, 3, 1, {WriteBeat{1, 0xFF}, WriteBeat{2, 0x0F}, WriteBeat{3, 0xFF}});
+  expect(strobe.resp == Resp::SlvErr && strobe.counted_error && strobe.ops.size() == 2 &&
+             strobe.ops[1].word == 2,
+         "array burst with a bad strobe runs the other beats");
+  expect(decode_register_write(phase(512 * PAGE_BYTES, 0, 2, 1), beat(0, 0x0F), geometry).resp ==
+             Resp::DecErr,
+         "register write above the slots");
+  expect(decode_register_read(phase(0xFFFFF000u, 0, 2, 1), geometry).resp == Resp::DecErr,
+         "register read above the slots");
+
+  const Geometry proof = Geometry::proof();
+  expect(decode_register_read(phase(reg::PENDING + 8, 0, 3, 1), proof).resp == Resp::SlvErr,
+         "word 1 unmapped at the proof size");
+}
+
+void test_claims() {
+  Model model;
+  const unsigned file = 37;
+  auto write = [&](uint32_t offset, uint64_t data) {
+    return model.register_write(phase(page(file, offset), 0, 2, 1), beat(data, 0x0F));
+  };
+  auto read = [&](uint32_t offset) {
+    std::vector<uint64_t> data;
+    model.register_read(phase(page(file, offset), 0, offset >= reg::PENDING ? 3 : 2, 1), data);
+    return data.at(0);
+  };
+  auto ring = [&](unsigned identity) {
+    return model.doorbell_write(phase(page(file, 0), 0, 2, 1), beat(identity, 0x0F));
+  };
+
+  expect(ring(700) == Resp::Okay && ring(5) == Resp::Okay && ring(3) == Resp::Okay, "doorbells");
+  expect(read(reg::CLAIM) == 0, "nothing enabled");
+  write(reg::SET_EN, 3);
+  write(reg::SET_EN, 700);
+  expect(read(reg::TOP) == 0 && !model.line(file), "delivery disabled");
+  write(reg::DELIVER, 1);
+  expect(model.line(file), "line with a deliverable identity");
+  expect(read(reg::TOP) == (file << 16 | 3), "TOP returns the best identity");
+  write(reg::THRESHOLD, 3);
+  expect(read(reg::TOP) == 0 && !model.line(file), "threshold at the identity");
+  write(reg::THRESHOLD, 4);
+  expect(read(reg::CLAIM) == (file << 16 | 3), "claim below the threshold");
+  expect(read(reg::CLAIM) == 0, "700 is above the threshold");
+  write(reg::THRESHOLD, 0);
+  expect(read(reg::CLAIM) == (file << 16 | 700), "threshold 0 passes every identity");
+  expect(read(reg::CLAIM) == 0 && !model.line(file), "claims empty the file");
+  expect(read(reg::PENDING) == (uint64_t{1} << 5), "identity 5 still pending, not enabled");
+  expect(read(reg::THRESHOLD) == 0 && read(reg::DELIVER) == 1, "file registers read back");
+
+  // arrays
+  model.register_write(phase(page(file, reg::ENABLE), 0, 3, 1), beat(~uint64_t{0}, 0xFF));
+  expect(read(reg::ENABLE) == ~uint64_t{1}, "bit 0 of word 0 reads 0");
+  expect(read(reg::CLAIM) == (file << 16 | 5), "claim after an ENABLE write");
+  model.register_write(phase(page(file, reg::RESTORE + 8), 1, 3, 1),
+                       {WriteBeat{0x8, 0xFF}, WriteBeat{0x1, 0xFF}});
+  expect(read(reg::PENDING + 8) == 0x8 && read(reg::PENDING + 16) == 0x1, "RESTORE burst");
+  std::vector<uint64_t> taken;
+  model.register_read(phase(page(file, reg::TAKE + 8), 1, 3, 1), taken);
+  expect(taken.size() == 2 && taken[0] == 0x8 && taken[1] == 0x1, "TAKE returns the words");
+  expect(read(reg::PENDING + 8) == 0 && read(reg::PENDING + 16) == 0, "TAKE clears the words");
+  write(reg::SET_PEND, 64);
+  write(reg::SET_EN, 64);
+  expect(read(reg::TOP) == (file << 16 | 64), "SET_PEND of identity 64");
+  write(reg::CLEAR_EN, 64);
+  expect(read(reg::TOP) == 0, "CLEAR_EN");
+  write(reg::SET_EN, 64);
+  write(reg::CLEAR_PEND, 64);
+  expect(read(reg::TOP) == 0, "CLEAR_PEND");
+
+  // errors and counters
+  bool slverr = false;
+  expect(model.doorbell_write(phase(page(file, 0), 0, 2, 1), beat(0, 0x0F)) == Resp::Okay,
+         "dropped doorbell answered OKAY");
+  expect(model.apb_read(cfg::DB_DROP_COUNT, slverr) == 1 && !slverr, "drop counted");
+  std::vector<uint64_t> data;
+  expect(model.doorbell_read(phase(page(file, 0), 1, 2, 1), data) == Resp::SlvErr &&
+             data.size() == 2,
+         "doorbell read");
+  expect(model.apb_read(cfg::DB_ERR_COUNT, slverr) == 1, "doorbell error counted");
+  expect(model.register_read(phase(page(file, 0x44), 0, 2, 1), data) == Resp::SlvErr,
+         "register error");
+  expect(model.apb_read(cfg::REG_ERR_COUNT, slverr) == 1, "register error counted");
+  model.apb_write(cfg::REG_ERR_COUNT, 0x1234);
+  expect(model.apb_read(cfg::REG_ERR_COUNT, slverr) == 0, "a write clears a counter");
+  expect(model.apb_read(cfg::ID, slverr) == cfg::ID_VALUE, "ID");
+  expect(model.apb_read(cfg::BANK_IDLE, slverr) == 32, "BANK_IDLE reset value");
+  model.apb_read(0x008, slverr);
+  expect(slverr, "unmapped configuration address");
+  expect(!model.apb_write(0x100, 1), "unmapped configuration write");
+}
+
+void test_memory_errors() {
+  const Geometry geometry = Geometry::full();
+  Model model;
+  bool slverr = false;
+  const Injection pend_double = Injection::from_register(0x8100'0302u | 5u << 16);
+  expect(pend_double.bank == 5 && pend_double.pend_double() && !pend_double.en_flips,
+         "double-bit pending injection");
+  const Injection split = Injection::from_register(0x8100'4801u);
+  expect(split.pend_single() && split.en_single(), "one bit in each word");
+  const Injection check_bits = Injection::from_register(0x8000'0047u);
+  expect(check_bits.pend_single(), "check bit of the pending word");
+  const Injection outside = Injection::from_register(0x8100'9090u);
+  expect(!outside.any(), "bits above 143 flip nothing");
+  const Injection same = Injection::from_register(0x8100'0505u);
+  expect(same.pend_single(), "a bit named twice flips once");
+  const Injection en_double = Injection::from_register(0x8100'8F48u);
+  expect(en_double.en_double(), "double-bit enable injection");
+
+  unsigned file = 0;
+  while (geometry.bank_of(file) != 5) ++file;
+  const unsigned row = geometry.row_of(file, 0);
+  model.file(file).pending[0] = 0x10;
+  model.file(file).enable[0] = 0x30;
+  model.apb_write(cfg::ERR_CTRL, 1);
+  model.memory_error(5, row, pend_double);
+  expect(model.file(file).pending[0] == ~uint64_t{1}, "double-bit pending error sets the word");
+  expect(model.apb_read(cfg::ERR_UE_COUNT, slverr) == 1 && model.err_irq(), "UE counted");
+  const ErrLoc loc = ErrLoc::from_register(model.apb_read(cfg::ERR_LOC, slverr));
+  expect(loc.valid && loc.bank == 5 && loc.row == row && !loc.enable_word && loc.double_bit,
+         "ERR_LOC of the first error");
+  model.memory_error(5, row + 1, en_double);
+  expect(model.file(file).enable[1] == 0, "double-bit enable error clears the word");
+  expect(ErrLoc::from_register(model.apb_read(cfg::ERR_LOC, slverr)).row == row,
+         "ERR_LOC keeps the first error");
+  model.apb_write(cfg::ERR_STATUS, 1);
+  expect(model.apb_read(cfg::ERR_STATUS, slverr) == 2 && model.apb_read(cfg::ERR_LOC, slverr) != 0,
+         "clearing CE leaves UE and ERR_LOC");
+  model.apb_write(cfg::ERR_STATUS, 2);
+  expect(model.apb_read(cfg::ERR_STATUS, slverr) == 0 && model.apb_read(cfg::ERR_LOC, slverr) == 0 &&
+             !model.err_irq(),
+         "clearing ERR_STATUS clears ERR_LOC");
+  model.memory_error(5, row, split);
+  expect(model.apb_read(cfg::ERR_CE_COUNT, slverr) == 2 &&
+             !ErrLoc::from_register(model.apb_read(cfg::ERR_LOC, slverr)).enable_word,
+         "two corrected words, the pending word recorded");
+}
+
+// scoreboard against a scripted design
+
+struct Bench {
+  Scoreboard board;
+  Model design;
+  uint64_t cycle = 0;
+  unsigned delay = 3;
+  std::deque<std::vector<uint32_t>> lines;
+  std::vector<int> forced;
+  bool err_irq = false;
+
+  Bench() : forced(512, -1) {
+    board.set_log(nullptr, 0);
+  }
+
+  std::vector<uint32_t> design_lines() {
+    std::vector<uint32_t> words(16, 0);
+    for (unsigned slot = 0; slot < 512; ++slot) {
+      bool line = design.line(slot);
+      if (forced[slot] >= 0) line = forced[slot] != 0;
+      if (line) words[slot / 32] |= 1u << (slot % 32);
+    }
+    return words;
+  }
+
+  void step(unsigned count = 1) {
+    for (unsigned i = 0; i < count; ++i) {
+      lines.push_back(design_lines());
+      while (lines.size() > delay + 1) lines.pop_front();
+      board.end_cycle(cycle, true, lines.front().data(), err_irq);
+      ++cycle;
+    }
+  }
+
+  void reset_and_init() {
+    std::vector<uint32_t> zero(16, 0);
+    for (unsigned i = 0; i < 4; ++i) board.end_cycle(cycle++, false, zero.data(), false);
+    design.reset();
+    lines.clear();
+    step(8);
+    board.apb(cycle, false, cfg::STATUS, 0, 0, false);
+    step();
+    while (cycle < board.earliest_ready_cycle() + 20) step();
+    board.apb(cycle, false, cfg::STATUS, 0, 1, false);
+    step();
+  }
+
+  // doorbell with its address and data in this cycle and its response after
+  void doorbell(unsigned file, uint64_t identity, unsigned gap = 1) {
+    const AddrPhase aw = phase(page(file, 0), 0, 2, 1);
+    board.aw(Port::Doorbell, cycle, 1, aw.addr, 0, 2, 1);
+    board.w(Port::Doorbell, cycle, identity, 0x0F, true);
+    const Resp resp = design.doorbell_write(aw, beat(identity, 0x0F));
+    step(gap);
+    board.b(Port::Doorbell, cycle, 1, static_cast<unsigned>(resp));
+    step();
+  }
+
+  void reg_write(unsigned file, uint32_t offset, uint64_t data) {
+    const bool wide = offset >= reg::PENDING;
+    const AddrPhase aw = phase(page(file, offset), 0, wide ? 3 : 2, 1);
+    board.aw(Port::Register, cycle, 2, aw.addr, 0, aw.size, 1);
+    board.w(Port::Register, cycle, data, wide ? 0xFF : 0x0F, true);
+    const Resp resp = design.register_write(aw, beat(data, wide ? 0xFF : 0x0F));
+    step();
+    board.b(Port::Register, cycle, 2, static_cast<unsigned>(resp));
+    step();
+  }
+
+  void ar(unsigned file, uint32_t offset) {
+    const bool wide = offset >= reg::PENDING;
+    board.ar(Port::Register, cycle, 3, page(file, offset), 0, wide ? 3 : 2, 1);
+  }
+
+  void r(uint64_t data, Resp resp = Resp::Okay) {
+    board.r(Port::Register, cycle, 3, data, static_cast<unsigned>(resp), true);
+  }
+
+  uint64_t design_read(unsigned file, uint32_t offset) {
+    std::vector<uint64_t> data;
+    const bool wide = offset >= reg::PENDING;
+    design.register_read(phase(page(file, offset), 0, wide ? 3 : 2, 1), data);
+    return data.at(0);
+  }
+
+  // read whose result comes from the scripted design in program order
+  uint64_t reg_read(unsigned file, uint32_t offset) {
+    ar(file, offset);
+    const uint64_t data = design_read(file, offset);
+    step(2);
+    r(data);
+    step();
+    return data;
+  }
+
+  void apb_write(uint32_t addr, uint32_t data) {
+    design.apb_write(addr, data);
+    board.apb(cycle, true, addr, data, 0, !cfg_is_mapped(addr));
+    step();
+  }
+
+  void apb_read(uint32_t addr, uint32_t value) {
+    board.apb(cycle, false, addr, 0, value, !cfg_is_mapped(addr));
+    step();
+  }
+
+  void enable(unsigned file, std::vector<unsigned> identities) {
+    for (unsigned identity : identities) reg_write(file, reg::SET_EN, identity);
+    reg_write(file, reg::DELIVER, 1);
+  }
+};
+
+// runs an action and reports whether the scoreboard flagged it
+bool flags(Bench& bench, const std::function<void()>& action) {
+  const uint64_t before = bench.board.mismatches();
+  action();
+  return bench.board.mismatches() > before;
+}
+
+void test_scoreboard_sequential() {
+  Bench bench;
+  bench.reset_and_init();
+  expect(bench.board.mismatches() == 0, "reset and initialization accepted");
+  bench.enable(10, {4, 9});
+  bench.doorbell(10, 9);
+  bench.doorbell(10, 4);
+  bench.step(20);
+  expect(!flags(bench, [&] { bench.reg_read(10, reg::CLAIM); }), "claim of identity 4");
+  expect(flags(bench, [&] {
+           bench.ar(10, reg::CLAIM);
+           bench.step(2);
+           bench.r(10 << 16 | 4);
+           bench.step();
+         }),
+         "second claim of identity 4 flagged");
+  expect(!flags(bench, [&] { bench.reg_read(10, reg::TOP); }), "TOP after a recovered claim");
+  expect(flags(bench, [&] {
+           bench.ar(10, reg::PENDING);
+           bench.step();
+           bench.r(0x1);
+           bench.step();
+         }),
+         "bit 0 of word 0 read as 1 flagged");
+  expect(flags(bench, [&] {
+           bench.board.aw(Port::Register, bench.cycle, 5, page(10, 0x044), 0, 2, 1);
+           bench.board.w(Port::Register, bench.cycle, 0, 0x0F, true);
+           bench.step();
+           bench.board.b(Port::Register, bench.cycle, 5, 0);
+           bench.step();
+         }),
+         "OKAY to an unmapped offset flagged");
+  expect(flags(bench, [&] {
+           bench.board.aw(Port::Doorbell, bench.cycle, 6, page(10, 0), 0, 2, 1);
+           bench.board.w(Port::Doorbell, bench.cycle, 9, 0x0F, true);
+           bench.design.doorbell_write(phase(page(10, 0), 0, 2, 1), beat(9, 0x0F));
+           bench.step();
+           bench.board.b(Port::Doorbell, bench.cycle, 7, 0);
+           bench.step();
+         }),
+         "wrong BID flagged");
+  bench.step(80);
+  expect(bench.board.mismatches() == 4, "no mismatch beyond the four provoked ones");
+
+  // counters
+  Bench counting;
+  counting.reset_and_init();
+  counting.doorbell(3, 0);
+  counting.doorbell(3, 2000);
+  counting.step(20);
+  expect(!flags(counting, [&] { counting.apb_read(cfg::DB_DROP_COUNT, 2); }), "two drops counted");
+  expect(flags(counting, [&] { counting.apb_read(cfg::DB_DROP_COUNT, 3); }), "drop overcount flagged");
+  counting.apb_write(cfg::DB_DROP_COUNT, 0);
+  expect(!flags(counting, [&] { counting.apb_read(cfg::DB_DROP_COUNT, 0); }), "drop count cleared");
+  counting.board.aw(Port::Doorbell, counting.cycle, 1, page(3, 0), 0, 2, 1);
+  counting.board.w(Port::Doorbell, counting.cycle, 0, 0x0F, true);
+  expect(!flags(counting, [&] { counting.apb_read(cfg::DB_DROP_COUNT, 0); }),
+         "drop racing a read may be missing");
+  counting.board.b(Port::Doorbell, counting.cycle, 1, 0);
+  counting.step(20);
+  expect(flags(counting, [&] { counting.apb_read(cfg::DB_DROP_COUNT, 0); }),
+         "drop missing long after its response flagged");
+  expect(!flags(counting, [&] { counting.apb_read(cfg::ID, cfg::ID_VALUE); }), "ID");
+  expect(flags(counting, [&] { counting.apb_read(cfg::BANK_IDLE, 31); }), "BANK_IDLE flagged");
+  expect(flags(counting, [&] { counting.apb_read(cfg::STATUS, 0); }), "INIT_DONE 0 flagged");
+}
+
+void test_scoreboard_power() {
+  Bench bench;
+  bench.reset_and_init();
+  bench.step(200);
+  expect(!flags(bench, [&] { bench.apb_read(cfg::BANK_STATUS, 0xFF); }), "every bank stopped when idle");
+  expect(flags(bench, [&] { bench.apb_read(cfg::BANK_STATUS, 0x00); }), "banks left running flagged");
+  expect(flags(bench, [&] { bench.apb_read(cfg::BANK_STATUS, 0x1FF); }), "BANK_STATUS bit 8 flagged");
+  bench.doorbell(8, 3, 2);
+  bench.step(10);
+  expect(flags(bench, [&] { bench.apb_read(cfg::BANK_STATUS, 0xFF); }),
+         "bank stopped just after a doorbell flagged");
+  bench.step(200);
+  bench.apb_write(cfg::BANK_IDLE, 0);
+  bench.doorbell(8, 4, 2);
+  bench.step(300);
+  expect(flags(bench, [&] { bench.apb_read(cfg::BANK_STATUS, 0x02); }),
+         "bank stopped with BANK_IDLE 0 flagged");
+}
+
+void test_scoreboard_races() {
+  // doorbell and claim in the same cycle, claim sees the set
+  {
+    Bench bench;
+    bench.reset_and_init();
+    bench.enable(20, {7});
+    bench.board.aw(Port::Doorbell, bench.cycle, 1, page(20, 0), 0, 2, 1);
+    bench.board.w(Port::Doorbell, bench.cycle, 7, 0x0F, true);
+    bench.ar(20, reg::CLAIM);
+    bench.design.doorbell_write(phase(page(20, 0), 0, 2, 1), beat(7, 0x0F));
+    const uint64_t claimed = bench.design_read(20, reg::CLAIM);
+    bench.step();
+    bench.board.b(Port::Doorbell, bench.cycle, 1, 0);
+    bench.step();
+    bench.r(claimed);
+    bench.step();
+    expect(claimed == (20 << 16 | 7) && bench.board.mismatches() == 0,
+           "claim ordered after a racing set");
+    expect(flags(bench, [&] {
+             bench.ar(20, reg::CLAIM);
+             bench.step();
+             bench.r(20 << 16 | 7);
+             bench.step();
+           }),
+           "duplicate claim after the race flagged");
+  }
+
+  // same race, claim executes first
+  {
+    Bench bench;
+    bench.reset_and_init();
+    bench.enable(20, {7});
+    bench.board.aw(Port::Doorbell, bench.cycle, 1, page(20, 0), 0, 2, 1);
+    bench.board.w(Port::Doorbell, bench.cycle, 7, 0x0F, true);
+    bench.ar(20, reg::CLAIM);
+    const uint64_t claimed = bench.design_read(20, reg::CLAIM);
+    bench.design.doorbell_write(phase(page(20, 0), 0, 2, 1), beat(7, 0x0F));
+    bench.step();
+    bench.board.b(Port::Doorbell, bench.cycle, 1, 0);
+    bench.step();
+    bench.r(claimed);
+    bench.step();
+    expect(claimed == 0 && bench.board.mismatches() == 0, "claim ordered before a racing set");
+    expect(!bench.board.file_known(20) || bench.board.expected_file(20).pending[0] == 0x80,
+           "set pending after the claim");
+    bench.step(3);
+    expect(!flags(bench, [&] { bench.reg_read(20, reg::CLAIM); }), "set claimed afterwards");
+    bench.step(80);
+    expect(bench.board.mismatches() == 0, "lines follow the race");
+  }
+
+  // a set completed before the claim must be seen
+  {
+    Bench bench;
+    bench.reset_and_init();
+    bench.enable(21, {7});
+    bench.board.aw(Port::Doorbell, bench.cycle, 1, page(21, 0), 0, 2, 1);
+    bench.board.w(Port::Doorbell, bench.cycle, 7, 0x0F, true);
+    bench.step();
+    bench.board.b(Port::Doorbell, bench.cycle, 1, 0);
+    bench.step();
+    expect(flags(bench, [&] {
+             bench.ar(21, reg::CLAIM);
+             bench.step(2);
+             bench.r(0);
+             bench.step();
+           }),
+           "claim missing a completed set flagged");
+  }
+
+  // a set accepted after the claim's data must not be seen
+  {
+    Bench bench;
+    bench.reset_and_init();
+    bench.enable(22, {7});
+    bench.ar(22, reg::TOP);
+    bench.step(2);
+    bench.r(0);
+    expect(!flags(bench, [&] { bench.step(); }), "TOP with nothing pending");
+    bench.ar(22, reg::TOP);
+    bench.step(2);
+    bench.r(22 << 16 | 7);
+    bench.step();
+    bench.board.aw(Port::Doorbell, bench.cycle, 1, page(22, 0), 0, 2, 1);
+    bench.board.w(Port::Doorbell, bench.cycle, 7, 0x0F, true);
+    bench.design.doorbell_write(phase(page(22, 0), 0, 2, 1), beat(7, 0x0F));
+    bench.step();
+    bench.board.b(Port::Doorbell, bench.cycle, 1, 0);
+    bench.step();
+    expect(bench.board.mismatches() == 1, "TOP seeing a later set flagged");
+  }
+
+  // CLEAR_PEND and a doorbell racing a PENDING read, both orders and neither
+  {
+    for (int variant = 0; variant < 4; ++variant) {
+      Bench bench;
+      bench.reset_and_init();
+      bench.doorbell(23, 70);
+      bench.ar(23, reg::PENDING + 8);
+      bench.board.aw(Port::Register, bench.cycle, 2, page(23, reg::CLEAR_PEND), 0, 2, 1);
+      bench.board.w(Port::Register, bench.cycle, 70, 0x0F, true);
+      bench.board.aw(Port::Doorbell, bench.cycle, 1, page(23, 0), 0, 2, 1);
+      bench.board.w(Port::Doorbell, bench.cycle, 71, 0x0F, true);
+      bench.step();
+      bench.board.b(Port::Register, bench.cycle, 2, 0);
+      bench.board.b(Port::Doorbell, bench.cycle, 1, 0);
+      bench.step();
+      const uint64_t words[4] = {0xC0, 0x80, 0x40, 0x01};
+      bench.r(words[variant]);
+      bench.step();
+      const bool flagged = bench.board.mismatches() != 0;
+      expect(flagged == (variant == 3),
+             "PENDING read racing a clear and a set, variant " + std::to_string(variant));
+    }
+  }
+}
+
+// a write answered before a racing doorbell may still follow it
+void test_scoreboard_write_race() {
+  for (int variant = 0; variant < 3; ++variant) {
+    Bench bench;
+    bench.reset_and_init();
+    const unsigned file = 60;
+    bench.board.aw(Port::Doorbell, bench.cycle, 1, page(file, 0), 0, 2, 1);
+    bench.board.w(Port::Doorbell, bench.cycle, 70, 0x0F, true);
+    bench.step();
+    bench.board.aw(Port::Register, bench.cycle, 2, page(file, reg::PENDING + 8), 0, 3, 1);
+    bench.board.w(Port::Register, bench.cycle, 0x10, 0xFF, true);
+    bench.step(2);
+    bench.board.b(Port::Register, bench.cycle, 2, 0);
+    bench.step(8);
+    bench.board.b(Port::Doorbell, bench.cycle, 1, 0);
+    bench.step(20);
+    const uint64_t words[3] = {0x10, 0x50, 0x40};
+    bench.ar(file, reg::PENDING + 8);
+    bench.step(2);
+    bench.r(words[variant]);
+    bench.step();
+    expect((bench.board.mismatches() != 0) == (variant == 2),
+           "PENDING write answered inside a doorbell, variant " + std::to_string(variant));
+  }
+}
+
+// a burst beat may execute before a doorbell answered ahead of the burst's last beat
+void test_scoreboard_burst_race() {
+  for (int variant = 0; variant < 3; ++variant) {
+    Bench bench;
+    bench.reset_and_init();
+    const unsigned file = 61;
+    bench.board.aw(Port::Register, bench.cycle, 2, page(file, reg::PENDING + 8), 1, 3, 1);
+    bench.board.w(Port::Register, bench.cycle, 0x1, 0xFF, false);
+    bench.step(2);
+    bench.board.aw(Port::Doorbell, bench.cycle, 1, page(file, 0), 0, 2, 1);
+    bench.board.w(Port::Doorbell, bench.cycle, 70, 0x0F, true);
+    bench.step();
+    bench.board.b(Port::Doorbell, bench.cycle, 1, 0);
+    bench.step(2);
+    bench.board.w(Port::Register, bench.cycle, 0x2, 0xFF, true);
+    bench.step(2);
+    bench.board.b(Port::Register, bench.cycle, 2, 0);
+    bench.step(20);
+    const uint64_t words[3] = {0x1, 0x41, 0x40};
+    bench.ar(file, reg::PENDING + 8);
+    bench.step(2);
+    bench.r(words[variant]);
+    bench.step();
+    expect((bench.board.mismatches() != 0) == (variant == 2),
+           "doorbell between the beats of a PENDING burst, variant " + std::to_string(variant));
+  }
+}
+
+// thirty doorbells held without responses race claims on one file
+void test_scoreboard_storm() {
+  Bench bench;
+  bench.reset_and_init();
+  const unsigned file = 50;
+  bench.reg_write(file, reg::ENABLE, ~uint64_t{0});
+  bench.reg_write(file, reg::ENABLE + 8, ~uint64_t{0});
+  bench.reg_write(file, reg::DELIVER, 1);
+  unsigned identity = 100;
+  for (int round = 0; round < 6; ++round) {
+    std::vector<unsigned> held;
+    for (int n = 0; n < 30; ++n) {
+      identity = 1 + (identity * 37 + 11) % 127;
+      bench.board.aw(Port::Doorbell, bench.cycle, 1, page(file, 0), 0, 2, 1);
+      bench.board.w(Port::Doorbell, bench.cycle, identity, 0x0F, true);
+      bench.design.doorbell_write(phase(page(file, 0), 0, 2, 1), beat(identity, 0x0F));
+      if (n % 5 == 2) bench.ar(file, reg::CLAIM);
+      const uint64_t claimed = n % 5 == 2 ? bench.design_read(file, reg::CLAIM) : 0;
+      bench.step();
+      if (n % 5 == 2) bench.r(claimed);
+      bench.step();
+      held.push_back(identity);
+    }
+    for (size_t n = 0; n < held.size(); ++n) {
+      bench.board.b(Port::Doorbell, bench.cycle, 1, 0);
+      bench.step();
+    }
+  }
+  for (int n = 0; n < 130; ++n) bench.reg_read(file, reg::CLAIM);
+  bench.step(80);
+  expect(bench.board.mismatches() == 0, "claims racing thirty held doorbells");
+  expect(bench.design_read(file, reg::TOP) == 0, "storm drained");
+}
+
+void test_scoreboard_lines() {
+  Bench bench;
+  bench.reset_and_init();
+  bench.enable(30, {12});
+  bench.step(80);
+  bench.doorbell(30, 12);
+  bench.step(20);
+  expect(bench.board.mismatches() == 0, "line rises within its bound");
+
+  Bench slow;
+  slow.reset_and_init();
+  slow.enable(30, {12});
+  slow.delay = 20;
+  slow.step(80);
+  expect(flags(slow, [&] { slow.doorbell(30, 12); slow.step(20); }), "slow line flagged");
+
+  Bench stuck;
+  stuck.reset_and_init();
+  stuck.forced[40] = 0;
+  stuck.enable(40, {12});
+  stuck.step(80);
+  stuck.doorbell(40, 12);
+  stuck.step(100);
+  expect(stuck.board.mismatches() >= 2, "stuck line flagged by the bound and the settled check");
+
+  Bench glitch;
+  glitch.reset_and_init();
+  glitch.step(100);
+  glitch.forced[41] = 1;
+  expect(flags(glitch, [&] { glitch.step(5); }), "line rising with nothing deliverable flagged");
+}
+
+void test_scoreboard_memory_errors() {
+  const Geometry geometry = Geometry::full();
+  unsigned file = 0;
+  while (geometry.bank_of(file) != 2) ++file;
+  unsigned others[5];
+  unsigned found = 0;
+  for (unsigned f = file + 1; found < 5; ++f)
+    if (geometry.bank_of(f) == 2) others[found++] = f;
+
+  Bench bench;
+  bench.reset_and_init();
+  bench.apb_write(cfg::ERR_CTRL, 1);
+  bench.enable(file, {3});
+  bench.step(40);
+  const uint32_t inject = 0x8100'0100u | 2u << 16;
+  bench.apb_write(cfg::INJECT, inject);
+  expect(!flags(bench, [&] { bench.apb_read(cfg::INJECT, inject); }), "INJECT armed");
+  bench.doorbell(file, 5);
+  expect(!flags(bench, [&] { bench.apb_read(cfg::INJECT, inject & 0x7FFFFFFF); }),
+         "INJECT done after a write to its bank");
+  for (unsigned other : others) bench.doorbell(other, 9);
+  bench.step(20);
+
+  // the row has left the window, so this read finds the error
+  const unsigned row = geometry.row_of(file, 0);
+  bench.design.memory_error(2, row, Injection::from_register(inject));
+  bench.err_irq = true;
+  expect(!flags(bench, [&] { bench.reg_read(file, reg::PENDING); }), "repaired word accepted");
+  expect(bench.board.file_known(file) && bench.board.expected_file(file).pending[0] == ~uint64_t{1},
+         "repair applied to the model");
+  bench.step(30);
+  expect(!flags(bench, [&] { bench.apb_read(cfg::ERR_UE_COUNT, 1); }), "UE counted once");
+  expect(flags(bench, [&] { bench.apb_read(cfg::ERR_UE_COUNT, 2); }), "UE overcount flagged");
+  expect(flags(bench, [&] { bench.apb_read(cfg::ERR_CE_COUNT, 1); }), "CE without an injection flagged");
+  const uint32_t loc = ErrLoc{row, 2, false, true, true}.to_register();
+  expect(flags(bench, [&] { bench.apb_read(cfg::ERR_LOC, loc ^ (1u << 10)); }), "ERR_LOC wrong bank flagged");
+  expect(!flags(bench, [&] { bench.apb_read(cfg::ERR_LOC, loc); }), "ERR_LOC of the error");
+  expect(!flags(bench, [&] { bench.apb_read(cfg::ERR_STATUS, 2); }), "ERR_STATUS.UE");
+  expect(!flags(bench, [&] { bench.reg_read(file, reg::CLAIM); }), "claim after the repair");
+  bench.apb_write(cfg::ERR_STATUS, 2);
+  bench.err_irq = false;
+  bench.step(5);
+  expect(flags(bench, [&] { bench.apb_read(cfg::ERR_LOC, loc); }), "ERR_LOC kept after clear flagged");
+  bench.err_irq = true;
+  expect(flags(bench, [&] { bench.step(2); }), "o_err_irq after clear flagged");
+  bench.err_irq = false;
+
+  // a repair the model cannot place is still accepted on an unrelated file only if it matches
+  expect(flags(bench, [&] {
+           bench.ar(others[0], reg::PENDING);
+           bench.step(2);
+           bench.r(~uint64_t{1});
+           bench.step();
+         }),
+         "second repair of one injection flagged");
+}
+
+}  // namespace
+
+int main() {
+  test_geometry();
+  test_doorbell_decode();
+  test_register_decode();
+  test_claims();
+  test_memory_errors();
+  test_scoreboard_sequential();
+  test_scoreboard_power();
+  test_scoreboard_races();
+  test_scoreboard_write_race();
+  test_scoreboard_burst_race();
+  test_scoreboard_storm();
+  test_scoreboard_lines();
+  test_scoreboard_memory_errors();
+  printf("model self-test: %u checks passed, %u failed\n", passes, failures);
+  return failures == 0 ? 0 : 1;
+}

@@ -1,0 +1,1758 @@
+#include "scoreboard.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdarg>
+#include <deque>
+#include <map>
+#include <set>
+#include <sstream>
+#include <unordered_set>
+
+namespace bc {
+
+namespace {
+
+constexpr uint64_t OPEN = UINT64_MAX;
+constexpr uint64_t SETTLE_CYCLES = 64;
+constexpr uint64_t LINE_BOUND = 16;
+constexpr uint64_t LINE_LAG = 64;
+constexpr uint64_t BANK_QUIET = 64;
+constexpr uint64_t COUNT_LAG = 4;
+constexpr uint64_t ERROR_LAG = 4;
+constexpr uint64_t IRQ_LAG = 3;
+constexpr uint64_t INIT_SLACK = 16;
+constexpr uint64_t BANK_SLACK = 3;
+constexpr uint64_t BANK_WAKE = 8;
+constexpr uint64_t BANK_HISTORY = 1024;
+constexpr uint64_t BANK_STOP_MARGIN = 128;
+constexpr unsigned DOORBELL_OUTSTANDING = 32;
+constexpr unsigned REGISTER_OUTSTANDING = 8;
+constexpr size_t MAX_CONFIGS = 4096;
+constexpr size_t MAX_NODES = 1u << 16;
+constexpr unsigned MAX_INJECTIONS = 64;
+constexpr uint64_t LANDING_WINDOW = 32;
+constexpr uint64_t QUEUED_WINDOW = 128;
+constexpr uint64_t INJECT_TIMEOUT = 64;
+
+enum class Chain : uint8_t { Doorbell, RegWrite, RegRead };
+
+struct Op {
+  uint64_t uid = 0;
+  FileOp op;
+  Chain chain = Chain::Doorbell;
+  uint64_t seq = 0;
+  uint64_t start = 0;
+  uint64_t earliest = 0;
+  uint64_t end = OPEN;
+  uint64_t result = 0;
+  std::vector<unsigned> injections;
+};
+
+struct Config {
+  FileState state;
+  std::vector<uint64_t> done;
+  uint64_t repaired = 0;
+  bool deliverable = false;
+};
+
+struct ConfigKey {
+  size_t operator()(const Config& config) const {
+    size_t value = config.state.hash() ^ (config.repaired * 0x9E3779B97F4A7C15ull);
+    for (uint64_t uid : config.done) value = (value ^ uid) * 0x100000001B3ull;
+    return value;
+  }
+};
+
+struct ConfigEqual {
+  bool operator()(const Config& a, const Config& b) const {
+    return a.repaired == b.repaired && a.done == b.done && a.state == b.state;
+  }
+};
+
+struct FileTrack {
+  std::vector<Config> configs;
+  std::vector<Op> ops;
+  uint64_t write_seq = 0;
+  uint64_t doorbell_seq = 0;
+  unsigned partial_writes = 0;
+  uint64_t last_maybe_on = 0;
+  uint64_t last_maybe_off = 0;
+  bool line = false;
+};
+
+struct BankStart {
+  uint64_t start = 0;
+  uint64_t uid = 0;
+  unsigned file = 0;
+  FileOp op;
+};
+
+struct BoundCheck {
+  unsigned file = 0;
+  uint64_t uid = 0;
+  uint64_t start = 0;
+  bool doorbell = false;
+  bool before = false;
+  bool known = false;
+  bool after = false;
+  uint64_t seen = UINT64_MAX;
+};
+
+// counting window of one event that a counter or status bit records
+struct Event {
+  uint64_t first = 0;
+  uint64_t last = OPEN;
+  uint64_t lag = COUNT_LAG;
+};
+
+// Cumulative occurrences are bounded from the event windows and refined by
+// every read, so a counter read racing its event is accepted either way.
+struct Tally {
+  const std::vector<Event>* events = nullptr;
+  uint64_t clear_low = 0;
+  uint64_t clear_high = 0;
+  uint64_t* known = nullptr;
+
+  uint64_t lower(uint64_t cycle) const {
+    uint64_t count = 0;
+    for (const Event& event : *events)
+      if (event.last != OPEN && event.last + event.lag < cycle) ++count;
+    return std::max(count, *known);
+  }
+  uint64_t upper(uint64_t cycle) const {
+    uint64_t count = 0;
+    for (const Event& event : *events)
+      if (event.first <= cycle) ++count;
+    return count;
+  }
+  uint64_t low(uint64_t cycle) const {
+    const uint64_t occurred = lower(cycle);
+    return occurred > clear_high ? occurred - clear_high : 0;
+  }
+  uint64_t high(uint64_t cycle) const {
+    const uint64_t occurred = upper(cycle);
+    return occurred > clear_low ? occurred - clear_low : 0;
+  }
+  void observe(uint64_t value) { *known = std::max(*known, value + clear_low); }
+  void clear(uint64_t cycle) {
+    clear_low = lower(cycle);
+    clear_high = upper(cycle);
+  }
+};
+
+struct InjectRecord {
+  Injection injection;
+  uint64_t arm_cycle = 0;
+  bool any_row = false;
+  bool landed = false;
+  bool cancelled = false;
+  bool resolved = false;
+  uint64_t stop_cycle = OPEN;
+  uint64_t first_write = OPEN;
+  std::set<unsigned> rows;
+  std::map<unsigned, uint32_t> words;
+  size_t ue_event = SIZE_MAX;
+};
+
+struct WriteTxn {
+  uint32_t id = 0;
+  AddrPhase aw;
+  uint64_t aw_cycle = 0;
+  std::vector<WriteBeat> beats;
+  uint64_t last_w_cycle = 0;
+  std::vector<uint64_t> beat_cycles;
+  uint32_t partial_file = UINT32_MAX;
+  bool complete = false;
+  WriteDecode decode;
+  std::vector<uint64_t> uids;
+  size_t event = SIZE_MAX;
+  size_t drop_event = SIZE_MAX;
+};
+
+struct ReadTxn {
+  uint32_t id = 0;
+  AddrPhase ar;
+  uint64_t cycle = 0;
+  ReadDecode decode;
+  unsigned beat = 0;
+  std::vector<uint64_t> uids;
+  size_t event = SIZE_MAX;
+};
+
+struct PortState {
+  std::deque<WriteTxn> writes;
+  std::deque<std::pair<WriteBeat, uint64_t>> early_beats;
+  std::deque<ReadTxn> reads;
+};
+
+struct Ended {
+  unsigned file;
+  uint64_t uid;
+};
+
+bool same_resource_commutes(const FileOp& a, const FileOp& b) {
+  auto resource = [](const FileOp& op, int& array, unsigned& word, int& kind) {
+    switch (op.kind) {
+      case OpKind::Set:
+      case OpKind::ClearPend:
+        array = 0;
+        word = static_cast<unsigned>(op.data / 64);
+        kind = op.kind == OpKind::Set ? 0 : 1;
+        return;
+      case OpKind::SetEn:
+      case OpKind::ClearEn:
+        array = 1;
+        word = static_cast<unsigned>(op.data / 64);
+        kind = op.kind == OpKind::SetEn ? 0 : 1;
+        return;
+      case OpKind::Restore:
+        array = 0;
+        word = op.word;
+        kind = 0;
+        return;
+      case OpKind::WritePend:
+        array = 0;
+        word = op.word;
+        kind = 2;
+        return;
+      case OpKind::WriteEn:
+        array = 1;
+        word = op.word;
+        kind = 2;
+        return;
+      case OpKind::WriteThreshold:
+        array = 2;
+        word = 0;
+        kind = 2;
+        return;
+      case OpKind::WriteDeliver:
+        array = 3;
+        word = 0;
+        kind = 2;
+        return;
+      default:
+        array = -1;
+        word = 0;
+        kind = 0;
+        return;
+    }
+  };
+  int array_a, kind_a, array_b, kind_b;
+  unsigned word_a, word_b;
+  resource(a, array_a, word_a, kind_a);
+  resource(b, array_b, word_b, kind_b);
+  if (array_a < 0 || array_b < 0) return true;
+  if (array_a != array_b || word_a != word_b) return true;
+  return kind_a == kind_b && kind_a != 2;
+}
+
+bool contains(const std::vector<uint64_t>& sorted, uint64_t uid) {
+  return std::binary_search(sorted.begin(), sorted.end(), uid);
+}
+
+void insert_sorted(std::vector<uint64_t>& sorted, uint64_t uid) {
+  sorted.insert(std::upper_bound(sorted.begin(), sorted.end(), uid), uid);
+}
+
+}  // namespace
+
+struct Scoreboard::Impl {
+  Geometry geometry;
+  FILE* log = stderr;
+  unsigned max_messages = 20;
+  unsigned messages = 0;
+  std::map<std::string, uint64_t> checks;
+  std::map<std::string, uint64_t> failures;
+  uint64_t total_checks = 0;
+  uint64_t total_failures = 0;
+
+  // reset and initialization
+  bool reset_seen = false;
+  bool in_reset = false;
+  uint64_t release_cycle = 0;
+  uint64_t handshakes_this_cycle = 0;
+  uint64_t handshake_cycle = OPEN;
+  uint64_t first_handshake = OPEN;
+  uint64_t last_init_zero = 0;
+  bool init_one_seen = false;
+
+  // files and ordering
+  std::vector<FileTrack> files;
+  std::vector<Ended> ended;
+  std::vector<BoundCheck> bound_checks;
+  std::vector<std::deque<BankStart>> bank_starts;
+  std::vector<std::deque<std::pair<uint64_t, uint64_t>>> bank_history;
+  std::vector<uint64_t> bank_old_start;
+  std::vector<uint64_t> bank_last_start;
+  std::vector<uint64_t> bank_any_start;
+  std::vector<unsigned> bank_open;
+  uint64_t next_uid = 1;
+  uint64_t last_accept = 0;
+  uint64_t last_op_start = 0;
+  bool capacity_exceeded = false;
+
+  PortState doorbell;
+  PortState regport;
+
+  // configuration registers
+  uint32_t err_ctrl = 0;
+  uint64_t err_ctrl_cycle = 0;
+  uint32_t inject = 0;
+  bool inject_zero_seen = false;
+  uint32_t bank_idle = cfg::BANK_IDLE_RESET;
+  std::vector<std::pair<uint64_t, uint32_t>> bank_idle_history;
+  uint64_t sram_reads_clear = OPEN;
+  uint64_t sram_writes_clear = OPEN;
+  std::vector<InjectRecord> injections;
+  std::vector<Event> ce_events;
+  std::vector<Event> ue_events;
+  std::vector<Event> drop_events;
+  std::vector<Event> db_err_events;
+  std::vector<Event> reg_err_events;
+  Tally ce_count;
+  Tally ue_count;
+  Tally ce_status;
+  Tally ue_status;
+  Tally drop_count;
+  Tally db_err_count;
+  Tally reg_err_count;
+  uint64_t ce_known = 0;
+  uint64_t ue_known = 0;
+  uint64_t drop_known = 0;
+  uint64_t db_err_known = 0;
+  uint64_t reg_err_known = 0;
+  uint64_t err_status_cycle = 0;
+  bool loc_known = false;
+  uint32_t loc_value = 0;
+  bool ue_irq_seen = false;
+
+  // power ports
+  bool previous_qreqn = true;
+  bool previous_bus_active = false;
+  bool power_sampled = false;
+
+  explicit Impl(const Geometry& g) : geometry(g) {
+    ce_count.events = &ce_events;
+    ue_count.events = &ue_events;
+    ce_status.events = &ce_events;
+    ue_status.events = &ue_events;
+    drop_count.events = &drop_events;
+    db_err_count.events = &db_err_events;
+    reg_err_count.events = &reg_err_events;
+
+    // a counter and its status bit count the same events
+    ce_count.known = ce_status.known = &ce_known;
+    ue_count.known = ue_status.known = &ue_known;
+    drop_count.known = &drop_known;
+    db_err_count.known = &db_err_known;
+    reg_err_count.known = &reg_err_known;
+    clear_state();
+  }
+
+  void clear_state() {
+    files.assign(geometry.files(), FileTrack{});
+    for (FileTrack& track : files) {
+      Config config;
+      track.configs.push_back(config);
+    }
+    ended.clear();
+    bound_checks.clear();
+    bank_starts.assign(geometry.num_banks, {});
+    bank_history.assign(geometry.num_banks, {});
+    bank_old_start.assign(geometry.num_banks, 0);
+    bank_last_start.assign(geometry.num_banks, 0);
+    bank_any_start.assign(geometry.num_banks, 0);
+    bank_open.assign(geometry.num_banks, 0);
+    doorbell = PortState{};
+    regport = PortState{};
+    err_ctrl = 0;
+    inject = 0;
+    inject_zero_seen = false;
+    bank_idle = cfg::BANK_IDLE_RESET;
+    bank_idle_history.assign(1, {0, cfg::BANK_IDLE_RESET});
+    sram_reads_clear = sram_writes_clear = OPEN;
+    injections.clear();
+    ce_events.clear();
+    ue_events.clear();
+    drop_events.clear();
+    db_err_events.clear();
+    reg_err_events.clear();
+    for (Tally* tally : {&ce_count, &ue_count, &ce_status, &ue_status, &drop_count,
+                         &db_err_count, &reg_err_count}) {
+      tally->clear_low = tally->clear_high = *tally->known = 0;
+    }
+    loc_known = false;
+    loc_value = 0;
+    ue_irq_seen = false;
+    first_handshake = OPEN;
+    last_init_zero = 0;
+    init_one_seen = false;
+  }
+
+  // reporting
+  void pass(const char* category) {
+    ++checks[category];
+    ++total_checks;
+  }
+
+  void fail(const char* category, const char* format, ...) {
+    ++checks[category];
+    ++total_checks;
+    ++failures[category];
+    ++total_failures;
+    if (messages >= max_messages || log == nullptr) return;
+    ++messages;
+    char text[1024];
+    va_list args;
+    va_start(args, format);
+    vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    fprintf(log, "scoreboard: %s: %s\n", category, text);
+  }
+
+  void check(bool ok, const char* category, const char* format, ...) {
+    if (ok) {
+      pass(category);
+      return;
+    }
+    ++checks[category];
+    ++total_checks;
+    ++failures[category];
+    ++total_failures;
+    if (messages >= max_messages || log == nullptr) return;
+    ++messages;
+    char text[1024];
+    va_list args;
+    va_start(args, format);
+    vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    fprintf(log, "scoreboard: %s: %s\n", category, text);
+  }
+
+  uint64_t earliest_ready() const {
+    if (!reset_seen || in_reset) return 0;
+    return release_cycle + geometry.rows_per_bank() - 2;
+  }
+
+  uint64_t init_end_bound() const { return release_cycle + geometry.rows_per_bank() + INIT_SLACK; }
+
+  void handshake(uint64_t cycle, const char* what) {
+    ++handshakes_this_cycle;
+    handshake_cycle = cycle;
+    last_accept = cycle;
+    if (first_handshake == OPEN) first_handshake = cycle;
+    if (!reset_seen) {
+      fail("reset", "%s handshake at cycle %" PRIu64 " before any reset", what, cycle);
+      return;
+    }
+    check(!in_reset && cycle >= earliest_ready(), "init",
+          "%s handshake at cycle %" PRIu64
+          " before initialization can end (reset released at %" PRIu64 ")",
+          what, cycle, release_cycle);
+    check(cycle > last_init_zero || last_init_zero == 0, "init",
+          "%s handshake at cycle %" PRIu64 " although STATUS.INIT_DONE read 0 at cycle %" PRIu64,
+          what,
+          cycle, last_init_zero);
+  }
+
+  // operations
+  Op* find_op(FileTrack& track, uint64_t uid) {
+    for (Op& op : track.ops)
+      if (op.uid == uid) return &op;
+    return nullptr;
+  }
+
+  uint64_t create_op(unsigned file, const FileOp& fop, Chain chain, uint64_t start,
+                     uint64_t earliest) {
+    FileTrack& track = files[file];
+    Op op;
+    op.uid = next_uid++;
+    op.op = fop;
+    op.chain = chain;
+    op.start = start;
+    op.earliest = earliest;
+    if (chain == Chain::Doorbell) op.seq = ++track.doorbell_seq;
+    if (chain == Chain::RegWrite) op.seq = ++track.write_seq;
+    const unsigned bank = geometry.bank_of(file);
+    // the injection lands on the first write of the bank, so only operations
+    // close behind that one can hold the flipped row
+    for (unsigned i = 0; i < injections.size(); ++i) {
+      InjectRecord& record = injections[i];
+      if (record.cancelled || record.injection.bank != bank || start < record.arm_cycle) continue;
+      if (record.landed && start > record.stop_cycle) continue;
+      if (record.first_write != OPEN && start > record.first_write + LANDING_WINDOW) continue;
+      if (record.first_write == OPEN && writes_row(fop.kind)) record.first_write = start;
+      op.injections.push_back(i);
+    }
+
+    // isolated operations get a line bound check
+    bool agree = true;
+    const bool before = track.configs.front().deliverable;
+    for (const Config& config : track.configs) agree = agree && config.deliverable == before;
+    bool port_quiet = regport.reads.empty();
+    if (chain == Chain::Doorbell) port_quiet = doorbell.writes.size() <= 1;
+    if (chain == Chain::RegWrite) port_quiet = port_quiet && regport.writes.size() <= 1;
+    if (chain == Chain::RegRead) port_quiet = port_quiet && regport.writes.empty();
+    if (agree && track.ops.empty() && port_quiet) {
+      BoundCheck bound;
+      bound.file = file;
+      bound.uid = op.uid;
+      bound.start = start;
+      bound.doorbell = chain == Chain::Doorbell;
+      bound.before = before;
+      bound_checks.push_back(bound);
+    }
+
+    bank_starts[bank].push_back(BankStart{start, op.uid, file, fop});
+    if (touches_sram(fop.kind)) bank_last_start[bank] = start;
+    ++bank_open[bank];
+    bank_any_start[bank] = start;
+    last_op_start = start;
+    track.ops.push_back(op);
+    return op.uid;
+  }
+
+  // A beat of a write burst may execute once its own data has arrived, so one
+  // write follows another only when it started after that one was answered.
+  static bool must_precede(const Op& first, const Op& second) {
+    if (first.uid == second.uid) return false;
+    if (first.end != OPEN && first.end < second.earliest) return true;
+    if (first.chain != second.chain || first.seq >= second.seq) return false;
+    if (second.chain == Chain::RegWrite) return true;
+    return second.chain == Chain::Doorbell && first.op.data == second.op.data;
+  }
+
+  // file registers and TOP are answered without the SRAM
+  static bool touches_sram(OpKind kind) {
+    switch (kind) {
+      case OpKind::Top:
+      case OpKind::ReadThreshold:
+      case OpKind::ReadDeliver:
+      case OpKind::WriteThreshold:
+      case OpKind::WriteDeliver:
+      case OpKind::Complete:
+        return false;
+      default:
+        return true;
+    }
+  }
+
+  static bool writes_row(OpKind kind) {
+    switch (kind) {
+      case OpKind::ReadPend:
+      case OpKind::ReadEn:
+      case OpKind::Top:
+      case OpKind::ReadThreshold:
+      case OpKind::ReadDeliver:
+      case OpKind::WriteThreshold:
+      case OpKind::WriteDeliver:
+      case OpKind::Complete:
+        return false;
+      default:
+        return true;
+    }
+  }
+
+  bool preds_done(const FileTrack& track, const Op& op, const std::vector<uint64_t>& done) const {
+    for (const Op& other : track.ops) {
+      if (op_is_read(other.op.kind) || contains(done, other.uid)) continue;
+      if (must_precede(other, op)) return false;
+    }
+    return true;
+  }
+
+  // A set that the read's result shows it did not need, and that commutes with
+  // every other open write, is left for after the read. This keeps a storm of
+  // doorbells racing one claim from multiplying the allowed states.
+  static bool set_deferrable(const Op& set, const Op& read) {
+    if (set.op.kind != OpKind::Set) return false;
+    const uint64_t identity = set.op.data;
+    switch (read.op.kind) {
+      case OpKind::Claim:
+      case OpKind::Top:
+        return identity != (read.result & 0x3FF);
+      case OpKind::ReadPend:
+      case OpKind::Take:
+        return identity / 64 != read.op.word || !((read.result >> (identity % 64)) & 1);
+      default:
+        return true;
+    }
+  }
+
+  std::vector<bool> deferred_sets(const std::vector<const Op*>& writes, const Op& read) const {
+    std::vector<bool> deferred(writes.size(), false);
+    for (size_t i = 0; i < writes.size(); ++i) {
+      const Op& write = *writes[i];
+      if (write.end != OPEN && write.end < read.start) continue;
+      if (!set_deferrable(write, read)) continue;
+      bool commutes = true;
+      for (const Op* other : writes)
+        if (other != &write && !same_resource_commutes(write.op, other->op)) commutes = false;
+      deferred[i] = commutes;
+    }
+    return deferred;
+  }
+
+  void mark_state(FileTrack& track, bool deliverable, uint64_t cycle) {
+    if (deliverable)
+      track.last_maybe_on = cycle;
+    else
+      track.last_maybe_off = cycle;
+  }
+
+  struct Node {
+    Config config;
+    uint64_t last = 0;
+  };
+
+  struct NodeKey {
+    size_t operator()(const Node& node) const { return ConfigKey{}(node.config) ^ node.last; }
+  };
+  struct NodeEqual {
+    bool operator()(const Node& a, const Node& b) const {
+      return a.last == b.last && ConfigEqual{}(a.config, b.config);
+    }
+  };
+
+  // apply one operation in a search node, with the repair alternatives of any
+  // double-bit injection that can have landed in this file
+  void apply_in_node(unsigned file, const Op& op, const Node& node, uint64_t* result,
+                     std::vector<Node>& out) {
+    Node next = node;
+    const FileState before = node.config.state;
+    const uint64_t value = apply_op(next.config.state, file, op.op, geometry);
+    if (result != nullptr) *result = value;
+    next.last = op.uid;
+    if (!op_is_read(op.op.kind)) insert_sorted(next.config.done, op.uid);
+    for (unsigned index : op.injections) {
+      InjectRecord& record = injections[index];
+      for (unsigned word = 0; word < geometry.words(); ++word) {
+        if (!op_touches_word(op.op, word, before, geometry)) continue;
+        record.rows.insert(geometry.row_of(file, word));
+        record.words[file] |= 1u << word;
+      }
+    }
+    out.push_back(next);
+    add_repairs(file, next, out);
+
+    // A claim that finds a double-bit error in the word of its identity returns
+    // the identity it selected before the read and clears it in the repaired word.
+    const unsigned claimed = static_cast<unsigned>(value & 0x3FF);
+    if (op.op.kind != OpKind::Claim || claimed == 0) return;
+    const unsigned word = claimed / 64;
+    for (unsigned index = 0; index < injections.size(); ++index) {
+      const InjectRecord& record = injections[index];
+      if (!record.injection.pend_double() || record.cancelled || record.resolved) continue;
+      if (node.config.repaired & (uint64_t{1} << index)) continue;
+      auto found = record.words.find(file);
+      const bool candidate =
+          (record.any_row && record.injection.bank == geometry.bank_of(file)) ||
+          (found != record.words.end() && (found->second >> word) & 1);
+      if (!candidate) continue;
+      Node inside = next;
+      inside.config.state.pending[word] = repaired_pending(word) & ~(uint64_t{1} << (claimed % 64));
+      inside.config.repaired |= uint64_t{1} << index;
+      out.push_back(inside);
+    }
+  }
+
+  void add_repairs(unsigned file, const Node& node, std::vector<Node>& out) {
+    for (unsigned index = 0; index < injections.size(); ++index) {
+      const InjectRecord& record = injections[index];
+      const bool pend = record.injection.pend_double();
+      const bool en = record.injection.en_double();
+      if ((!pend && !en) || record.cancelled || record.resolved) continue;
+      if (node.config.repaired & (uint64_t{1} << index)) continue;
+      uint32_t mask = 0;
+      if (record.any_row && record.injection.bank == geometry.bank_of(file))
+        mask = (1u << geometry.words()) - 1;
+      auto found = record.words.find(file);
+      if (found != record.words.end()) mask |= found->second;
+      for (unsigned word = 0; word < geometry.words(); ++word) {
+        if (!(mask & (1u << word))) continue;
+        Node repaired = node;
+        if (pend) repaired.config.state.pending[word] = repaired_pending(word);
+        if (en) repaired.config.state.enable[word] = REPAIRED_ENABLE;
+        repaired.config.repaired |= uint64_t{1} << index;
+        out.push_back(repaired);
+      }
+    }
+  }
+
+  // Search the orders of the open writes. With a read target, every node at
+  // which the read may execute yields a result; without one, the nodes where
+  // every write of the settled set has executed are kept.
+  struct Outcome {
+    Config config;
+    uint64_t result;
+  };
+
+  std::vector<Outcome> explore(unsigned file, const Op* read, const std::vector<uint64_t>& settled,
+                               uint64_t cycle) {
+    FileTrack& track = files[file];
+    std::vector<Outcome> outcomes;
+    std::unordered_set<Node, NodeKey, NodeEqual> visited;
+    std::vector<Node> stack;
+    for (const Config& config : track.configs) stack.push_back(Node{config, 0});
+    std::vector<const Op*> writes;
+    for (const Op& op : track.ops)
+      if (!op_is_read(op.op.kind)) writes.push_back(&op);
+    std::vector<bool> deferred(writes.size(), false);
+    if (read != nullptr) {
+      deferred = deferred_sets(writes, *read);
+    } else {
+      // an unsettled write can still go ahead of the settled ones unless it commutes
+      for (size_t i = 0; i < writes.size(); ++i) {
+        if (contains(settled, writes[i]->uid)) continue;
+        bool commutes = true;
+        for (const Op* other : writes)
+          if (other != writes[i] && !same_resource_commutes(writes[i]->op, other->op))
+            commutes = false;
+        deferred[i] = commutes;
+      }
+    }
+
+    while (!stack.empty()) {
+      Node node = std::move(stack.back());
+      stack.pop_back();
+      if (!visited.insert(node).second) continue;
+      if (visited.size() > MAX_NODES) {
+        if (!capacity_exceeded)
+          fail("capacity", "file %u: more than %zu orders to search at cycle %" PRIu64, file,
+               MAX_NODES, cycle);
+        capacity_exceeded = true;
+        break;
+      }
+      mark_state(track, is_deliverable(node.config.state, geometry), cycle);
+
+      // goal
+      if (read != nullptr) {
+        bool ready = true;
+        for (const Op* write : writes) {
+          if (write->end != OPEN && write->end < read->start &&
+              !contains(node.config.done, write->uid))
+            ready = false;
+        }
+        if (ready) {
+          std::vector<Node> after;
+          uint64_t result = 0;
+          apply_in_node(file, *read, node, &result, after);
+          for (Node& done : after) outcomes.push_back(Outcome{done.config, result});
+        }
+      } else {
+        bool ready = true;
+        for (uint64_t uid : settled) ready = ready && contains(node.config.done, uid);
+        if (ready) {
+          outcomes.push_back(Outcome{node.config, 0});
+          continue;
+        }
+      }
+
+      // expansions, skipping the second order of two commuting writes; a
+      // deferred set only runs as the predecessor of another write
+      const Op* last = nullptr;
+      for (const Op* write : writes)
+        if (write->uid == node.last) last = write;
+      for (size_t index = 0; index < writes.size(); ++index) {
+        const Op* write = writes[index];
+        if (deferred[index] || contains(node.config.done, write->uid)) continue;
+        const bool swapped = last != nullptr && write->uid < last->uid;
+        if (swapped && same_resource_commutes(last->op, write->op)) continue;
+        std::vector<size_t> steps;
+        if (!closure(writes, deferred, index, node.config.done, steps)) continue;
+        std::vector<Node> next{node};
+        for (size_t step : steps) {
+          std::vector<Node> after;
+          for (const Node& each : next) apply_in_node(file, *writes[step], each, nullptr, after);
+          next = std::move(after);
+        }
+        for (Node& child : next) {
+          child.last = write->uid;
+          stack.push_back(std::move(child));
+        }
+      }
+    }
+    return outcomes;
+  }
+
+  // the write at index with the deferred sets it needs first, in uid order
+  bool closure(const std::vector<const Op*>& writes, const std::vector<bool>& deferred,
+               size_t index, const std::vector<uint64_t>& done, std::vector<size_t>& steps) const {
+    std::vector<bool> need(writes.size(), false);
+    need[index] = true;
+    for (bool changed = true; changed;) {
+      changed = false;
+      for (size_t i = 0; i < writes.size(); ++i) {
+        if (need[i] || contains(done, writes[i]->uid)) continue;
+        bool required = false;
+        for (size_t j = 0; j < writes.size() && !required; ++j)
+          required = need[j] && must_precede(*writes[i], *writes[j]);
+        if (!required) continue;
+        if (!deferred[i]) return false;
+        need[i] = true;
+        changed = true;
+      }
+    }
+    for (size_t i = 0; i < writes.size(); ++i)
+      if (need[i]) steps.push_back(i);
+    std::sort(steps.begin(), steps.end(),
+              [&](size_t a, size_t b) { return writes[a]->uid < writes[b]->uid; });
+    return true;
+  }
+
+  void store_configs(FileTrack& track, std::vector<Config>&& configs, unsigned file,
+                     uint64_t cycle) {
+    std::unordered_set<Config, ConfigKey, ConfigEqual> unique;
+    track.configs.clear();
+    for (Config& config : configs) {
+      if (!unique.insert(config).second) continue;
+      config.deliverable = is_deliverable(config.state, geometry);
+      track.configs.push_back(config);
+    }
+    if (track.configs.size() > MAX_CONFIGS) {
+      if (!capacity_exceeded)
+        fail("capacity", "file %u: %zu allowed states at cycle %" PRIu64, file,
+             track.configs.size(), cycle);
+      capacity_exceeded = true;
+      track.configs.resize(MAX_CONFIGS);
+    }
+  }
+
+  void retire(unsigned file) {
+    FileTrack& track = files[file];
+    std::vector<Op> kept;
+    for (Op& op : track.ops) {
+      bool everywhere = !op_is_read(op.op.kind);
+      for (const Config& config : track.configs)
+        everywhere = everywhere && contains(config.done, op.uid);
+      if (!everywhere) {
+        kept.push_back(std::move(op));
+        continue;
+      }
+      for (Config& config : track.configs) {
+        auto it = std::lower_bound(config.done.begin(), config.done.end(), op.uid);
+        config.done.erase(it);
+      }
+      release_op(file);
+    }
+    track.ops = std::move(kept);
+  }
+
+  // An operation has surely reached its bank once it is answered, and the bank
+  // was busy with it at some point after its start.
+  void note_answered(unsigned file, const Op& op) {
+    if (!touches_sram(op.op.kind)) return;
+    const unsigned bank = geometry.bank_of(file);
+    auto& history = bank_history[bank];
+    history.push_back({op.end, op.start});
+    while (history.size() > 1 && history.front().first + BANK_HISTORY < op.end) {
+      bank_old_start[bank] = std::max(bank_old_start[bank], history.front().second);
+      history.pop_front();
+    }
+  }
+
+  void release_op(unsigned file) {
+    const unsigned bank = geometry.bank_of(file);
+    if (bank_open[bank] > 0) --bank_open[bank];
+  }
+
+  void resolve_injections(unsigned file, uint64_t cycle) {
+    FileTrack& track = files[file];
+    for (unsigned index = 0; index < injections.size(); ++index) {
+      InjectRecord& record = injections[index];
+      if (record.resolved || track.configs.empty()) continue;
+      bool all = true;
+      for (const Config& config : track.configs)
+        all = all && (config.repaired & (uint64_t{1} << index));
+      if (!all) continue;
+      record.resolved = true;
+      record.landed = true;
+      if (record.ue_event != SIZE_MAX) ue_events[record.ue_event].last = cycle;
+      for (unsigned other = 0; other < files.size(); ++other) {
+        if (other == file) continue;
+        FileTrack& elsewhere = files[other];
+        std::vector<Config> kept;
+        for (const Config& config : elsewhere.configs)
+          if (!(config.repaired & (uint64_t{1} << index))) kept.push_back(config);
+        if (!kept.empty() && kept.size() != elsewhere.configs.size())
+          elsewhere.configs = std::move(kept);
+      }
+    }
+  }
+
+  std::string describe(uint64_t value) const {
+    char text[32];
+    snprintf(text, sizeof text, "0x%" PRIx64, value);
+    return text;
+  }
+
+  void finish_read(unsigned file, uint64_t uid, uint64_t cycle) {
+    FileTrack& track = files[file];
+    Op* op = find_op(track, uid);
+    if (op == nullptr) return;
+    const Op read = *op;
+    std::vector<Outcome> outcomes = explore(file, &read, {}, cycle);
+    std::vector<Config> matching;
+    std::set<uint64_t> allowed;
+    for (Outcome& outcome : outcomes) {
+      allowed.insert(outcome.result);
+      if (outcome.result == read.result) matching.push_back(outcome.config);
+    }
+
+    if (!matching.empty()) {
+      pass("read data");
+      store_configs(track, std::move(matching), file, cycle);
+    } else {
+      std::string list;
+      for (uint64_t value : allowed) {
+        if (list.size() > 80) {
+          list += " ...";
+          break;
+        }
+        list += (list.empty() ? "" : " ") + describe(value);
+      }
+      fail("read data", "file %u %s word %u at cycle %" PRIu64 " (address at %" PRIu64
+                        "): read 0x%" PRIx64 ", allowed %s",
+           file, op_name(read.op.kind), read.op.word, cycle, read.start, read.result,
+           list.empty() ? "none" : list.c_str());
+      if (!outcomes.empty()) {
+        Config config = outcomes.front().config;
+        recover(file, read, outcomes.front().result, config);
+        store_configs(track, {config}, file, cycle);
+      }
+    }
+
+    track.ops.erase(std::remove_if(track.ops.begin(), track.ops.end(),
+                                   [uid](const Op& each) { return each.uid == uid; }),
+                    track.ops.end());
+    release_op(file);
+    resolve_injections(file, cycle);
+    retire(file);
+  }
+
+  // continue from the design's value after a mismatch, to avoid a cascade
+  void recover(unsigned file, const Op& read, uint64_t expected, Config& config) {
+    FileState& state = config.state;
+    switch (read.op.kind) {
+      case OpKind::Claim: {
+        const unsigned want = static_cast<unsigned>(expected & 0x3FF);
+        const unsigned seen = static_cast<unsigned>(read.result & 0x3FF);
+        if (want != 0) state.pending[want / 64] |= uint64_t{1} << (want % 64);
+        if (seen != 0 && seen < geometry.num_ids && (read.result >> CLAIM_FILE_LSB) == file)
+          state.pending[seen / 64] &= ~(uint64_t{1} << (seen % 64));
+        break;
+      }
+      case OpKind::ReadPend:
+        state.pending[read.op.word] = read.result;
+        break;
+      case OpKind::ReadEn:
+        state.enable[read.op.word] = read.result;
+        break;
+      case OpKind::ReadThreshold:
+        state.threshold = static_cast<uint32_t>(read.result & 0x3FF);
+        break;
+      case OpKind::ReadDeliver:
+        state.deliver = (read.result & 1) != 0;
+        break;
+      default:
+        break;
+    }
+  }
+
+  void fold(unsigned file, uint64_t cycle) {
+    FileTrack& track = files[file];
+    if (track.partial_writes != 0) return;
+    uint64_t horizon = cycle + 1;
+    for (const Op& op : track.ops)
+      if (op_is_read(op.op.kind)) horizon = std::min(horizon, op.start);
+    std::vector<uint64_t> settled;
+    for (const Op& op : track.ops) {
+      if (op_is_read(op.op.kind)) continue;
+      bool in_all = true;
+      for (const Config& config : track.configs) in_all = in_all && contains(config.done, op.uid);
+      if (in_all) continue;
+      if (op.end != OPEN && op.end < horizon) settled.push_back(op.uid);
+    }
+    if (settled.empty()) return;
+    std::sort(settled.begin(), settled.end());
+    std::vector<Outcome> outcomes = explore(file, nullptr, settled, cycle);
+    std::vector<Config> configs;
+    for (Outcome& outcome : outcomes) configs.push_back(std::move(outcome.config));
+    if (configs.empty()) return;
+    store_configs(track, std::move(configs), file, cycle);
+    retire(file);
+  }
+
+  // transactions
+  void finalize_write(Port port, WriteTxn& txn, uint64_t cycle) {
+    txn.complete = true;
+    if (txn.partial_file != UINT32_MAX) --files[txn.partial_file].partial_writes;
+    const bool is_doorbell = port == Port::Doorbell;
+    txn.decode = is_doorbell ? decode_doorbell_write(txn.aw, txn.beats, geometry)
+                             : decode_register_write(txn.aw, txn.beats, geometry);
+    if (txn.decode.counted_error) {
+      auto& events = is_doorbell ? db_err_events : reg_err_events;
+      txn.event = events.size();
+      events.push_back(Event{cycle, OPEN, COUNT_LAG});
+    }
+    if (txn.decode.dropped) {
+      txn.drop_event = drop_events.size();
+      drop_events.push_back(Event{cycle, cycle, COUNT_LAG});
+    }
+    for (const FileOp& op : txn.decode.ops) {
+      const uint64_t arrived = op.beat < txn.beat_cycles.size() ? txn.beat_cycles[op.beat] : cycle;
+      txn.uids.push_back(create_op(txn.decode.file, op,
+                                   is_doorbell ? Chain::Doorbell : Chain::RegWrite, cycle,
+                                   std::max(arrived, txn.aw_cycle)));
+    }
+  }
+
+  // Beats of a burst whose last data is still to come may already have run.
+  // Writes of its file are not folded meanwhile, to keep both orders open.
+  void mark_partial(WriteTxn& txn) {
+    if (txn.partial_file != UINT32_MAX || txn.aw.addr >= geometry.decoded_bytes()) return;
+    txn.partial_file = txn.aw.addr / PAGE_BYTES;
+    ++files[txn.partial_file].partial_writes;
+  }
+
+  PortState& port_state(Port port) { return port == Port::Doorbell ? doorbell : regport; }
+  const char* port_name(Port port) const {
+    return port == Port::Doorbell ? "doorbell" : "register";
+  }
+
+  void on_aw(Port port, uint64_t cycle, uint32_t id, const AddrPhase& phase) {
+    handshake(cycle, "AW");
+    PortState& state = port_state(port);
+    WriteTxn txn;
+    txn.id = id;
+    txn.aw = phase;
+    txn.aw_cycle = cycle;
+    txn.last_w_cycle = cycle;
+    while (txn.beats.size() < phase.len + 1u && !state.early_beats.empty()) {
+      txn.beats.push_back(state.early_beats.front().first);
+      txn.beat_cycles.push_back(state.early_beats.front().second);
+      txn.last_w_cycle = std::max(cycle, state.early_beats.front().second);
+      state.early_beats.pop_front();
+    }
+    state.writes.push_back(txn);
+    if (!state.writes.back().beats.empty()) mark_partial(state.writes.back());
+    const unsigned limit = port == Port::Doorbell ? DOORBELL_OUTSTANDING : REGISTER_OUTSTANDING;
+    check(state.writes.size() <= limit, "outstanding",
+          "%s port accepted write %zu without a response at cycle %" PRIu64, port_name(port),
+          state.writes.size(), cycle);
+    WriteTxn& stored = state.writes.back();
+    if (stored.beats.size() == phase.len + 1u) finalize_write(port, stored, cycle);
+  }
+
+  void on_w(Port port, uint64_t cycle, uint64_t data, uint32_t strb) {
+    handshake(cycle, "W");
+    PortState& state = port_state(port);
+    for (WriteTxn& txn : state.writes) {
+      if (txn.complete) continue;
+      txn.beats.push_back(WriteBeat{data, strb});
+      txn.beat_cycles.push_back(cycle);
+      txn.last_w_cycle = cycle;
+      mark_partial(txn);
+
+      // a beat may run before the burst is complete
+      if (txn.aw.addr < geometry.decoded_bytes())
+        bank_any_start[geometry.bank_of(txn.aw.addr / PAGE_BYTES)] = cycle;
+      if (txn.beats.size() == txn.aw.len + 1u) finalize_write(port, txn, cycle);
+      return;
+    }
+    state.early_beats.push_back({WriteBeat{data, strb}, cycle});
+  }
+
+  void on_b(Port port, uint64_t cycle, uint32_t id, unsigned resp) {
+    PortState& state = port_state(port);
+    if (state.writes.empty() || !state.writes.front().complete) {
+      fail("response order",
+           "%s port B (id 0x%x) at cycle %" PRIu64 " with no write waiting for one",
+           port_name(port), id, cycle);
+      return;
+    }
+    WriteTxn txn = std::move(state.writes.front());
+    state.writes.pop_front();
+    check(txn.id == id, "response id", "%s port B id 0x%x at cycle %" PRIu64 ", expected 0x%x",
+          port_name(port), id, cycle, txn.id);
+    check(resp == static_cast<unsigned>(txn.decode.resp), "response code",
+          "%s port write to 0x%08x (len %u size %u burst %u) answered %s at cycle %" PRIu64
+          ", expected %s",
+          port_name(port), txn.aw.addr, txn.aw.len, txn.aw.size, txn.aw.burst,
+          resp_name(static_cast<Resp>(resp & 3)), cycle, resp_name(txn.decode.resp));
+    if (txn.event != SIZE_MAX)
+      (port == Port::Doorbell ? db_err_events : reg_err_events)[txn.event].last = cycle;
+    FileTrack& track = files[txn.decode.file % files.size()];
+    for (uint64_t uid : txn.uids) {
+      Op* op = find_op(track, uid);
+      if (op == nullptr) continue;
+      op->end = cycle;
+      note_answered(txn.decode.file, *op);
+    }
+  }
+
+  void on_ar(Port port, uint64_t cycle, uint32_t id, const AddrPhase& phase) {
+    handshake(cycle, "AR");
+    PortState& state = port_state(port);
+    ReadTxn txn;
+    txn.id = id;
+    txn.ar = phase;
+    txn.cycle = cycle;
+    txn.decode = port == Port::Doorbell ? decode_doorbell_read(phase, geometry)
+                                        : decode_register_read(phase, geometry);
+    if (txn.decode.counted_error) {
+      auto& events = port == Port::Doorbell ? db_err_events : reg_err_events;
+      txn.event = events.size();
+      events.push_back(Event{cycle, OPEN, COUNT_LAG});
+    }
+    for (const FileOp& op : txn.decode.ops)
+      txn.uids.push_back(create_op(txn.decode.file, op, Chain::RegRead, cycle, cycle));
+    state.reads.push_back(txn);
+    if (port == Port::Register)
+      check(state.reads.size() <= REGISTER_OUTSTANDING, "outstanding",
+            "register port accepted read %zu without its data at cycle %" PRIu64,
+            state.reads.size(), cycle);
+  }
+
+  void on_r(Port port, uint64_t cycle, uint32_t id, uint64_t data, unsigned resp, bool last) {
+    PortState& state = port_state(port);
+    if (state.reads.empty()) {
+      fail("response order", "%s port R (id 0x%x) at cycle %" PRIu64 " with no read open",
+           port_name(port), id, cycle);
+      return;
+    }
+    ReadTxn& txn = state.reads.front();
+    const unsigned beat = txn.beat++;
+    const bool final_beat = beat + 1 == txn.decode.beats;
+    check(txn.id == id, "response id", "%s port R id 0x%x at cycle %" PRIu64 ", expected 0x%x",
+          port_name(port), id, cycle, txn.id);
+    check(resp == static_cast<unsigned>(txn.decode.resp), "response code",
+          "%s port read of 0x%08x (len %u size %u burst %u) beat %u answered %s at cycle %" PRIu64
+          ", expected %s",
+          port_name(port), txn.ar.addr, txn.ar.len, txn.ar.size, txn.ar.burst, beat,
+          resp_name(static_cast<Resp>(resp & 3)), cycle, resp_name(txn.decode.resp));
+    check(last == final_beat, "rlast", "%s port R beat %u of %u at cycle %" PRIu64 " has rlast %d",
+          port_name(port), beat, txn.decode.beats, cycle, last);
+    if (txn.decode.counted_error) {
+      check(data == 0, "read data", "%s port erroneous read of 0x%08x returned 0x%" PRIx64,
+            port_name(port), txn.ar.addr, data);
+    } else if (beat < txn.uids.size()) {
+      const unsigned file = txn.decode.file;
+      Op* op = find_op(files[file], txn.uids[beat]);
+      if (op != nullptr) {
+        // a 4-byte read defines byte lanes 3:0 only
+        const bool narrow = txn.ar.size == 2;
+        op->end = cycle;
+        op->result = narrow ? data & 0xFFFFFFFFull : data;
+        note_answered(file, *op);
+        ended.push_back(Ended{file, op->uid});
+      }
+    }
+    if (final_beat) {
+      if (txn.event != SIZE_MAX)
+        (port == Port::Doorbell ? db_err_events : reg_err_events)[txn.event].last = cycle;
+      state.reads.pop_front();
+    }
+  }
+
+  // configuration port
+  void check_tally(Tally& tally, uint64_t cycle, uint64_t value, const char* name) {
+    const uint64_t low = tally.low(cycle);
+    const uint64_t high = tally.high(cycle);
+    const bool ok = value >= low && value <= high;
+    check(ok, "config", "%s read %" PRIu64 " at cycle %" PRIu64 ", allowed %" PRIu64 " to %" PRIu64,
+          name, value, cycle, low, high);
+    if (ok) tally.observe(value);
+  }
+
+  bool loc_possible(const ErrLoc& loc) const {
+    if (loc.bank >= geometry.num_banks || loc.row >= geometry.rows_per_bank()) return false;
+    for (const InjectRecord& record : injections) {
+      if (record.cancelled || record.injection.bank != loc.bank) continue;
+      const unsigned flips =
+          loc.enable_word ? record.injection.en_flips : record.injection.pend_flips;
+      if (flips == 0 || (flips == 2) != loc.double_bit) continue;
+      if (loc.enable_word && record.injection.pend_flips != 0) continue;
+      if (record.any_row || record.rows.count(loc.row)) return true;
+    }
+    return false;
+  }
+
+  void on_apb(uint64_t cycle, bool write, uint32_t addr, uint32_t wdata, uint32_t rdata,
+              bool slverr) {
+    if (!reset_seen || in_reset) {
+      fail("config", "APB transfer at cycle %" PRIu64 " outside operation", cycle);
+      return;
+    }
+    const bool mapped = cfg_is_mapped(addr);
+    check(slverr == !mapped, "config", "APB %s of 0x%04x at cycle %" PRIu64 ": PSLVERR %d",
+          write ? "write" : "read", addr, cycle, slverr);
+    if (!mapped) {
+      if (!write)
+        check(rdata == 0, "config", "unmapped APB read of 0x%04x returned 0x%08x", addr, rdata);
+      return;
+    }
+    if (write)
+      apb_write(cycle, addr, wdata);
+    else
+      apb_read(cycle, addr, rdata);
+  }
+
+  void apb_write(uint64_t cycle, uint32_t addr, uint32_t data) {
+    switch (addr) {
+      case cfg::ERR_CTRL:
+        err_ctrl = data & 1;
+        err_ctrl_cycle = cycle;
+        break;
+      case cfg::ERR_STATUS:
+        if (data & 1) ce_status.clear(cycle);
+        if (data & 2) {
+          ue_status.clear(cycle);
+          ue_irq_seen = false;
+        }
+        if (data & 3) loc_known = false;
+        err_status_cycle = cycle;
+        break;
+      case cfg::ERR_CE_COUNT:
+        ce_count.clear(cycle);
+        break;
+      case cfg::ERR_UE_COUNT:
+        ue_count.clear(cycle);
+        break;
+      case cfg::DB_DROP_COUNT:
+        drop_count.clear(cycle);
+        break;
+      case cfg::DB_ERR_COUNT:
+        db_err_count.clear(cycle);
+        break;
+      case cfg::REG_ERR_COUNT:
+        reg_err_count.clear(cycle);
+        break;
+      case cfg::INJECT:
+        arm(cycle, data);
+        break;
+      case cfg::BANK_IDLE:
+        bank_idle = data & 0xFF;
+        bank_idle_history.push_back({cycle, bank_idle});
+        break;
+      case cfg::SRAM_READS:
+        sram_reads_clear = cycle;
+        break;
+      case cfg::SRAM_WRITES:
+        sram_writes_clear = cycle;
+        break;
+      default:
+        break;
+    }
+  }
+
+  void arm(uint64_t cycle, uint32_t data) {
+    const bool was_armed = (inject & 0x80000000u) && !inject_zero_seen;
+    inject = data & cfg_write_mask(cfg::INJECT);
+    inject_zero_seen = false;
+    if (was_armed && !injections.empty()) injections.back().stop_cycle = cycle;
+    if (!(inject & 0x80000000u)) return;
+    const Injection injection = Injection::from_register(inject);
+    if (injection.bank >= geometry.num_banks || !injection.any()) return;
+    if (injections.size() >= MAX_INJECTIONS) {
+      fail("capacity", "more than %u injections since reset", MAX_INJECTIONS);
+      return;
+    }
+    InjectRecord record;
+    record.injection = injection;
+    record.arm_cycle = cycle;
+    record.any_row = cycle < init_end_bound();
+
+    // operations still queued in the bank when it is armed can take the flip
+    for (const BankStart& start : bank_starts[injection.bank]) {
+      if (start.start + QUEUED_WINDOW < cycle) continue;
+      const FileState& state = files[start.file].configs.front().state;
+      for (unsigned word = 0; word < geometry.words(); ++word) {
+        const bool touched =
+            start.op.kind == OpKind::Claim || op_touches_word(start.op, word, state, geometry);
+        if (!touched) continue;
+        record.rows.insert(geometry.row_of(start.file, word));
+        record.words[start.file] |= 1u << word;
+      }
+    }
+    const unsigned singles = (injection.pend_single() ? 1 : 0) + (injection.en_single() ? 1 : 0);
+    for (unsigned i = 0; i < singles; ++i) ce_events.push_back(Event{cycle, OPEN, ERROR_LAG});
+    if (injection.pend_double() || injection.en_double()) {
+      record.ue_event = ue_events.size();
+      ue_events.push_back(Event{cycle, OPEN, ERROR_LAG});
+    }
+    injections.push_back(record);
+  }
+
+  void apb_read(uint64_t cycle, uint32_t addr, uint32_t value) {
+    switch (addr) {
+      case cfg::ID:
+        check(value == cfg::ID_VALUE, "config", "ID read 0x%08x", value);
+        break;
+      case cfg::STATUS: {
+        const bool done = value & 1;
+        check((value & ~1u) == 0, "config", "STATUS read 0x%08x", value);
+        if (done) {
+          check(cycle >= earliest_ready(), "init",
+                "STATUS.INIT_DONE read 1 at cycle %" PRIu64 ", reset released at %" PRIu64, cycle,
+                release_cycle);
+          init_one_seen = true;
+        } else {
+          check(cycle <= init_end_bound() + 2 && !init_one_seen && first_handshake == OPEN, "init",
+                "STATUS.INIT_DONE read 0 at cycle %" PRIu64 ", reset released at %" PRIu64, cycle,
+                release_cycle);
+          last_init_zero = cycle;
+        }
+        break;
+      }
+      case cfg::ERR_CTRL:
+        check(value == err_ctrl, "config", "ERR_CTRL read 0x%08x, expected 0x%08x", value, err_ctrl);
+        break;
+      case cfg::ERR_STATUS: {
+        check((value & ~3u) == 0, "config", "ERR_STATUS read 0x%08x", value);
+        const bool ce = value & 1;
+        const bool ue = value & 2;
+        check(ce ? ce_status.high(cycle) > 0 : ce_status.low(cycle) == 0, "memory error",
+              "ERR_STATUS.CE read %d at cycle %" PRIu64, ce, cycle);
+        check(ue ? ue_status.high(cycle) > 0 : ue_status.low(cycle) == 0, "memory error",
+              "ERR_STATUS.UE read %d at cycle %" PRIu64, ue, cycle);
+        if (ce && ce_status.high(cycle) > 0) ce_status.observe(1);
+        if (ue && ue_status.high(cycle) > 0) ue_status.observe(1);
+        break;
+      }
+      case cfg::ERR_LOC: {
+        const ErrLoc loc = ErrLoc::from_register(value);
+        const bool any_possible = ce_status.high(cycle) > 0 || ue_status.high(cycle) > 0;
+        const bool any_known = ce_status.low(cycle) > 0 || ue_status.low(cycle) > 0;
+        check((value & 0x7FFF8000u) == 0, "memory error", "ERR_LOC read 0x%08x", value);
+        if (!loc.valid) {
+          check(value == 0 && !any_known && !loc_known, "memory error",
+                "ERR_LOC read 0x%08x at cycle %" PRIu64 " while an error is recorded", value, cycle);
+          break;
+        }
+        check(any_possible, "memory error", "ERR_LOC valid (0x%08x) at cycle %" PRIu64
+              " with no error possible", value, cycle);
+        if (loc_known) {
+          check(value == loc_value, "memory error", "ERR_LOC changed from 0x%08x to 0x%08x", loc_value,
+                value);
+        } else {
+          const bool possible = loc_possible(loc);
+          check(possible, "memory error",
+                "ERR_LOC 0x%08x (bank %u row %u %s %s) matches no injection", value, loc.bank,
+                loc.row, loc.enable_word ? "enable" : "pending", loc.double_bit ? "double" : "single");
+          loc_known = possible;
+          loc_value = value;
+        }
+        break;
+      }
+      case cfg::ERR_CE_COUNT:
+        check_tally(ce_count, cycle, value, "ERR_CE_COUNT");
+        break;
+      case cfg::ERR_UE_COUNT:
+        check_tally(ue_count, cycle, value, "ERR_UE_COUNT");
+        break;
+      case cfg::INJECT: {
+        const uint32_t fields = inject & 0x7FFFFFFFu;
+        check((value & 0x7FFFFFFFu) == fields, "config", "INJECT read 0x%08x, written 0x%08x", value,
+              inject);
+        const bool armed = value & 0x80000000u;
+        if (armed) {
+          check((inject & 0x80000000u) && !inject_zero_seen, "memory error",
+                "INJECT armed again at cycle %" PRIu64 " after it read 0", cycle);
+          if (!injections.empty() && injections.back().first_write != OPEN)
+            check(cycle <= injections.back().first_write + INJECT_TIMEOUT, "memory error",
+                  "INJECT still armed at cycle %" PRIu64 ", after a write to bank %u at %" PRIu64,
+                  cycle, injections.back().injection.bank, injections.back().first_write);
+        } else if ((inject & 0x80000000u) && !inject_zero_seen) {
+          inject_zero_seen = true;
+          if (!injections.empty()) {
+            InjectRecord& record = injections.back();
+            bool write_possible = record.any_row;
+            const unsigned bank = record.injection.bank;
+            write_possible = write_possible || bank_last_start[bank] >= record.arm_cycle;
+            check(write_possible, "memory error",
+                  "INJECT disarmed at cycle %" PRIu64 " with no operation on bank %u since it was armed",
+                  cycle, bank);
+            record.landed = true;
+            record.stop_cycle = cycle;
+          }
+        }
+        break;
+      }
+      case cfg::DB_DROP_COUNT:
+        check_tally(drop_count, cycle, value, "DB_DROP_COUNT");
+        break;
+      case cfg::DB_ERR_COUNT:
+        check_tally(db_err_count, cycle, value, "DB_ERR_COUNT");
+        break;
+      case cfg::REG_ERR_COUNT:
+        check_tally(reg_err_count, cycle, value, "REG_ERR_COUNT");
+        break;
+      case cfg::BANK_IDLE:
+        check(value == bank_idle, "config", "BANK_IDLE read 0x%08x, expected 0x%08x", value,
+              bank_idle);
+        break;
+      case cfg::BANK_STATUS:
+        check_bank_status(cycle, value);
+        break;
+      case cfg::SRAM_READS:
+      case cfg::SRAM_WRITES: {
+        const uint64_t cleared = addr == cfg::SRAM_READS ? sram_reads_clear : sram_writes_clear;
+        const bool quiet = cleared != OPEN && cleared > init_end_bound() &&
+                           last_op_start + SETTLE_CYCLES < cleared && !any_open_ops();
+        if (quiet)
+          check(value == 0, "power", "%s read %u at cycle %" PRIu64 " with no operation since its clear",
+                addr == cfg::SRAM_READS ? "SRAM_READS" : "SRAM_WRITES", value, cycle);
+        break;
+      }
+      default:
+        break;
+    }
+  }
+
+  bool any_open_ops() const {
+    for (unsigned bank = 0; bank < geometry.num_banks; ++bank)
+      if (bank_open[bank] != 0) return true;
+    return !doorbell.writes.empty() || !regport.writes.empty() || !regport.reads.empty();
+  }
+
+  void check_bank_status(uint64_t cycle, uint32_t value) {
+    const uint32_t banks = (1u << geometry.num_banks) - 1;
+    check((value & ~banks) == 0, "power", "BANK_STATUS read 0x%08x", value);
+    for (unsigned bank = 0; bank < geometry.num_banks; ++bank) {
+      const bool stopped = value & (1u << bank);
+      const uint64_t since = std::max(bank_last_start[bank], init_end_bound());
+      uint64_t woken = bank_old_start[bank];
+      for (const auto& entry : bank_history[bank])
+        if (entry.first + BANK_WAKE <= cycle) woken = std::max(woken, entry.second);
+      const uint64_t idle_from = std::max(woken, init_end_bound());
+
+      // every BANK_IDLE value in force since the last operation may apply
+      bool allowed = false;
+      bool changed = false;
+      for (size_t i = 0; i < bank_idle_history.size(); ++i) {
+        const bool later =
+            i + 1 < bank_idle_history.size() && bank_idle_history[i + 1].first <= idle_from;
+        if (later) continue;
+        if (bank_idle_history[i].first > since) changed = true;
+        const uint64_t limit = bank_idle_history[i].second;
+        allowed = allowed || (limit != 0 && cycle + BANK_SLACK >= idle_from + limit);
+      }
+      if (stopped) {
+        check(allowed, "power",
+              "bank %u stopped at cycle %" PRIu64 ", last operation at %" PRIu64 ", BANK_IDLE %u",
+              bank, cycle, bank_last_start[bank], bank_idle);
+      } else if (!changed && bank_idle != 0 && bank_open[bank] == 0 &&
+                 cycle > std::max(since, bank_any_start[bank]) + bank_idle + BANK_STOP_MARGIN) {
+        fail("power", "bank %u running at cycle %" PRIu64 ", idle since %" PRIu64 ", BANK_IDLE %u",
+             bank, cycle, std::max(since, bank_any_start[bank]), bank_idle);
+      }
+    }
+  }
+
+  // lines
+  void check_lines(uint64_t cycle, const uint32_t* irq_words) {
+    const bool quiet = cycle >= last_accept + SETTLE_CYCLES;
+    for (unsigned file = 0; file < files.size(); ++file) {
+      FileTrack& track = files[file];
+      const bool line = (irq_words[file / 32] >> (file % 32)) & 1;
+      bool open_reads = false;
+      bool open_writes = false;
+      for (const Op& op : track.ops) {
+        if (op_is_read(op.op.kind))
+          open_reads = true;
+        else
+          open_writes = true;
+      }
+      for (const Config& config : track.configs) mark_state(track, config.deliverable, cycle);
+      if (open_writes || track.partial_writes != 0) track.last_maybe_on = track.last_maybe_off = cycle;
+      if (open_reads) track.last_maybe_off = cycle;
+
+      if (line && !track.line)
+        check(cycle <= track.last_maybe_on + LINE_LAG, "line glitch",
+              "o_irq[%u] rose at cycle %" PRIu64 " with nothing deliverable since %" PRIu64, file,
+              cycle, track.last_maybe_on);
+      if (!line && track.line)
+        check(cycle <= track.last_maybe_off + LINE_LAG, "line glitch",
+              "o_irq[%u] fell at cycle %" PRIu64 " while deliverable since %" PRIu64, file, cycle,
+              track.last_maybe_off);
+      track.line = line;
+
+      if (!quiet || !track.ops.empty()) continue;
+      bool on = false;
+      bool off = false;
+      for (const Config& config : track.configs) (config.deliverable ? on : off) = true;
+      if (line ? on : off) {
+        if (cycle == last_accept + SETTLE_CYCLES) pass("line settled");
+        if (on && off) {
+          std::vector<Config> kept;
+          for (const Config& config : track.configs)
+            if (config.deliverable == line) kept.push_back(config);
+          track.configs = std::move(kept);
+        }
+      } else {
+        fail("line settled", "o_irq[%u] is %d at cycle %" PRIu64 ", %" PRIu64
+             " cycles after the last accepted operation",
+             file, line, cycle, cycle - last_accept);
+      }
+    }
+  }
+
+  // The effect of an operation alone on its file, once no other operation of
+  // the file can be ordered around it.
+  bool effect_known(const BoundCheck& bound, bool& after) {
+    FileTrack& track = files[bound.file];
+    const Op* op = find_op(track, bound.uid);
+    if (op != nullptr && (op_is_read(op->op.kind) || track.ops.size() != 1)) return false;
+    if (op == nullptr && !track.ops.empty()) return false;
+    bool first = true;
+    for (const Config& config : track.configs) {
+      bool value = config.deliverable;
+      if (op != nullptr && !contains(config.done, op->uid)) {
+        FileState state = config.state;
+        apply_op(state, bound.file, op->op, geometry);
+        value = is_deliverable(state, geometry);
+      }
+      if (!first && value != after) return false;
+      after = value;
+      first = false;
+    }
+    return true;
+  }
+
+  void check_bounds(uint64_t cycle, const uint32_t* irq_words) {
+    std::vector<BoundCheck> kept;
+    for (BoundCheck& bound : bound_checks) {
+      const unsigned file = bound.file;
+      const unsigned bank = geometry.bank_of(file);
+      const bool line = (irq_words[file / 32] >> (file % 32)) & 1;
+
+      // the line must show the change in the outputs after edge start + 16
+      const uint64_t due = bound.start + LINE_BOUND + 1;
+      if (!bound.known) {
+        bool after = false;
+        if (effect_known(bound, after)) {
+          bound.known = true;
+          bound.after = after;
+        } else if (!files[file].ops.empty() && find_op(files[file], bound.uid) == nullptr) {
+          continue;
+        }
+      }
+      if (bound.known && bound.seen == OPEN && line == bound.after) bound.seen = cycle;
+      if (cycle < due) {
+        kept.push_back(bound);
+        continue;
+      }
+
+      // another operation of the bank before or during the bound lifts it
+      uint64_t next_other = OPEN;
+      bool quiet_before = true;
+      for (const BankStart& start : bank_starts[bank]) {
+        if (start.uid == bound.uid) continue;
+        if (start.start < bound.start && start.start + BANK_QUIET >= bound.start) quiet_before = false;
+        if (start.start >= bound.start && start.start <= due) next_other = std::min(next_other, start.start);
+      }
+      if (!quiet_before || !bound.known) continue;
+      const bool rising = bound.after && !bound.before && bound.doorbell;
+      const bool falling = !bound.after;
+      if (!rising && !falling) continue;
+      const uint64_t limit = next_other == OPEN ? due : std::min(due, next_other + 1);
+      if (bound.seen != OPEN && bound.seen <= limit) {
+        pass("line bound");
+      } else if (next_other == OPEN) {
+        fail("line bound", "o_irq[%u] still %s at cycle %" PRIu64 ", 16 cycles after %s at %" PRIu64,
+             file, rising ? "low" : "high", cycle,
+             rising ? "a doorbell made the file deliverable" : "an operation left nothing deliverable",
+             bound.start);
+      }
+    }
+    bound_checks = std::move(kept);
+    for (auto& starts : bank_starts) {
+      while (!starts.empty() && starts.front().start + QUEUED_WINDOW < cycle) starts.pop_front();
+    }
+  }
+
+  void check_err_irq(uint64_t cycle, bool err_irq) {
+    const bool settled = cycle > err_ctrl_cycle + IRQ_LAG && cycle > err_status_cycle + IRQ_LAG;
+    if (!settled) return;
+    if (err_ctrl == 0) {
+      check(!err_irq, "memory error", "o_err_irq high at cycle %" PRIu64 " with ERR_CTRL.UE_IRQ 0", cycle);
+      return;
+    }
+    if (err_irq) {
+      if (!ue_irq_seen) {
+        check(ue_status.high(cycle) > 0, "memory error",
+              "o_err_irq rose at cycle %" PRIu64 " with no double-bit error possible", cycle);
+        ue_status.observe(1);
+        ue_irq_seen = true;
+      }
+    } else {
+      check(ue_status.low(cycle) == 0, "memory error",
+            "o_err_irq low at cycle %" PRIu64 " with ERR_STATUS.UE set", cycle);
+    }
+  }
+
+  void end_cycle(uint64_t cycle, bool rst_n, const uint32_t* irq_words, bool err_irq) {
+    if (!rst_n) {
+      if (handshakes_this_cycle != 0 && handshake_cycle == cycle)
+        fail("reset", "transfer accepted at cycle %" PRIu64 " during reset", cycle);
+      bool lines_low = true;
+      for (unsigned word = 0; word < (geometry.files() + 31) / 32; ++word) {
+        uint32_t mask = ~0u;
+        if (word * 32 + 32 > geometry.files()) mask = (1u << (geometry.files() % 32)) - 1;
+        lines_low = lines_low && (irq_words[word] & mask) == 0;
+      }
+      // outputs settle at the first edge of a synchronous reset
+      if (in_reset)
+        check(lines_low && !err_irq, "reset", "o_irq or o_err_irq high at cycle %" PRIu64 " in reset",
+              cycle);
+      if (!in_reset) clear_state();
+      reset_seen = true;
+      in_reset = true;
+      handshakes_this_cycle = 0;
+      return;
+    }
+    handshakes_this_cycle = 0;
+    if (in_reset) {
+      in_reset = false;
+      release_cycle = cycle;
+      last_accept = cycle;
+      err_ctrl_cycle = err_status_cycle = cycle;
+      for (FileTrack& track : files) track.last_maybe_off = cycle;
+    }
+    if (!reset_seen) return;
+
+    for (const Ended& each : ended) finish_read(each.file, each.uid, cycle);
+    ended.clear();
+    for (unsigned file = 0; file < files.size(); ++file) {
+      if (!files[file].ops.empty()) fold(file, cycle);
+    }
+    check_lines(cycle, irq_words);
+    check_bounds(cycle, irq_words);
+    check_err_irq(cycle, err_irq);
+  }
+
+  void power_ports(uint64_t cycle, bool qreqn, bool qacceptn, bool qdeny, bool qactive,
+                   bool any_valid, bool any_wake) {
+    if (in_reset || !reset_seen) {
+      if (in_reset)
+        check(qacceptn && !qdeny && !qactive && !any_wake, "power ports",
+            "Q-Channel or wake outputs active in reset at cycle %" PRIu64, cycle);
+      power_sampled = false;
+    } else {
+      check(qacceptn, "power ports", "o_qacceptn low at cycle %" PRIu64, cycle);
+      check(!any_wake, "power ports", "o_wake_req high at cycle %" PRIu64, cycle);
+      if (power_sampled) {
+        check(qdeny == !previous_qreqn, "power ports",
+              "o_qdeny %d at cycle %" PRIu64 " after i_qreqn %d", qdeny, cycle, previous_qreqn);
+        check(qactive == any_valid || qactive == previous_bus_active, "power ports",
+              "o_qactive %d at cycle %" PRIu64 " with valid inputs %d", qactive, cycle, any_valid);
+      }
+      power_sampled = true;
+    }
+    previous_qreqn = qreqn;
+    previous_bus_active = any_valid;
+  }
+
+  void finish(uint64_t cycle) {
+    check(reset_seen, "finish", "no reset seen by cycle %" PRIu64, cycle);
+    const size_t open = doorbell.writes.size() + regport.writes.size() + regport.reads.size() +
+                        doorbell.reads.size();
+    check(open == 0, "finish", "%zu transactions without a response at cycle %" PRIu64, open, cycle);
+    check(doorbell.early_beats.empty() && regport.early_beats.empty(), "finish",
+          "write data without an address at cycle %" PRIu64, cycle);
+    check(!capacity_exceeded, "finish", "the ordering search ran out of room, some reads were not checked");
+  }
+};
+
+Scoreboard::Scoreboard(const Geometry& geometry) : impl_(std::make_unique<Impl>(geometry)) {}
+Scoreboard::~Scoreboard() = default;
+
+void Scoreboard::aw(Port port, uint64_t cycle, uint32_t id, uint32_t addr, unsigned len,
+                    unsigned size, unsigned burst) {
+  impl_->on_aw(port, cycle, id, AddrPhase{addr, len, size, burst});
+}
+
+void Scoreboard::w(Port port, uint64_t cycle, uint64_t data, uint32_t strb, bool) {
+  impl_->on_w(port, cycle, data, strb);
+}
+
+void Scoreboard::b(Port port, uint64_t cycle, uint32_t id, unsigned resp) {
+  impl_->on_b(port, cycle, id, resp);
+}
+
+void Scoreboard::ar(Port port, uint64_t cycle, uint32_t id, uint32_t addr, unsigned len,
+                    unsigned size, unsigned burst) {
+  impl_->on_ar(port, cycle, id, AddrPhase{addr, len, size, burst});
+}
+
+void Scoreboard::r(Port port, uint64_t cycle, uint32_t id, uint64_t data, unsigned resp,
+                   bool last) {
+  impl_->on_r(port, cycle, id, data, resp, last);
+}
+
+void Scoreboard::apb(uint64_t cycle, bool write, uint32_t addr, uint32_t wdata, uint32_t rdata,
+                     bool slverr) {
+  impl_->on_apb(cycle, write, addr, wdata, rdata, slverr);
+}
+
+void Scoreboard::end_cycle(uint64_t cycle, bool rst_n, const uint32_t* irq_words, bool err_irq) {
+  impl_->end_cycle(cycle, rst_n, irq_words, err_irq);
+}
+
+void Scoreboard::power_ports(uint64_t cycle, bool qreqn, bool qacceptn, bool qdeny, bool qactive,
+                             bool any_valid_or_select, bool any_wake_req) {
+  impl_->power_ports(cycle, qreqn, qacceptn, qdeny, qactive, any_valid_or_select, any_wake_req);
+}
+
+bool Scoreboard::file_known(unsigned file) const {
+  const FileTrack& track = impl_->files.at(file);
+  return track.configs.size() == 1 && track.ops.empty();
+}
+
+FileState Scoreboard::expected_file(unsigned file) const {
+  return impl_->files.at(file).configs.front().state;
+}
+
+std::vector<FileState> Scoreboard::possible_files(unsigned file) const {
+  std::vector<FileState> states;
+  for (const Config& config : impl_->files.at(file).configs) states.push_back(config.state);
+  return states;
+}
+
+uint64_t Scoreboard::earliest_ready_cycle() const { return impl_->earliest_ready(); }
+
+bool Scoreboard::transactions_open() const {
+  const Impl& impl = *impl_;
+  return !impl.doorbell.writes.empty() || !impl.doorbell.reads.empty() ||
+         !impl.regport.writes.empty() || !impl.regport.reads.empty();
+}
+
+void Scoreboard::finish(uint64_t cycle) { impl_->finish(cycle); }
+
+bool Scoreboard::passed() const { return impl_->total_failures == 0 && impl_->total_checks > 0; }
+uint64_t Scoreboard::checks() const { return impl_->total_checks; }
+uint64_t Scoreboard::mismatches() const { return impl_->total_failures; }
+
+std::string Scoreboard::summary() const {
+  std::ostringstream text;
+  text << "scoreboard: " << impl_->total_checks << " checks, " << impl_->total_failures
+       << " mismatches\n";
+  for (const auto& entry : impl_->checks) {
+    auto failed = impl_->failures.find(entry.first);
+    text << "  " << entry.first << ": " << entry.second << " checked";
+    if (failed != impl_->failures.end()) text << ", " << failed->second << " failed";
+    text << "\n";
+  }
+  return text.str();
+}
+
+void Scoreboard::set_log(FILE* log, unsigned max_messages) {
+  impl_->log = log;
+  impl_->max_messages = max_messages;
+}
+
+const Geometry& Scoreboard::geometry() const { return impl_->geometry; }
+
+}  // namespace bc

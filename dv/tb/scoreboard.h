@@ -1,0 +1,77 @@
+#pragma once
+
+#include <cstdint>
+#include <cstdio>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "bc_model.h"
+
+namespace bc {
+
+enum class Port : uint8_t { Doorbell, Register };
+
+// Cycle numbers count rising edges of i_clk. A handshake belongs to the cycle
+// whose closing edge samples valid and ready both high. Report every handshake
+// of a cycle before the end_cycle() call of that cycle, in any order.
+class Scoreboard {
+ public:
+  explicit Scoreboard(const Geometry& geometry = Geometry::full());
+  ~Scoreboard();
+  Scoreboard(const Scoreboard&) = delete;
+  Scoreboard& operator=(const Scoreboard&) = delete;
+
+  // axi handshakes of either port
+  void aw(Port port, uint64_t cycle, uint32_t id, uint32_t addr, unsigned len, unsigned size,
+          unsigned burst);
+  void w(Port port, uint64_t cycle, uint64_t data, uint32_t strb, bool last);
+  void b(Port port, uint64_t cycle, uint32_t id, unsigned resp);
+  void ar(Port port, uint64_t cycle, uint32_t id, uint32_t addr, unsigned len, unsigned size,
+          unsigned burst);
+  void r(Port port, uint64_t cycle, uint32_t id, uint64_t data, unsigned resp, bool last);
+
+  // apb transfer, in the cycle of its access phase with o_apb_pready high
+  void apb(uint64_t cycle, bool write, uint32_t addr, uint32_t wdata, uint32_t rdata,
+           bool slverr);
+
+  // Once per cycle, after the handshakes, with the output values seen during
+  // the cycle. irq_words holds o_irq as 32-bit words, slot s in bit s % 32 of
+  // word s / 32 (the layout of a Verilator wide signal). A cycle with rst_n low
+  // abandons every open transaction and resets the model.
+  void end_cycle(uint64_t cycle, bool rst_n, const uint32_t* irq_words, bool err_irq);
+
+  // optional, once per cycle: the ports of the units not yet present
+  void power_ports(uint64_t cycle, bool qreqn, bool qacceptn, bool qdeny, bool qactive,
+                   bool any_valid_or_select, bool any_wake_req);
+
+  // Expected state of a file. While writes to the file race an open read, or
+  // an injected double-bit error has not been located, several states can be
+  // allowed; file_known() is false then and possible_files() lists them.
+  bool file_known(unsigned file) const;
+  FileState expected_file(unsigned file) const;
+  std::vector<FileState> possible_files(unsigned file) const;
+
+  // first cycle at which both axi ports may accept, 0 before the reset ends
+  uint64_t earliest_ready_cycle() const;
+  bool transactions_open() const;
+
+  // End of test: flags open transactions and any check that could not run.
+  void finish(uint64_t cycle);
+
+  bool passed() const;
+  uint64_t checks() const;
+  uint64_t mismatches() const;
+  std::string summary() const;
+
+  // mismatch messages go here, at most max_messages of them (default stderr, 20)
+  void set_log(FILE* log, unsigned max_messages);
+
+  const Geometry& geometry() const;
+
+ private:
+  struct Impl;
+  std::unique_ptr<Impl> impl_;
+};
+
+}  // namespace bc
