@@ -1,0 +1,78 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+ROOT := $(abspath $(CURDIR)/..)
+BUILD_DIR ?= $(ROOT)/build/dv
+TEST_LIST := $(CURDIR)/tests/tests.list
+JOBS ?= $(shell nproc)
+
+-include $(ROOT)/tools/tools.mk
+
+# SIM=team builds the same harness with the team simulator's Verilator front end
+SIM ?= verilator
+VERILATOR ?= verilator
+ifeq ($(SIM),team)
+VERILATE = $(SIM_VERILATE)
+OBJ_DIR := $(BUILD_DIR)/team
+else
+VERILATE = $(VERILATOR)
+OBJ_DIR := $(BUILD_DIR)/verilator
+endif
+
+# COVERAGE=1 keeps a separate line and branch coverage build
+ifeq ($(COVERAGE),1)
+OBJ_DIR := $(OBJ_DIR)-coverage
+COVERAGE_FLAGS := --coverage-line --coverage-user
+else
+COVERAGE_FLAGS :=
+endif
+HARNESS := $(OBJ_DIR)/harness
+
+RTL_F := $(ROOT)/rtl/bc_top.f
+MACRO_F := $(ROOT)/dv/macros/macros.f
+RTL_SOURCES := $(addprefix $(ROOT)/,$(strip $(file < $(RTL_F))) $(strip $(file < $(MACRO_F))))
+TB_SOURCES := $(filter-out %_test.cpp,$(wildcard $(CURDIR)/tb/*.cpp $(CURDIR)/model/*.cpp \
+	$(CURDIR)/tests/*.cpp))
+TB_HEADERS := $(wildcard $(CURDIR)/tb/*.h $(CURDIR)/model/*.h $(CURDIR)/tests/*.h)
+CXXFLAGS := -std=c++17 -O2 -I$(CURDIR)/tb -I$(CURDIR)/model -I$(CURDIR)/tests
+
+VERILATE_FLAGS := --cc --exe --build -O2 --assert --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style --top-module bc_top -j $(JOBS) \
+	-CFLAGS "$(CXXFLAGS)" --Mdir $(OBJ_DIR) -o harness
+VERILATE_EXTRA ?=
+
+.PHONY: build list run test clean
+
+build: $(HARNESS)
+
+$(HARNESS): $(RTL_SOURCES) $(TB_SOURCES) $(TB_HEADERS) $(RTL_F) $(MACRO_F)
+	@mkdir -p $(OBJ_DIR)
+	cd $(ROOT) && $(VERILATE) $(VERILATE_FLAGS) $(COVERAGE_FLAGS) $(VERILATE_EXTRA) -f $(MACRO_F) -f $(RTL_F) $(TB_SOURCES) \
+		> $(OBJ_DIR)/build.log 2>&1 || { tail -40 $(OBJ_DIR)/build.log; exit 1; }
+
+list:
+	@awk '!/^#/ && NF { print $$1 }' $(TEST_LIST)
+
+ifeq ($(T),unit_bank)
+run:
+	$(MAKE) -C unit/bank run
+else
+run: $(HARNESS)
+	@[ -n "$(T)" ] || { echo "usage: make run T=<test>"; exit 2; }
+	@set -- $$(awk -v name='$(T)' '$$1 == name { $$1 = ""; print; exit }' $(TEST_LIST)); \
+	[ $$# -ge 2 ] || { echo "unknown test $(T)"; exit 2; }; \
+	test=$$1; seed=$$2; shift 2; \
+	cd $(OBJ_DIR) && ./harness +test=$$test +seed=$$seed +verilator+seed+$$seed "$$@"
+endif
+
+test:
+	@mkdir -p $(BUILD_DIR)/logs; passed=0; failed=0; \
+	for name in $$($(MAKE) -s --no-print-directory list); do \
+	  if $(MAKE) -s --no-print-directory run T=$$name > $(BUILD_DIR)/logs/$$name.log 2>&1; then \
+	    passed=$$((passed + 1)); echo "PASS $$name"; \
+	  else failed=$$((failed + 1)); echo "FAIL $$name"; fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,218 @@
+#include "agents.h"
+
+#include <algorithm>
+
+namespace bc {
+
+void MeshMaster::drive(uint64_t cycle) {
+  if (!enabled) return;
+  if (bench_.db.writes_open() - bench_.db.writes_unanswered() >= backlog) return;
+  if (int(bench_.rng() % 100) >= rate_pct) return;
+
+  if (illegal_pct > 0 && int(bench_.rng() % 100) < illegal_pct) {
+    submit_illegal();
+    return;
+  }
+  unsigned file = pick_file ? pick_file() : unsigned(bench_.rng() % NUM_FILES);
+  uint32_t identity = pick_identity ? pick_identity(file) : uint32_t(1 + bench_.rng() % (NUM_IDS - 1));
+  if (drop_pct > 0 && int(bench_.rng() % 100) < drop_pct)
+    identity = bench_.rng() & 1 ? 0 : uint32_t(NUM_IDS + bench_.rng() % 5000);
+  bench_.doorbell(file, identity);
+  ++doorbells;
+}
+
+void MeshMaster::submit_illegal() {
+  ++illegal;
+  auto &rng = bench_.rng;
+  unsigned file = unsigned(rng() % NUM_FILES);
+  uint32_t page = file * PAGE_BYTES;
+  uint64_t data = 1 + rng() % (NUM_IDS - 1);
+  switch (rng() % 9) {
+    case 0:
+      bench_.db_write(NUM_FILES * PAGE_BYTES + uint32_t(rng() % 0x100000) * 4, {data}, {0x0F},
+                      0, 2, BURST_INCR);
+      break;
+    case 1:
+      bench_.db_write(page + 4 * uint32_t(1 + rng() % 1023), {data}, {0x0F}, 0, 2, BURST_INCR);
+      break;
+    case 2:
+      bench_.db_write(page, {data}, {0xFF}, 0, 3, BURST_INCR);
+      break;
+    case 3: {
+      static const uint8_t strobes[] = {0x01, 0x03, 0x07, 0x0E, 0xF0, 0xFF, 0x00, 0x1F};
+      bench_.db_write(page, {data}, {strobes[rng() % 8]}, 0, 2, BURST_INCR);
+      break;
+    }
+    case 4: {
+      uint8_t len = uint8_t(1 + rng() % 7);
+      std::vector<uint64_t> beats(len + 1, data);
+      std::vector<uint8_t> strobes(len + 1, 0x0F);
+      bench_.db_write(page, beats, strobes, len, 2, rng() & 1 ? BURST_INCR : BURST_FIXED);
+      break;
+    }
+    case 5:
+      bench_.db_write(page, {data}, {0x0F}, 0, 2, BURST_WRAP);
+      break;
+    case 6:
+      bench_.db_write(page, {data}, {0x0F}, 0, uint8_t(rng() & 1 ? 0 : 1), BURST_INCR);
+      break;
+    case 7:
+      bench_.db_read((page + uint32_t(rng() % 0x1000)) & ~3u, uint8_t(rng() % 4));
+      break;
+    default:
+      bench_.db_read(NUM_FILES * PAGE_BYTES + uint32_t(rng() % 0x1000) * 8, uint8_t(rng() % 4),
+                     3);
+      break;
+  }
+}
+
+void CoreClaimer::drive(uint64_t cycle) {
+  if (!enabled) return;
+  credit_ += per_mille;
+  if (credit_ < 1000) return;
+  credit_ -= 1000;
+
+  unsigned slot = 0;
+  bool found = false;
+  unsigned start = unsigned(bench_.rng() % NUM_FILES);
+  for (unsigned n = 0; n < NUM_FILES && !found; ++n) {
+    unsigned candidate = (start + n) % NUM_FILES;
+    if (slot_filter && !slot_filter(candidate)) continue;
+    if (outstanding_[candidate] >= max_per_slot) continue;
+    if (follow_lines && !bench_.irq(candidate)) continue;
+    slot = candidate;
+    found = true;
+  }
+  if (!found) return;
+
+  ++claims;
+  ++outstanding_[slot];
+  TxnPtr txn = bench_.rg_read(slot, 0x000);
+  txn->on_done = [this, slot](AxiTxn &done) {
+    if (outstanding_[slot] > 0) --outstanding_[slot];
+    uint32_t result = done.rdata.empty() ? 0 : uint32_t(done.rdata[0]);
+    if ((result & 0x3FF) == 0) return;
+    if (complete_pct > 0 && int(bench_.rng() % 100) < complete_pct)
+      bench_.rg_write32(slot, 0x040, result);
+  };
+}
+
+std::vector<uint64_t> SaveRestore::read_array(unsigned slot, uint32_t base) {
+  std::vector<uint64_t> words;
+  unsigned word = 0;
+  std::vector<TxnPtr> reads;
+  while (word < WORDS) {
+    unsigned count = std::min<unsigned>(WORDS - word, 1 + unsigned(bench_.rng() % WORDS));
+    reads.push_back(bench_.rg_read(slot, base + 8 * word, uint8_t(count - 1), 3,
+                                   count == 1 && (bench_.rng() & 1) ? BURST_FIXED : BURST_INCR));
+    word += count;
+  }
+  for (auto &txn : reads) {
+    bench_.wait(txn);
+    for (auto data : txn->rdata) words.push_back(data);
+  }
+  return words;
+}
+
+void SaveRestore::write_array(unsigned slot, uint32_t base,
+                              const std::array<uint64_t, WORDS> &words) {
+  unsigned word = 0;
+  std::vector<TxnPtr> writes;
+  while (word < WORDS) {
+    unsigned count = std::min<unsigned>(WORDS - word, 1 + unsigned(bench_.rng() % WORDS));
+    std::vector<uint64_t> data(words.begin() + word, words.begin() + word + count);
+    writes.push_back(bench_.rg_write(slot, base + 8 * word, data, 3, BURST_INCR));
+    word += count;
+  }
+  for (auto &txn : writes) bench_.wait(txn);
+}
+
+SaveRestore::Image SaveRestore::save(unsigned slot) {
+  Image image;
+  auto enable = read_array(slot, 0x180);
+  auto pending = read_array(slot, 0x200);
+  for (unsigned word = 0; word < WORDS && word < pending.size(); ++word) {
+    image.pending[word] = pending[word];
+    image.enable[word] = enable[word];
+  }
+  image.threshold = uint32_t(bench_.rg_read_now(slot, 0x010));
+  image.deliver = uint32_t(bench_.rg_read_now(slot, 0x018));
+  return image;
+}
+
+void SaveRestore::restore(unsigned slot, const Image &image) {
+  write_array(slot, 0x180, image.enable);
+  bench_.rg_write_now(slot, 0x010, image.threshold);
+  bench_.rg_write_now(slot, 0x018, image.deliver);
+  write_array(slot, 0x280, image.pending);
+}
+
+void WiredDevices::drive(uint64_t cycle) {
+  if (!enabled) return;
+  for (unsigned source = 0; source < NUM_WIRED; ++source) {
+    if (int(bench_.rng() % 1000) < toggle_per_mille) {
+      level_[source] = !level_[source];
+      if (level_[source]) ++edges;
+    }
+    uint32_t mask = 1u << (source % 32);
+    if (level_[source])
+      bench_.top->i_wired[source / 32] |= mask;
+    else
+      bench_.top->i_wired[source / 32] &= ~mask;
+  }
+}
+
+void PowerController::clear() {
+  awake_.fill(true);
+  ack_at_.fill(0);
+  qreqn_ = true;
+  q_done_ = false;
+}
+
+void PowerController::drive(uint64_t cycle) {
+  auto *top = bench_.top;
+  for (unsigned core = 0; core < NUM_CORES; ++core) {
+    bool request = (top->o_wake_req[core / 32] >> (core % 32)) & 1;
+    uint32_t mask = 1u << (core % 32);
+    if (request && ack_at_[core] == 0) {
+      ack_at_[core] = cycle + wake_latency;
+      ++wake_requests;
+    }
+    if (request && cycle >= ack_at_[core]) awake_[core] = true;
+    if (!request) ack_at_[core] = 0;
+    if (!request && awake_[core] && sleep_per_mille > 0 &&
+        int(bench_.rng() % 1000) < sleep_per_mille)
+      awake_[core] = false;
+    bool ack = request && cycle >= ack_at_[core];
+    if (ack)
+      top->i_wake_ack[core / 32] |= mask;
+    else
+      top->i_wake_ack[core / 32] &= ~mask;
+    if (awake_[core])
+      top->i_core_awake[core / 32] |= mask;
+    else
+      top->i_core_awake[core / 32] &= ~mask;
+  }
+
+  // four-phase Q-Channel request, withdrawn once answered
+  if (qreqn_ && q_request && !q_done_) qreqn_ = false;
+  if (!q_request) q_done_ = false;
+  top->i_qreqn = qreqn_;
+}
+
+void PowerController::sample(uint64_t cycle) {
+  auto *top = bench_.top;
+  if (!qreqn_ && top->i_qreqn == 0) {
+    if (top->o_qdeny) {
+      ++q_denied;
+      qreqn_ = true;
+      q_done_ = true;
+    } else if (!top->o_qacceptn) {
+      ++q_accepted;
+      qreqn_ = true;
+      q_done_ = true;
+    }
+  }
+}
+
+}  // namespace bc

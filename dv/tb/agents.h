@@ -1,0 +1,135 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <vector>
+
+#include "bench.h"
+
+namespace bc {
+
+constexpr unsigned NUM_CORES = 128;
+constexpr unsigned FILES_PER_CORE = 4;
+constexpr unsigned NUM_FILES = NUM_CORES * FILES_PER_CORE;
+constexpr unsigned NUM_IDS = 1024;
+constexpr unsigned WORDS = NUM_IDS / 64;
+constexpr unsigned NUM_BANKS = 8;
+constexpr unsigned NUM_WIRED = 256;
+constexpr unsigned ROWS_PER_BANK = NUM_FILES / NUM_BANKS * WORDS;
+
+inline unsigned bank_of(unsigned file) { return (file ^ (file >> 3) ^ (file >> 6)) & 7; }
+
+// doorbell traffic on the mesh port
+class MeshMaster : public Agent {
+ public:
+  explicit MeshMaster(Bench &bench) : bench_(bench) {}
+  void drive(uint64_t cycle) override;
+  void reset() override {}
+
+  bool enabled = false;
+  int rate_pct = 100;
+  int illegal_pct = 0;
+  int read_pct = 0;
+  int drop_pct = 0;
+  unsigned backlog = 4;
+  std::function<unsigned()> pick_file;
+  std::function<uint32_t(unsigned)> pick_identity;
+
+  uint64_t doorbells = 0;
+  uint64_t illegal = 0;
+
+  void submit_illegal();
+
+ private:
+  Bench &bench_;
+};
+
+// cores watching their slot lines and claiming
+class CoreClaimer : public Agent {
+ public:
+  explicit CoreClaimer(Bench &bench) : bench_(bench) { outstanding_.fill(0); }
+  void drive(uint64_t cycle) override;
+  void reset() override { outstanding_.fill(0); }
+
+  bool enabled = false;
+  // claims started per 1,000 cycles over all cores
+  unsigned per_mille = 100;
+  unsigned max_per_slot = 1;
+  int complete_pct = 0;
+  // claims go only to slots with their line asserted
+  bool follow_lines = true;
+  std::function<bool(unsigned)> slot_filter;
+
+  uint64_t claims = 0;
+
+ private:
+  Bench &bench_;
+  unsigned credit_ = 0;
+  std::array<unsigned, NUM_FILES> outstanding_;
+};
+
+// hypervisor save and restore of one file through the register port
+class SaveRestore {
+ public:
+  struct Image {
+    std::array<uint64_t, WORDS> pending{};
+    std::array<uint64_t, WORDS> enable{};
+    uint32_t threshold = 0;
+    uint32_t deliver = 0;
+  };
+  explicit SaveRestore(Bench &bench) : bench_(bench) {}
+
+  // TAKE and ENABLE bursts split at random points, so the port sees several lengths
+  Image save(unsigned slot);
+  void restore(unsigned slot, const Image &image);
+
+ private:
+  std::vector<uint64_t> read_array(unsigned slot, uint32_t base);
+  void write_array(unsigned slot, uint32_t base, const std::array<uint64_t, WORDS> &words);
+  Bench &bench_;
+};
+
+// wired devices, level and edge
+class WiredDevices : public Agent {
+ public:
+  explicit WiredDevices(Bench &bench) : bench_(bench) { level_.fill(false); }
+  void drive(uint64_t cycle) override;
+  void reset() override { level_.fill(false); }
+
+  bool enabled = false;
+  int toggle_per_mille = 20;
+  uint64_t edges = 0;
+
+ private:
+  Bench &bench_;
+  std::array<bool, NUM_WIRED> level_;
+};
+
+// power controller with a wake latency, and the Q-Channel requester
+class PowerController : public Agent {
+ public:
+  explicit PowerController(Bench &bench) : bench_(bench) { clear(); }
+  void drive(uint64_t cycle) override;
+  void sample(uint64_t cycle) override;
+  void reset() override { clear(); }
+
+  unsigned wake_latency = 20;
+  int sleep_per_mille = 0;
+  bool q_request = false;
+
+  uint64_t wake_requests = 0;
+  uint64_t q_denied = 0;
+  uint64_t q_accepted = 0;
+  std::vector<std::string> errors;
+
+ private:
+  void clear();
+  Bench &bench_;
+  std::array<bool, NUM_CORES> awake_;
+  std::array<uint64_t, NUM_CORES> ack_at_;
+  bool qreqn_ = true;
+  bool q_done_ = false;
+};
+
+}  // namespace bc

@@ -1,0 +1,67 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "verilated.h"
+
+namespace bc {
+
+struct ApbPins {
+  CData *psel, *penable, *pwrite;
+  SData *paddr;
+  IData *pwdata;
+  CData *pstrb, *pprot;
+  IData *prdata;
+  CData *pready, *pslverr;
+};
+
+struct ApbTxn {
+  bool write = false;
+  uint16_t addr = 0;
+  uint32_t wdata = 0;
+  uint8_t strb = 0xF;
+  uint32_t rdata = 0;
+  bool slverr = false;
+  bool done = false;
+  bool abandoned = false;
+  uint64_t setup_cycle = 0;
+  uint64_t done_cycle = 0;
+  std::function<void(ApbTxn &)> on_done;
+};
+using ApbPtr = std::shared_ptr<ApbTxn>;
+
+class ApbObserver {
+ public:
+  virtual ~ApbObserver() = default;
+  virtual void apb_done(ApbTxn &txn, uint64_t cycle) {}
+};
+
+class ApbMaster {
+ public:
+  ApbMaster(ApbPins pins, std::mt19937_64 &rng) : pins_(pins), rng_(rng) { abandon(); }
+
+  void submit(const ApbPtr &txn) { queue_.push_back(txn); }
+  void drive(uint64_t cycle);
+  void sample(uint64_t cycle);
+  void abandon();
+  bool idle() const { return queue_.empty() && !cur_; }
+
+  int gap_pct = 0;
+  ApbObserver *observer = nullptr;
+  std::vector<std::string> errors;
+
+ private:
+  ApbPins pins_;
+  std::mt19937_64 &rng_;
+  std::deque<ApbPtr> queue_;
+  ApbPtr cur_;
+  bool access_ = false;
+};
+
+}  // namespace bc

@@ -1,0 +1,387 @@
+#include "bench.h"
+
+#include <cstdarg>
+#include <cstdio>
+
+namespace bc {
+
+namespace {
+
+ApbPins apb_pins(Vbc_top *top) {
+  return ApbPins{&top->i_apb_psel,  &top->i_apb_penable, &top->i_apb_pwrite,
+                 &top->i_apb_paddr, &top->i_apb_pwdata,  &top->i_apb_pstrb,
+                 &top->i_apb_pprot, &top->o_apb_prdata,  &top->o_apb_pready,
+                 &top->o_apb_pslverr};
+}
+
+Port port_of(int port) { return port == 0 ? Port::Doorbell : Port::Register; }
+
+}  // namespace
+
+std::vector<TestEntry> &test_table() {
+  static std::vector<TestEntry> table;
+  return table;
+}
+
+Bench::Bench(VerilatedContext *context_in, uint64_t seed, uint64_t cycle_limit)
+    : top(new Vbc_top{context_in}),
+      context(context_in),
+      rng(seed),
+      db(0, "doorbell port", BC_AXI_PINS(top, db), rng),
+      rg(1, "register port", BC_AXI_PINS(top, rg), rng),
+      apb(apb_pins(top), rng),
+      cycle_limit_(cycle_limit) {
+  db.observer = this;
+  rg.observer = this;
+  apb.observer = this;
+  sb.set_log(stderr, 20);
+  top->i_clk = 0;
+  top->i_rst_n = 0;
+  for (unsigned word = 0; word < top->i_wired.Words; ++word) top->i_wired[word] = 0;
+  for (unsigned word = 0; word < top->i_wake_ack.Words; ++word) top->i_wake_ack[word] = 0;
+  for (unsigned word = 0; word < top->i_core_awake.Words; ++word) top->i_core_awake[word] = ~0u;
+  top->i_qreqn = 1;
+  top->eval();
+}
+
+Bench::~Bench() {
+  top->final();
+  delete top;
+}
+
+void Bench::step(unsigned cycles) {
+  for (unsigned n = 0; n < cycles; ++n) {
+    if (cycle >= cycle_limit_) throw Hang("watchdog: cycle limit reached");
+
+    top->i_rst_n = reset_low_ ? 0 : 1;
+    for (Agent *agent : agents) agent->drive(cycle);
+    if (reset_low_) {
+      db.abandon();
+      rg.abandon();
+      apb.abandon();
+    } else {
+      db.drive(cycle);
+      rg.drive(cycle);
+      apb.drive(cycle);
+    }
+
+    top->i_clk = 0;
+    top->eval();
+    context->timeInc(1);
+
+    if (reset_low_) check_reset_outputs();
+    db.sample(cycle);
+    rg.sample(cycle);
+    apb.sample(cycle);
+    for (Agent *agent : agents) agent->sample(cycle);
+
+    bool any_valid = top->i_db_awvalid || top->i_db_wvalid || top->i_db_arvalid ||
+                     top->i_rg_awvalid || top->i_rg_wvalid || top->i_rg_arvalid ||
+                     top->i_apb_psel;
+    bool any_wake = false;
+    for (unsigned word = 0; word < top->o_wake_req.Words; ++word)
+      any_wake |= top->o_wake_req[word] != 0;
+    sb.power_ports(cycle, top->i_qreqn, top->o_qacceptn, top->o_qdeny, top->o_qactive,
+                   any_valid, any_wake);
+    sb.end_cycle(cycle, !reset_low_, top->o_irq.data(), top->o_err_irq);
+    for (auto &monitor : monitors) monitor(cycle);
+
+    top->i_clk = 1;
+    top->eval();
+    context->timeInc(1);
+    ++cycle;
+  }
+}
+
+void Bench::check_reset_outputs() {
+  // outputs settle at the first edge of a synchronous reset, so the first cycle is not checked
+  if (!reset_low_ || top->i_rst_n) return;
+  bool quiet = !top->o_db_awready && !top->o_db_wready && !top->o_db_arready &&
+               !top->o_db_bvalid && !top->o_db_rvalid && !top->o_rg_awready &&
+               !top->o_rg_wready && !top->o_rg_arready && !top->o_rg_bvalid &&
+               !top->o_rg_rvalid && !top->o_apb_pready && !top->o_err_irq &&
+               !top->o_qdeny && !top->o_qactive && top->o_qacceptn;
+  for (unsigned word = 0; word < top->o_irq.Words; ++word) quiet &= top->o_irq[word] == 0;
+  for (unsigned word = 0; word < top->o_wake_req.Words; ++word)
+    quiet &= top->o_wake_req[word] == 0;
+  if (reset_cycles_seen_ > 0)
+    check(quiet, "cycle %llu: an output is not at its reset value while i_rst_n is low",
+          (unsigned long long)cycle);
+  ++reset_cycles_seen_;
+}
+
+void Bench::reset(unsigned cycles) {
+  reset_low_ = true;
+  reset_cycles_seen_ = 0;
+  step(cycles);
+  reset_low_ = false;
+  for (Agent *agent : agents) agent->reset();
+  db.ready_seen_cycle = 0;
+  rg.ready_seen_cycle = 0;
+  db.first_accept_cycle = 0;
+  rg.first_accept_cycle = 0;
+  reset_release_cycle_ = cycle;
+  init_done_cycle_ = 0;
+}
+
+uint64_t Bench::wait_init(uint64_t limit) {
+  uint64_t start = cycle;
+  uint64_t last_zero = cycle;
+  while (true) {
+    bool slverr = false;
+    uint32_t status = apb_read(0x004, &slverr);
+    if (status & 1) break;
+    last_zero = cycle;
+    if (cycle - start > limit) {
+      check(false, "STATUS.INIT_DONE still 0 after %llu cycles", (unsigned long long)limit);
+      return 0;
+    }
+  }
+  init_done_cycle_ = cycle;
+  check(db.ready_seen_cycle == 0 || db.ready_seen_cycle >= last_zero,
+        "doorbell port ready at cycle %llu while STATUS.INIT_DONE read 0 at %llu",
+        (unsigned long long)db.ready_seen_cycle, (unsigned long long)last_zero);
+  check(rg.ready_seen_cycle == 0 || rg.ready_seen_cycle >= last_zero,
+        "register port ready at cycle %llu while STATUS.INIT_DONE read 0 at %llu",
+        (unsigned long long)rg.ready_seen_cycle, (unsigned long long)last_zero);
+  uint64_t bound = 1024 + 16 + 4;
+  check(cycle - reset_release_cycle_ <= bound,
+        "initialization took %llu cycles after reset, the bound is %llu",
+        (unsigned long long)(cycle - reset_release_cycle_), (unsigned long long)bound);
+  return cycle;
+}
+
+void Bench::run_until(const std::function<bool()> &done, uint64_t limit,
+                      const std::string &what) {
+  uint64_t start = cycle;
+  while (!done()) {
+    if (cycle - start > limit) throw Hang("watchdog: " + what);
+    step();
+  }
+}
+
+void Bench::drain(uint64_t limit) {
+  run_until([&] { return db.idle() && rg.idle() && apb.idle(); }, limit,
+            "transactions still open");
+}
+
+uint32_t Bench::apb_read(uint16_t addr, bool *slverr) {
+  ApbPtr txn = apb_post(false, addr);
+  wait(txn);
+  if (slverr) *slverr = txn->slverr;
+  return txn->rdata;
+}
+
+bool Bench::apb_write(uint16_t addr, uint32_t data) {
+  ApbPtr txn = apb_post(true, addr, data);
+  wait(txn);
+  return !txn->slverr;
+}
+
+ApbPtr Bench::apb_post(bool write, uint16_t addr, uint32_t data) {
+  auto txn = std::make_shared<ApbTxn>();
+  txn->write = write;
+  txn->addr = addr;
+  txn->wdata = data;
+  txn->strb = write ? 0xF : 0;
+  apb.submit(txn);
+  return txn;
+}
+
+TxnPtr Bench::doorbell(unsigned file, uint32_t identity, uint64_t not_before) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->write = true;
+  txn->id = uint8_t(rng());
+  txn->addr = file * PAGE_BYTES;
+  txn->len = 0;
+  txn->size = 2;
+  txn->burst = rng() & 1 ? BURST_INCR : BURST_FIXED;
+  txn->data = {(rng() << 32) | identity};
+  txn->strb = {0x0F};
+  txn->addr_not_before = not_before;
+  txn->data_not_before = not_before;
+  txn->on_done = [this, file, identity](AxiTxn &done) {
+    if (done.resp == RESP_OKAY) db_okay_by_file[file].push_back(identity);
+  };
+  db.submit(txn, cycle);
+  return txn;
+}
+
+TxnPtr Bench::db_write(uint32_t addr, const std::vector<uint64_t> &data,
+                       const std::vector<uint8_t> &strb, uint8_t len, uint8_t size,
+                       uint8_t burst) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->write = true;
+  txn->id = uint8_t(rng());
+  txn->addr = addr;
+  txn->len = len;
+  txn->size = size;
+  txn->burst = burst;
+  txn->data = data;
+  txn->strb = strb;
+  db.submit(txn, cycle);
+  return txn;
+}
+
+TxnPtr Bench::db_read(uint32_t addr, uint8_t len, uint8_t size, uint8_t burst) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->id = uint8_t(rng());
+  txn->addr = addr;
+  txn->len = len;
+  txn->size = size;
+  txn->burst = burst;
+  db.submit(txn, cycle);
+  return txn;
+}
+
+TxnPtr Bench::rg_read(unsigned slot, uint32_t offset, uint8_t len, uint8_t size,
+                      uint8_t burst, uint64_t not_before) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->id = uint8_t(rng());
+  txn->addr = slot * PAGE_BYTES + offset;
+  txn->len = len;
+  txn->size = size;
+  txn->burst = burst;
+  txn->addr_not_before = not_before;
+  rg.submit(txn, cycle);
+  return txn;
+}
+
+TxnPtr Bench::rg_write(unsigned slot, uint32_t offset, const std::vector<uint64_t> &data,
+                       uint8_t size, uint8_t burst, uint64_t not_before,
+                       const std::vector<uint8_t> &strb) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->write = true;
+  txn->id = uint8_t(rng());
+  txn->addr = slot * PAGE_BYTES + offset;
+  txn->len = uint8_t(data.size() - 1);
+  txn->size = size;
+  txn->burst = burst;
+  txn->data = data;
+  txn->strb = strb;
+  if (txn->strb.empty()) txn->strb.assign(data.size(), size == 3 ? 0xFF : 0x0F);
+  txn->addr_not_before = not_before;
+  txn->data_not_before = not_before;
+  rg.submit(txn, cycle);
+  return txn;
+}
+
+TxnPtr Bench::rg_write32(unsigned slot, uint32_t offset, uint32_t value, uint64_t not_before) {
+  return rg_write(slot, offset, {(rng() << 32) | value}, 2, BURST_INCR, not_before);
+}
+
+void Bench::wait(const TxnPtr &txn, uint64_t limit) {
+  run_until([&] { return txn->done; }, limit, "AXI transaction not answered");
+}
+
+void Bench::wait(const ApbPtr &txn, uint64_t limit) {
+  run_until([&] { return txn->done; }, limit, "APB transfer not finished");
+}
+
+uint64_t Bench::rg_read_now(unsigned slot, uint32_t offset) {
+  bool array = offset >= 0x100;
+  TxnPtr txn = rg_read(slot, offset, 0, array ? 3 : 2);
+  wait(txn);
+  return txn->rdata.empty() ? 0 : txn->rdata[0];
+}
+
+void Bench::rg_write_now(unsigned slot, uint32_t offset, uint64_t value) {
+  bool array = offset >= 0x100;
+  TxnPtr txn = array ? rg_write(slot, offset, {value}, 3) : rg_write32(slot, offset, value);
+  wait(txn);
+}
+
+void Bench::set_backpressure(int ready_pct) {
+  db.knobs.bready_pct = ready_pct;
+  db.knobs.rready_pct = ready_pct;
+  rg.knobs.bready_pct = ready_pct;
+  rg.knobs.rready_pct = ready_pct;
+}
+
+bool Bench::irq(unsigned slot) const { return (top->o_irq[slot / 32] >> (slot % 32)) & 1; }
+
+void Bench::check(bool condition, const char *format, ...) {
+  if (condition) return;
+  ++failures_;
+  if (printed_++ >= 40) return;
+  va_list args;
+  va_start(args, format);
+  std::fprintf(stderr, "FAIL ");
+  std::vfprintf(stderr, format, args);
+  std::fprintf(stderr, "\n");
+  va_end(args);
+}
+
+void Bench::note(const char *format, ...) {
+  va_list args;
+  va_start(args, format);
+  std::printf("  ");
+  std::vprintf(format, args);
+  std::printf("\n");
+  va_end(args);
+}
+
+void Bench::measure(const std::string &name, double value, double limit, bool at_most) {
+  bool met = at_most ? value <= limit : value >= limit;
+  std::printf("  measure %-34s %10.3f  target %s %g  %s\n", name.c_str(), value,
+              at_most ? "<=" : ">=", limit, met ? "met" : "MISSED");
+  check(met, "%s: %.3f misses the target %g", name.c_str(), value, limit);
+}
+
+int Bench::finish() {
+  sb.finish(cycle);
+  for (auto *master : {&db, &rg})
+    for (auto &error : master->errors) check(false, "%s", error.c_str());
+  for (auto &error : apb.errors) check(false, "%s", error.c_str());
+  check(sb.passed(), "scoreboard: %llu mismatches", (unsigned long long)sb.mismatches());
+  std::printf("  %s\n", sb.summary().c_str());
+  std::printf("  doorbell port: %llu writes, %llu reads accepted; register port: %llu writes, "
+              "%llu reads accepted; %llu cycles\n",
+              (unsigned long long)db.writes_accepted, (unsigned long long)db.reads_accepted,
+              (unsigned long long)rg.writes_accepted, (unsigned long long)rg.reads_accepted,
+              (unsigned long long)cycle);
+  return failures_ ? 1 : 0;
+}
+
+namespace {
+
+void trace_line(bool on, uint64_t at, const char *port, const char *what, const AxiTxn &txn,
+                uint64_t data) {
+  if (!on) return;
+  std::printf("%8llu %s %s id %02x addr %08x len %u size %u burst %u data %016llx\n",
+              (unsigned long long)at, port, what, txn.id, txn.addr, txn.len, txn.size, txn.burst,
+              (unsigned long long)data);
+}
+
+const char *port_name(int port) { return port == 0 ? "db" : "rg"; }
+
+}  // namespace
+
+void Bench::axi_addr(int port, AxiTxn &txn, uint64_t at) {
+  trace_line(trace, at, port_name(port), txn.write ? "AW" : "AR", txn, 0);
+  if (txn.write)
+    sb.aw(port_of(port), at, txn.id, txn.addr, txn.len, txn.size, txn.burst);
+  else
+    sb.ar(port_of(port), at, txn.id, txn.addr, txn.len, txn.size, txn.burst);
+}
+
+void Bench::axi_wbeat(int port, AxiTxn &txn, unsigned beat, uint64_t at) {
+  trace_line(trace, at, port_name(port), "W ", txn, txn.data[beat]);
+  sb.w(port_of(port), at, txn.data[beat], txn.strb[beat], beat + 1 == txn.beats());
+}
+
+void Bench::axi_bresp(int port, AxiTxn &txn, uint64_t at) {
+  trace_line(trace, at, port_name(port), "B ", txn, txn.resp);
+  sb.b(port_of(port), at, txn.id_seen, txn.resp);
+}
+
+void Bench::axi_rbeat(int port, AxiTxn &txn, unsigned beat, uint64_t at) {
+  trace_line(trace, at, port_name(port), "R ", txn, txn.rdata[beat]);
+  sb.r(port_of(port), at, txn.id_seen, txn.rdata[beat], txn.rresp[beat], beat + 1 == txn.beats());
+}
+
+void Bench::apb_done(ApbTxn &txn, uint64_t at) {
+  sb.apb(at, txn.write, txn.addr, txn.wdata, txn.rdata, txn.slverr);
+}
+
+}  // namespace bc

@@ -1,0 +1,132 @@
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "Vbc_top.h"
+#include "apb_master.h"
+#include "axi_master.h"
+#include "scoreboard.h"
+#include "verilated.h"
+
+namespace bc {
+
+class Bench;
+
+class Agent {
+ public:
+  virtual ~Agent() = default;
+  virtual void drive(uint64_t cycle) {}
+  virtual void sample(uint64_t cycle) {}
+  virtual void reset() {}
+};
+
+struct Hang : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+class Bench : public AxiObserver, public ApbObserver {
+ public:
+  Bench(VerilatedContext *context, uint64_t seed, uint64_t cycle_limit);
+  ~Bench() override;
+
+  // clock
+  void step(unsigned cycles = 1);
+  void reset(unsigned cycles = 4);
+  uint64_t init_done_cycle() const { return init_done_cycle_; }
+  uint64_t wait_init(uint64_t limit = 2000);
+  void run_until(const std::function<bool()> &done, uint64_t limit, const std::string &what);
+  void drain(uint64_t limit = 20000);
+
+  // configuration port
+  uint32_t apb_read(uint16_t addr, bool *slverr = nullptr);
+  bool apb_write(uint16_t addr, uint32_t data);
+  ApbPtr apb_post(bool write, uint16_t addr, uint32_t data = 0);
+
+  // doorbell port
+  TxnPtr doorbell(unsigned file, uint32_t identity, uint64_t not_before = 0);
+  TxnPtr db_write(uint32_t addr, const std::vector<uint64_t> &data,
+                  const std::vector<uint8_t> &strb, uint8_t len, uint8_t size, uint8_t burst);
+  TxnPtr db_read(uint32_t addr, uint8_t len, uint8_t size = 2, uint8_t burst = BURST_INCR);
+
+  // register port
+  TxnPtr rg_read(unsigned slot, uint32_t offset, uint8_t len = 0, uint8_t size = 2,
+                 uint8_t burst = BURST_INCR, uint64_t not_before = 0);
+  TxnPtr rg_write(unsigned slot, uint32_t offset, const std::vector<uint64_t> &data,
+                  uint8_t size = 2, uint8_t burst = BURST_INCR, uint64_t not_before = 0,
+                  const std::vector<uint8_t> &strb = {});
+  TxnPtr rg_write32(unsigned slot, uint32_t offset, uint32_t value, uint64_t not_before = 0);
+  void wait(const TxnPtr &txn, uint64_t limit = 5000);
+  void wait(const ApbPtr &txn, uint64_t limit = 5000);
+  uint64_t rg_read_now(unsigned slot, uint32_t offset);
+  void rg_write_now(unsigned slot, uint32_t offset, uint64_t value);
+  void set_backpressure(int ready_pct);
+
+  // lines
+  bool irq(unsigned slot) const;
+
+  // checks
+  void check(bool condition, const char *format, ...);
+  void note(const char *format, ...);
+  void measure(const std::string &name, double value, double limit, bool at_most);
+  int finish();
+  bool failed() const { return failures_ > 0; }
+
+  Vbc_top *top;
+  VerilatedContext *context;
+  std::mt19937_64 rng;
+  uint64_t cycle = 0;
+  AxiMaster db;
+  AxiMaster rg;
+  ApbMaster apb;
+  Scoreboard sb;
+  std::vector<Agent *> agents;
+  bool trace = false;
+
+  std::map<uint64_t, std::vector<uint64_t>> db_okay_by_file;
+
+  // per-cycle hooks run after sampling, for test-local monitors
+  std::vector<std::function<void(uint64_t)>> monitors;
+
+ private:
+  void axi_addr(int port, AxiTxn &txn, uint64_t cycle) override;
+  void axi_wbeat(int port, AxiTxn &txn, unsigned beat, uint64_t cycle) override;
+  void axi_bresp(int port, AxiTxn &txn, uint64_t cycle) override;
+  void axi_rbeat(int port, AxiTxn &txn, unsigned beat, uint64_t cycle) override;
+  void apb_done(ApbTxn &txn, uint64_t cycle) override;
+  void check_reset_outputs();
+
+  uint64_t cycle_limit_;
+  bool reset_low_ = false;
+  unsigned reset_cycles_seen_ = 0;
+  uint64_t reset_release_cycle_ = 0;
+  uint64_t init_done_cycle_ = 0;
+  int failures_ = 0;
+  unsigned printed_ = 0;
+};
+
+// test registry
+using TestBody = std::function<void(Bench &)>;
+struct TestEntry {
+  const char *name;
+  uint64_t cycle_limit;
+  TestBody body;
+};
+std::vector<TestEntry> &test_table();
+struct TestRegistration {
+  TestRegistration(const char *name, uint64_t cycle_limit, TestBody body) {
+    test_table().push_back({name, cycle_limit, body});
+  }
+};
+#define BC_TEST(name, limit)                                            \
+  static void test_##name(::bc::Bench &bench);                         \
+  static ::bc::TestRegistration registration_##name(#name, limit, test_##name); \
+  static void test_##name(::bc::Bench &bench)
+
+}  // namespace bc

@@ -1,0 +1,71 @@
+#pragma once
+
+#include <algorithm>
+#include <cstdint>
+#include <vector>
+
+#include "agents.h"
+#include "bench.h"
+
+namespace bc {
+
+inline uint32_t claim_value(unsigned file, unsigned identity) {
+  return identity == 0 ? 0 : (file << 16) | identity;
+}
+
+// reset, initialization and the usual random handshake timing
+inline void start(Bench &bench, int ready_pct = 70) {
+  bench.reset(4);
+  bench.wait_init();
+  for (auto *master : {&bench.db, &bench.rg}) {
+    master->knobs.aw_gap_pct = 20;
+    master->knobs.w_gap_pct = 20;
+    master->knobs.ar_gap_pct = 20;
+    master->knobs.w_lead = 2;
+  }
+  bench.set_backpressure(ready_pct);
+  bench.apb.gap_pct = 20;
+}
+
+inline void tight(Bench &bench) {
+  for (auto *master : {&bench.db, &bench.rg}) {
+    master->knobs.aw_gap_pct = 0;
+    master->knobs.w_gap_pct = 0;
+    master->knobs.ar_gap_pct = 0;
+    master->knobs.w_lead = 1;
+  }
+  bench.set_backpressure(100);
+  bench.apb.gap_pct = 0;
+}
+
+inline void enable_all(Bench &bench, unsigned slot, bool deliver = true) {
+  std::vector<uint64_t> ones(WORDS, ~0ull);
+  bench.rg_write(slot, 0x180, ones, 3);
+  if (deliver) bench.rg_write32(slot, 0x018, 1);
+}
+
+inline void enable_slots(Bench &bench, const std::vector<unsigned> &slots) {
+  for (unsigned slot : slots) enable_all(bench, slot);
+  bench.drain();
+}
+
+// waits until the line of a slot has the given level
+inline bool wait_line(Bench &bench, unsigned slot, bool level, unsigned limit) {
+  for (unsigned n = 0; n < limit; ++n) {
+    if (bench.irq(slot) == level) return true;
+    bench.step();
+  }
+  return bench.irq(slot) == level;
+}
+
+inline uint32_t claim_now(Bench &bench, unsigned slot) {
+  return uint32_t(bench.rg_read_now(slot, 0x000));
+}
+
+inline std::vector<unsigned> all_slots() {
+  std::vector<unsigned> slots(NUM_FILES);
+  for (unsigned slot = 0; slot < NUM_FILES; ++slot) slots[slot] = slot;
+  return slots;
+}
+
+}  // namespace bc

@@ -1,0 +1,175 @@
+#include "common.h"
+
+namespace bc {
+
+namespace {
+
+// one random register port operation on a slot
+void random_register_op(Bench &bench, unsigned slot) {
+  auto &rng = bench.rng;
+  uint32_t identity = 1 + uint32_t(rng() % 1023);
+  unsigned word = unsigned(rng() % WORDS);
+  unsigned count = 1 + unsigned(rng() % (WORDS - word));
+  switch (rng() % 16) {
+    case 0: bench.rg_write32(slot, 0x010, rng() % 4 ? 0 : uint32_t(rng() % 1024)); break;
+    case 1: bench.rg_write32(slot, 0x018, uint32_t(rng() % 4 != 0)); break;
+    case 2: bench.rg_write32(slot, 0x020, identity); break;
+    case 3: bench.rg_write32(slot, 0x028, identity); break;
+    case 4: bench.rg_write32(slot, 0x030, identity); break;
+    case 5: bench.rg_write32(slot, 0x038, identity); break;
+    case 6: bench.rg_read(slot, 0x008); break;
+    case 7: bench.rg_read(slot, uint32_t(rng() % 4) * 8 + 0x000); break;
+    case 8: {
+      std::vector<uint64_t> data(count);
+      for (auto &value : data) value = rng() & rng() & rng();
+      bench.rg_write(slot, 0x100 + 8 * word, data, 3);
+      break;
+    }
+    case 9: {
+      std::vector<uint64_t> data(count);
+      for (auto &value : data) value = ~(rng() & rng());
+      bench.rg_write(slot, 0x180 + 8 * word, data, 3);
+      break;
+    }
+    case 10: {
+      std::vector<uint64_t> data(count);
+      for (auto &value : data) value = rng() & rng() & rng();
+      bench.rg_write(slot, 0x280 + 8 * word, data, 3);
+      break;
+    }
+    case 11: bench.rg_read(slot, 0x100 + 8 * word, uint8_t(count - 1), 3); break;
+    case 12: bench.rg_read(slot, 0x180 + 8 * word, uint8_t(count - 1), 3); break;
+    case 13: bench.rg_read(slot, 0x200 + 8 * word, uint8_t(count - 1), 3); break;
+    case 14: bench.rg_write32(slot, 0x040, (slot << 16) | identity); break;
+    default: {
+      // an access the port must refuse
+      auto txn = std::make_shared<AxiTxn>();
+      txn->id = uint8_t(rng());
+      txn->addr = rng() % 8 ? (slot * PAGE_BYTES + uint32_t(rng() % 0x1000)) & ~3u
+                            : NUM_FILES * PAGE_BYTES + uint32_t(rng() % 0x10000);
+      txn->len = uint8_t(rng() % 3);
+      txn->size = uint8_t(2 + rng() % 2);
+      txn->burst = uint8_t(rng() % 3);
+      txn->write = rng() & 1;
+      if (txn->write) {
+        txn->data.assign(txn->len + 1u, rng() % 1024);
+        txn->strb.assign(txn->len + 1u, txn->size == 3 ? 0xFF : 0x0F);
+      }
+      bench.rg.submit(txn, bench.cycle);
+      break;
+    }
+  }
+}
+
+void random_traffic(Bench &bench, unsigned cycles, bool inject) {
+  start(bench, 60);
+  std::vector<unsigned> hot;
+  for (int n = 0; n < 24; ++n) hot.push_back(unsigned(bench.rng() % NUM_FILES));
+  enable_slots(bench, hot);
+  bench.apb_write(cfg::ERR_CTRL, 1);
+
+  MeshMaster mesh(bench);
+  mesh.enabled = true;
+  mesh.rate_pct = 50;
+  mesh.illegal_pct = 4;
+  mesh.drop_pct = 2;
+  mesh.pick_file = [&] {
+    return bench.rng() % 8 ? hot[bench.rng() % hot.size()] : unsigned(bench.rng() % NUM_FILES);
+  };
+  mesh.pick_identity = [&](unsigned) {
+    return bench.rng() % 2 ? uint32_t(1 + bench.rng() % 127) : uint32_t(1 + bench.rng() % 1023);
+  };
+  CoreClaimer cores(bench);
+  cores.enabled = true;
+  cores.per_mille = 120;
+  cores.max_per_slot = 2;
+  cores.complete_pct = 30;
+  bench.agents = {&mesh, &cores};
+
+  static const uint16_t counters[] = {cfg::STATUS,        cfg::ERR_STATUS,    cfg::DB_DROP_COUNT,
+                                      cfg::DB_ERR_COUNT,  cfg::REG_ERR_COUNT, cfg::BANK_STATUS,
+                                      cfg::ERR_CE_COUNT,  cfg::ERR_LOC};
+  uint64_t end = bench.cycle + cycles;
+  unsigned ops = 0;
+  while (bench.cycle < end) {
+    if (bench.rg.writes_open() + bench.rg.reads_open() < 6 && bench.rng() % 3 == 0) {
+      random_register_op(bench, hot[bench.rng() % hot.size()]);
+      ++ops;
+    }
+    if (bench.apb.idle() && bench.rng() % 50 == 0) {
+      if (inject && bench.rng() % 40 == 0)
+        bench.apb_post(true, cfg::INJECT,
+                       unsigned(bench.rng() % 64) | (unsigned(bench.rng() % 8) << 16) | (1u << 31));
+      else if (bench.rng() % 20 == 0)
+        bench.apb_post(true, cfg::BANK_IDLE, unsigned(bench.rng() % 40));
+      else
+        bench.apb_post(false, counters[bench.rng() % 8]);
+    }
+    bench.step();
+  }
+  mesh.enabled = false;
+  cores.enabled = false;
+  bench.drain(50000);
+  bench.agents.clear();
+  bench.step(100);
+  for (unsigned slot : hot) bench.rg_read(slot, 0x100, 15, 3);
+  bench.drain();
+  bench.note("%llu doorbells (%llu illegal), %llu claims, %u register operations in %u cycles",
+             (unsigned long long)mesh.doorbells, (unsigned long long)mesh.illegal,
+             (unsigned long long)cores.claims, ops, cycles);
+}
+
+}  // namespace
+
+BC_TEST(random, 2000000) { random_traffic(bench, 30000, false); }
+
+BC_TEST(random_ecc, 2000000) { random_traffic(bench, 30000, true); }
+
+BC_TEST(random_long, 4000000) { random_traffic(bench, 120000, true); }
+
+// ports of units that are not present keep their fixed values under traffic
+BC_TEST(unbuilt_ports, 400000) {
+  start(bench, 70);
+  enable_slots(bench, {8, 9, 10});
+  MeshMaster mesh(bench);
+  mesh.enabled = true;
+  mesh.rate_pct = 30;
+  CoreClaimer cores(bench);
+  cores.enabled = true;
+  WiredDevices wired(bench);
+  wired.enabled = true;
+  PowerController power(bench);
+  power.sleep_per_mille = 5;
+  bench.agents = {&mesh, &cores, &wired, &power};
+
+  uint64_t wake_cycles = 0;
+  bench.monitors.push_back([&](uint64_t) {
+    for (unsigned word = 0; word < bench.top->o_wake_req.Words; ++word)
+      if (bench.top->o_wake_req[word]) ++wake_cycles;
+  });
+  for (int round = 0; round < 40; ++round) {
+    power.q_request = true;
+    bench.step(20 + unsigned(bench.rng() % 60));
+    power.q_request = false;
+    bench.step(unsigned(bench.rng() % 40));
+  }
+  mesh.enabled = false;
+  cores.enabled = false;
+  wired.enabled = false;
+  bench.drain();
+  power.q_request = true;
+  bench.step(50);
+  power.q_request = false;
+  bench.step(10);
+  bench.agents.clear();
+  bench.monitors.clear();
+
+  bench.check(wake_cycles == 0 && power.wake_requests == 0, "o_wake_req asserted in %llu cycles",
+              (unsigned long long)wake_cycles);
+  bench.check(power.q_accepted == 0 && power.q_denied > 0, "Q-Channel: %llu denied, %llu accepted",
+              (unsigned long long)power.q_denied, (unsigned long long)power.q_accepted);
+  bench.note("%llu wired edges ignored, %llu quiescence requests denied, no wake request",
+             (unsigned long long)wired.edges, (unsigned long long)power.q_denied);
+}
+
+}  // namespace bc

@@ -1,0 +1,256 @@
+#include "common.h"
+
+namespace bc {
+
+BC_TEST(smoke, 20000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned file = 37;
+
+  enable_slots(bench, {file});
+  bench.check(!bench.irq(file), "line of slot %u high before any doorbell", file);
+  bench.wait(bench.doorbell(file, 300));
+  bench.wait(bench.doorbell(file, 45));
+  bench.check(wait_line(bench, file, true, 32), "line of slot %u not asserted", file);
+
+  uint32_t first = claim_now(bench, file);
+  uint32_t second = claim_now(bench, file);
+  uint32_t third = claim_now(bench, file);
+  bench.check(first == claim_value(file, 45), "first claim 0x%08x", first);
+  bench.check(second == claim_value(file, 300), "second claim 0x%08x", second);
+  bench.check(third == 0, "third claim 0x%08x", third);
+  bench.check(wait_line(bench, file, false, 32), "line of slot %u still asserted", file);
+  bench.note("two doorbells claimed in priority order, line followed");
+}
+
+// every register of the slot page, legal accesses
+BC_TEST(reg_map, 200000) {
+  start(bench, 60);
+  const std::vector<unsigned> slots = {0, 1, 6, 255, 300, 511};
+  SaveRestore save(bench);
+
+  for (unsigned slot : slots) {
+    bench.rg_write_now(slot, 0x010, 0x3FF | (bench.rng() & ~0x3FFull));
+    bench.rg_read_now(slot, 0x010);
+    bench.rg_write_now(slot, 0x010, 0);
+    bench.rg_write_now(slot, 0x018, 0xFFFFFFFF);
+    bench.rg_read_now(slot, 0x018);
+
+    for (uint32_t identity : {0u, 1u, 63u, 64u, 700u, 1023u, 1024u, 4096u, 0xFFFFFFFFu}) {
+      bench.rg_write32(slot, 0x020, identity);
+      bench.rg_write32(slot, 0x030, identity);
+    }
+    bench.drain();
+    bench.rg_read_now(slot, 0x008);
+    for (unsigned word = 0; word < WORDS; ++word) {
+      bench.rg_read(slot, 0x100 + 8 * word, 0, 3);
+      bench.rg_read(slot, 0x180 + 8 * word, 0, 3);
+    }
+    bench.rg_write32(slot, 0x038, 63);
+    bench.rg_write32(slot, 0x028, 1);
+    bench.rg_write32(slot, 0x040, claim_value(slot, 700));
+    bench.rg_write_now(slot, 0x100, ~0ull);
+    bench.rg_write_now(slot, 0x180 + 8 * 15, 0x8000000000000001ull);
+    bench.rg_write_now(slot, 0x280 + 8 * 3, 0x00F0F0F0F0F0F0F0ull);
+    bench.rg_read_now(slot, 0x100);
+    bench.rg_read_now(slot, 0x200 + 8 * 3);
+    bench.rg_read_now(slot, 0x200 + 8 * 3);
+    for (int claims = 0; claims < 4; ++claims) bench.rg_read_now(slot, 0x000);
+    bench.drain();
+    save.restore(slot, save.save(slot));
+  }
+  bench.drain();
+  bench.apb_read(0x038);
+  bench.note("threshold, deliver, set, clear, complete, arrays, take and restore on %zu slots",
+             slots.size());
+}
+
+// every error response of the register port
+BC_TEST(reg_errors, 200000) {
+  start(bench, 60);
+  const unsigned slot = 9;
+  const uint32_t beyond = NUM_FILES * PAGE_BYTES;
+  unsigned cases = 0;
+  std::vector<TxnPtr> issued;
+
+  auto read = [&](uint32_t addr, uint8_t len, uint8_t size, uint8_t burst) {
+    auto txn = std::make_shared<AxiTxn>();
+    txn->id = uint8_t(bench.rng());
+    txn->addr = addr;
+    txn->len = len;
+    txn->size = size;
+    txn->burst = burst;
+    bench.rg.submit(txn, bench.cycle);
+    issued.push_back(txn);
+    ++cases;
+    return txn;
+  };
+  auto write = [&](uint32_t addr, uint8_t len, uint8_t size, uint8_t burst,
+                   std::vector<uint8_t> strb) {
+    auto txn = std::make_shared<AxiTxn>();
+    txn->write = true;
+    txn->id = uint8_t(bench.rng());
+    txn->addr = addr;
+    txn->len = len;
+    txn->size = size;
+    txn->burst = burst;
+    for (unsigned beat = 0; beat <= len; ++beat) txn->data.push_back(bench.rng() % 2048);
+    txn->strb = strb;
+    if (txn->strb.empty()) txn->strb.assign(len + 1, size == 3 ? 0xFF : 0x0F);
+    bench.rg.submit(txn, bench.cycle);
+    issued.push_back(txn);
+    ++cases;
+    return txn;
+  };
+  const uint32_t page = slot * PAGE_BYTES;
+
+  // address space
+  read(beyond, 0, 2, BURST_INCR);
+  read(beyond + 0x100, 3, 3, BURST_INCR);
+  read(0xFFFFF000, 0, 2, BURST_INCR);
+  write(beyond + 0x020, 0, 2, BURST_INCR, {});
+  write(beyond + 0x100, 1, 3, BURST_INCR, {});
+
+  // unmapped offsets
+  for (uint32_t offset : {0x004u, 0x048u, 0x050u, 0x0F8u, 0x300u, 0x800u, 0xFF8u}) {
+    read(page + offset, 0, 2, BURST_INCR);
+    write(page + offset, 0, 2, BURST_INCR, {});
+  }
+
+  // sizes, lengths and burst types of the 32-bit registers
+  read(page + 0x000, 0, 3, BURST_INCR);
+  read(page + 0x008, 0, 1, BURST_INCR);
+  read(page + 0x010, 1, 2, BURST_INCR);
+  read(page + 0x000, 0, 2, BURST_WRAP);
+  write(page + 0x020, 0, 3, BURST_INCR, {});
+  write(page + 0x030, 1, 2, BURST_INCR, {});
+  write(page + 0x010, 0, 2, BURST_WRAP, {});
+  write(page + 0x018, 0, 2, BURST_FIXED, {0xFF});
+  write(page + 0x020, 0, 2, BURST_INCR, {0x07});
+  write(page + 0x030, 0, 2, BURST_INCR, {0x00});
+
+  // read of write-only and write of read-only registers
+  for (uint32_t offset : {0x020u, 0x028u, 0x030u, 0x038u, 0x040u, 0x280u, 0x2F8u})
+    read(page + offset, 0, offset >= 0x100 ? 3 : 2, BURST_INCR);
+  for (uint32_t offset : {0x000u, 0x008u}) write(page + offset, 0, 2, BURST_INCR, {});
+  write(page + 0x200, 0, 3, BURST_INCR, {});
+  write(page + 0x278, 0, 3, BURST_INCR, {});
+
+  // array rules
+  read(page + 0x100, 0, 2, BURST_INCR);
+  read(page + 0x178, 1, 3, BURST_INCR);
+  read(page + 0x1F0, 2, 3, BURST_INCR);
+  read(page + 0x100, 16, 3, BURST_INCR);
+  read(page + 0x100, 1, 3, BURST_FIXED);
+  read(page + 0x100, 3, 3, BURST_WRAP);
+  read(page + 0x104, 0, 3, BURST_INCR);
+  write(page + 0x180, 0, 2, BURST_INCR, {});
+  write(page + 0x2F8, 1, 3, BURST_INCR, {});
+  write(page + 0x100, 1, 3, BURST_FIXED, {});
+  write(page + 0x180, 16, 3, BURST_INCR, {});
+  write(page + 0x280, 3, 3, BURST_WRAP, {});
+
+  // legal burst with one bad strobe: the other beats execute
+  write(page + 0x180, 3, 3, BURST_INCR, {0xFF, 0x0F, 0xFF, 0xFF});
+  write(page + 0x280, 2, 3, BURST_INCR, {0xFF, 0xFF, 0x00});
+  bench.drain();
+
+  for (auto &txn : issued) {
+    uint8_t expected = txn->addr >= beyond ? RESP_DECERR : RESP_SLVERR;
+    bench.check(txn->resp == expected, "%s 0x%08x len %u size %u burst %u: resp %u, expected %u",
+                txn->write ? "write" : "read", txn->addr, txn->len, txn->size, txn->burst,
+                txn->resp, expected);
+    for (size_t beat = 0; beat < txn->rdata.size(); ++beat)
+      bench.check(txn->rdata[beat] == 0 && txn->rresp[beat] == expected,
+                  "read 0x%08x beat %zu: data 0x%llx resp %u", txn->addr, beat,
+                  (unsigned long long)txn->rdata[beat], txn->rresp[beat]);
+  }
+
+  bench.apb_read(0x038);
+  bench.apb_write(0x038, 0);
+  bench.apb_read(0x038);
+  bench.note("%u erroneous register port accesses answered and counted", cases);
+}
+
+// every response of the doorbell port
+BC_TEST(db_errors, 200000) {
+  start(bench, 60);
+  MeshMaster mesh(bench);
+  for (int n = 0; n < 300; ++n) mesh.submit_illegal();
+  for (uint32_t identity : {0u, 1024u, 1025u, 0x10000u, 0xFFFFFFFFu}) bench.doorbell(12, identity);
+  for (int n = 0; n < 50; ++n) bench.doorbell(unsigned(bench.rng() % NUM_FILES), 1 + bench.rng() % 1023);
+  bench.drain();
+  for (uint16_t addr : {0x030, 0x034}) {
+    bench.apb_read(addr);
+    bench.apb_write(addr, 0x12345678);
+    bench.apb_read(addr);
+  }
+  bench.note("%llu illegal accesses, 5 dropped and 50 legal doorbells",
+             (unsigned long long)mesh.illegal);
+}
+
+// every configuration register
+BC_TEST(apb_map, 50000) {
+  start(bench, 100);
+  std::vector<uint16_t> mapped = {0x000, 0x004, 0x010, 0x014, 0x018, 0x01C, 0x020, 0x024,
+                                  0x030, 0x034, 0x038, 0x040, 0x044, 0x048, 0x04C};
+  for (uint16_t addr : mapped) bench.apb_read(addr);
+  for (uint16_t addr : {0x008, 0x00C, 0x028, 0x02C, 0x03C, 0x050, 0x100, 0x7FFC, 0xFFFC, 0x002})
+    bench.apb_read(addr);
+  for (uint16_t addr : {0x008, 0x050, 0xFFFC}) bench.apb_write(addr, 0xFFFFFFFF);
+
+  // BANK_IDLE 0 is left to perf_idle, which sets it only while every bank runs
+  for (uint16_t addr : mapped) {
+    if (addr == 0x024) continue;
+    bench.apb_write(addr, 0xFFFFFFFF);
+    bench.apb_read(addr);
+    bench.apb_write(addr, addr == 0x040 ? 1 : 0);
+    bench.apb_read(addr);
+  }
+
+  // INJECT read back with a bit number that flips nothing
+  bench.apb_write(0x024, 0x00FFFFFF);
+  bench.apb_read(0x024);
+  bench.apb_write(0x024, 0);
+  bench.apb_write(0x040, 32);
+  bench.apb_read(0x040);
+  bench.note("%zu mapped and 10 unmapped configuration addresses", mapped.size());
+}
+
+// random bursts on the four arrays
+BC_TEST(array_bursts, 400000) {
+  start(bench, 60);
+  const std::vector<unsigned> slots = {3, 64, 129, 400};
+  const uint32_t bases[] = {0x100, 0x180, 0x200, 0x280};
+  unsigned bursts = 0;
+
+  for (int round = 0; round < 200; ++round) {
+    unsigned slot = slots[bench.rng() % slots.size()];
+    uint32_t base = bases[bench.rng() % 4];
+    unsigned first = unsigned(bench.rng() % WORDS);
+    unsigned count = 1 + unsigned(bench.rng() % (WORDS - first));
+    uint8_t burst = count == 1 && (bench.rng() & 1) ? BURST_FIXED : BURST_INCR;
+    bool readable = base != 0x280;
+    bool writable = base != 0x200;
+    bool do_write = writable && (!readable || (bench.rng() & 1));
+    if (do_write) {
+      std::vector<uint64_t> data(count);
+      for (auto &word : data) word = bench.rng() & bench.rng();
+      bench.rg_write(slot, base + 8 * first, data, 3, burst);
+    } else {
+      bench.rg_read(slot, base + 8 * first, uint8_t(count - 1), 3, burst);
+    }
+    ++bursts;
+    if (round % 8 == 0) bench.doorbell(slot, 1 + bench.rng() % 1023);
+    if (round % 16 == 0) bench.drain();
+  }
+  bench.drain();
+  for (unsigned slot : slots) {
+    bench.rg_read(slot, 0x100, 15, 3);
+    bench.rg_read(slot, 0x180, 15, 3);
+  }
+  bench.drain();
+  bench.note("%u array bursts of 1 to 16 beats on %zu slots", bursts, slots.size());
+}
+
+}  // namespace bc
