@@ -21,11 +21,14 @@ else
   IFS=$'\t' read -r _ unit line _ old new test <<< "$row"
 fi
 
+# The copy also holds the testbench and its makefiles, so that the mutant and
+# its test stay as they were when the run started while others edit them.
 dir=$build/mutants/$id
 result=$dir/result
 rm -rf "$dir"
 mkdir -p "$dir"
-cp -r "$root/rtl" "$dir/rtl"
+cp -r "$root/rtl" "$root/dv" "$dir/"
+[ -d "$root/tools" ] && cp -r "$root/tools" "$dir/"
 
 finish() {
   echo "$1" > "$result"
@@ -54,13 +57,16 @@ fi
 
 # build and run
 if [ "$test" = unit_bank ]; then
-  build_cmd=(make -C "$root/dv/unit/bank" build RTL="$dir/rtl" BUILD="$dir/bank")
-  run_cmd=(make -C "$root/dv/unit/bank" run RTL="$dir/rtl" BUILD="$dir/bank")
+  # A mutant often leaves a signal unused, and the bench's lint must not stop it.
+  bank=(BUILD="$dir/build" VERILATE="verilator -Wno-fatal")
+  build_cmd=(make -C "$dir/dv/unit/bank" build "${bank[@]}")
+  run_cmd=(make -C "$dir/dv/unit/bank" run "${bank[@]}")
 else
-  relative=${dir#"$root"/}
-  sed "s|^rtl/|$relative/rtl/|" "$root/rtl/bc_top.f" > "$dir/rtl/bc_top.f"
-  build_cmd=(make -C "$root/dv" build RTL_F="$dir/rtl/bc_top.f" BUILD_DIR="$dir/dv")
-  run_cmd=(make -C "$root/dv" run T="$test" RTL_F="$dir/rtl/bc_top.f" BUILD_DIR="$dir/dv")
+  # The model's C++ is compiled without optimization, which makes the build
+  # several times faster, and a mutant's test is short.
+  top=(BUILD_DIR="$dir/build" VERILATE_EXTRA='-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"')
+  build_cmd=(make -C "$dir/dv" build "${top[@]}")
+  run_cmd=(make -C "$dir/dv" run T="$test" "${top[@]}")
 fi
 
 if ! "${build_cmd[@]}" > "$dir/build.log" 2>&1; then
