@@ -51,7 +51,7 @@ TESTS = $(shell $(MAKE) -s --no-print-directory -C $(DV) list)
 MAKEOVERRIDES =
 unexport TOP RESET RTL_F BUILD DV TEST_TIMEOUT JOBS PLATFORM_DIR PARAMS
 
-.PHONY: all lint lint-verilator lint-slang elab test synth model clean \
+.PHONY: all lint lint-verilator lint-slang elab test mutants synth model clean \
 	lint-verilator-full lint-verilator-proof lint-slang-full lint-slang-proof \
 	test-results test-build FORCE
 
@@ -112,6 +112,35 @@ $(TEST_DIR)/%.result: test-build FORCE
 	echo "$$(cat $@) $*"
 
 FORCE:
+
+# mutants
+# Rows run only for the units listed here, which are those whose own tests pass.
+# Each of their tests also runs once on an unchanged copy, and a row counts as
+# passed only if it was killed and that run passed.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_UNITS ?= rtl/bc_bitmap_bank.sv rtl/bc_bank_window.sv rtl/bc_word_scan.sv \
+	rtl/bc_ecc_enc.sv rtl/bc_ecc_dec.sv
+MUTANT_JOBS ?= 4
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_ROWS = $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
+	'NR > 1 && index(units, " " $$2 " ") { print $$1 ":" $$7 }' $(MUTANT_TABLE))
+
+mutants:
+	@rm -rf $(MUTANT_DIR)
+	@[ -n "$(strip $(MUTANT_ROWS))" ] || { echo "no mutant rows to run"; exit 1; }
+	@printf '%s\n' $(addprefix base:,$(sort $(foreach row,$(MUTANT_ROWS),$(lastword $(subst :, ,$(row)))))) \
+	  $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row)))) | \
+	  BUILD=$(BUILD) xargs -P $(MUTANT_JOBS) -I{} sh -c 'dv/mutants/run.sh $$(echo {} | tr : " ")'; \
+	passed=0; failed=0; \
+	for row in $(MUTANT_ROWS); do \
+	  id=$${row%%:*}; test=$${row#*:}; \
+	  if ! grep -qs '^passed' $(MUTANT_DIR)/base_$$test/result; then \
+	    failed=$$((failed + 1)); echo "FAIL $$id ($$test fails unchanged, see $(MUTANT_DIR)/base_$$test)"; \
+	  elif grep -qs '^killed' $(MUTANT_DIR)/$$id/result; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "FAIL $$id ($$(cat $(MUTANT_DIR)/$$id/result 2> /dev/null || echo did not run))"; fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 # synthesis
 synth: export SYNTH_TOP = $(TOP)
