@@ -165,7 +165,11 @@ module bc_bitmap_bank #(
   logic                         window_hit;
   logic          [  DATA_W-1:0] window_pend;
   logic          [  DATA_W-1:0] window_en;
+  logic                         row_miss;
   logic                         need_read;
+  logic                         query_ready;
+  logic                         head_ready;
+  logic                         claim_ready;
   logic                         write_now;
   logic                         file_busy;
   logic                         read_reply_busy;
@@ -199,6 +203,8 @@ module bc_bitmap_bank #(
 
   // sram port
   logic                         sram_ce;
+  logic                         sram_access;
+  logic                         sram_sleep;
   logic                         sram_we;
   logic          [  ADDR_W-1:0] sram_addr;
   logic          [ROW_BITS-1:0] sram_wdata;
@@ -261,28 +267,36 @@ module bc_bitmap_bank #(
 
   assign o_init_done = init_done_r;
 
-  // file state of the head
+  // The threshold compare runs for every file in parallel with the head's file
+  // select, so a claim's decision waits only for the select.
+  logic [FILES_PER_BANK-1:0] file_deliverable;
+  logic [FILES_PER_BANK-1:0] head_file;
+
+  for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_file
+    assign file_deliverable[f] = i_best_known[f] && i_best_id[f] != '0 && i_deliver_en[f]
+        && (i_threshold[f] == '0 || i_best_id[f] < i_threshold[f]);
+  end
+
+  // file state of the head, as a one-hot AND-OR select
   always_comb begin
     file_known     = 1'b0;
     file_best      = '0;
     file_threshold = '0;
     file_deliver   = 1'b0;
+    deliverable    = 1'b0;
     for (int f = 0; f < FILES_PER_BANK; f++) begin
-      if (i_head_op.local_file == LOCAL_W'(f)) begin
-        file_known     = i_best_known[f];
-        file_best      = i_best_id[f];
-        file_threshold = i_threshold[f];
-        file_deliver   = i_deliver_en[f];
-      end
+      head_file[f]   = i_head_op.local_file == LOCAL_W'(f);
+      file_known     = file_known | (i_best_known[f] && head_file[f]);
+      file_best      = file_best | (i_best_id[f] & {ID_W{head_file[f]}});
+      file_threshold = file_threshold | (i_threshold[f] & {ID_W{head_file[f]}});
+      file_deliver   = file_deliver | (i_deliver_en[f] && head_file[f]);
+      deliverable    = deliverable | (file_deliverable[f] && head_file[f]);
     end
   end
-
-  assign deliverable = file_known && file_best != '0 && file_deliver
-      && (file_threshold == '0 || file_best < file_threshold);
-  assign head_query = i_head_op.kind inside {OP_CLAIM, OP_TOP, OP_REG_READ};
-  assign claim_take = i_head_op.kind == OP_CLAIM && deliverable;
+  assign head_query   = i_head_op.kind inside {OP_CLAIM, OP_TOP, OP_REG_READ};
+  assign claim_take   = i_head_op.kind == OP_CLAIM && deliverable;
   assign issue_rescan = i_rescan_valid;
-  assign issue_local = issue_rescan ? i_rescan.local_file : i_head_op.local_file;
+  assign issue_local  = issue_rescan ? i_rescan.local_file : i_head_op.local_file;
 
   // decode the candidate
   always_comb begin
@@ -352,7 +366,8 @@ module bc_bitmap_bank #(
   assign match_read = read_valid_r && read_r.op.has_row && read_r.op.row == issue_op.row;
   assign match_modify = modify_valid_r && modify_r.op.has_row && modify_r.op.row == issue_op.row;
   assign match_write = write_valid_r && write_r.has_row && write_r.row == issue_op.row;
-  assign need_read = issue_op.has_row && !(match_read || match_modify || match_write || window_hit);
+  assign row_miss = !(match_read || match_modify || match_write || window_hit);
+  assign need_read = issue_op.has_row && row_miss;
   assign write_now = write_valid_r && write_r.write;
 
   // claim interlock
@@ -361,17 +376,18 @@ module bc_bitmap_bank #(
       || (write_valid_r && write_r.local_file == issue_local);
   assign read_reply_busy = read_valid_r && read_r.op.reply != REPLY_NONE;
 
-  always_comb begin
-    issue = 1'b0;
-    if (run && (issue_rescan || i_head_valid) && !(need_read && write_now)) begin
-      if (issue_rescan || !head_query) issue = 1'b1;
-      else issue = file_known && !file_busy && !read_reply_busy;
-    end
-  end
+  // A query has a row only when it is a claim that takes an identity, so its
+  // port check uses claim_take instead of need_read. The head's file state then
+  // reaches only the last gates of the issue and claim decisions.
+  assign query_ready = file_known && !file_busy && !read_reply_busy
+      && !(claim_take && row_miss && write_now);
+  assign head_ready = head_query ? query_ready : !(need_read && write_now);
+  assign claim_ready = !file_busy && !read_reply_busy && !(row_miss && write_now);
 
-  assign o_rescan_ready = issue && issue_rescan;
-  assign o_head_pop = issue && !issue_rescan;
-  assign o_claim_valid = o_head_pop && claim_take;
+  assign o_rescan_ready = run && issue_rescan && !(need_read && write_now);
+  assign o_head_pop = run && !issue_rescan && i_head_valid && head_ready;
+  assign o_claim_valid = run && !issue_rescan && i_head_valid && claim_ready && claim_take;
+  assign issue = o_rescan_ready || o_head_pop;
   assign o_claim_file = i_head_op.local_file;
   assign enter_pipe = issue && (issue_op.has_row || issue_op.freg);
   assign query_reply = o_head_pop && head_query;
@@ -605,17 +621,22 @@ module bc_bitmap_bank #(
     end
   end
 
+  // The bank's own flops may hold anything until the first clock edge in reset,
+  // so the macro gets no access and no sleep while the reset is asserted.
+  assign sram_access = sram_ce && i_rst_n;
+  assign sram_sleep  = sleep_r && i_rst_n;
+
   bc_sram_1rw #(
       .DEPTH(ROWS_PER_BANK),
       .WIDTH(ROW_BITS)
   ) sram (
       .i_clk  (gclk),
-      .i_ce   (sram_ce),
+      .i_ce   (sram_access),
       .i_we   (sram_we),
       .i_addr (sram_addr),
       .i_wdata(sram_wdata),
       .o_rdata(sram_rdata),
-      .i_sleep(sleep_r)
+      .i_sleep(sram_sleep)
   );
 
   // handshakes

@@ -63,6 +63,7 @@ module bc_select #(
   logic                          outstanding_r[FILES_PER_BANK];
 
   logic     [FILES_PER_BANK-1:0] upd_hit;
+  logic     [FILES_PER_BANK-1:0] claim_sel;
   logic     [FILES_PER_BANK-1:0] claim_hit;
   logic     [FILES_PER_BANK-1:0] load_hit;
   logic     [FILES_PER_BANK-1:0] need;
@@ -83,19 +84,29 @@ module bc_select #(
   logic        rescan_free;
   logic        rescan_valid_nxt;
   rescan_req_t rescan_nxt;
+  logic        early_valid;
+  logic        pick_valid;
 
+  // The claim decision comes late in the cycle from the bank's issue stage.
+  // Every file computes its claimed state from the head's file number ahead of
+  // it, so the decision only selects between two finished next states.
   for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_file
-    summary_t              summary_nxt;
+    summary_t              summary_upd;
+    summary_t              summary_claimed;
     summary_t              cw_onehot;
     summary_t              rest;
-    logic                  cvalid_nxt;
-    logic     [WORD_W-1:0] cw_nxt;
-    logic     [ BIT_W-1:0] cbit_nxt;
-    logic                  cmulti_nxt;
-    logic                  outstanding_nxt;
+    logic                  cvalid_upd;
+    logic     [WORD_W-1:0] cw_upd;
+    logic     [ BIT_W-1:0] cbit_upd;
+    logic                  cmulti_upd;
+    logic                  outstanding_upd;
+    logic                  known_upd;
+    logic                  known_claimed;
+    logic     [  ID_W-1:0] best_upd;
 
     assign upd_hit[f]      = i_upd_valid && i_upd.local_file == LOCAL_W'(f);
-    assign claim_hit[f]    = i_claim_valid && i_claim_file == LOCAL_W'(f);
+    assign claim_sel[f]    = i_claim_file == LOCAL_W'(f);
+    assign claim_hit[f]    = i_claim_valid && claim_sel[f];
     assign need[f]         = !o_best_known[f] && !outstanding_r[f] && !upd_hit[f];
 
     // early rescan target if this file is claimed now
@@ -104,36 +115,34 @@ module bc_select #(
     assign early_needed[f] = |rest;
     assign early_word[f]   = lowest_word(rest);
 
+    // row update
     always_comb begin
-      summary_nxt = summary_r[f];
-      cvalid_nxt = cvalid_r[f];
-      cw_nxt = cw_r[f];
-      cbit_nxt = cbit_r[f];
-      cmulti_nxt = cmulti_r[f];
-      outstanding_nxt = outstanding_r[f];
-
-      // row update
+      summary_upd = summary_r[f];
+      cvalid_upd = cvalid_r[f];
+      cw_upd = cw_r[f];
+      cbit_upd = cbit_r[f];
+      cmulti_upd = cmulti_r[f];
+      outstanding_upd = outstanding_r[f];
       if (upd_hit[f]) begin
-        summary_nxt = (summary_r[f] & ~upd_onehot) | (upd_onehot & {WORDS_PER_FILE{i_upd.nonzero}});
+        summary_upd = (summary_r[f] & ~upd_onehot) | (upd_onehot & {WORDS_PER_FILE{i_upd.nonzero}});
         if (i_upd.nonzero && !(|(summary_r[f] & upd_below))) begin
-          cvalid_nxt = 1'b1;
-          cw_nxt = i_upd.word;
-          cbit_nxt = i_upd.best_bit;
-          cmulti_nxt = i_upd.multi;
+          cvalid_upd = 1'b1;
+          cw_upd = i_upd.word;
+          cbit_upd = i_upd.best_bit;
+          cmulti_upd = i_upd.multi;
         end else if (!i_upd.nonzero && cw_r[f] == i_upd.word) begin
-          cvalid_nxt = 1'b0;
+          cvalid_upd = 1'b0;
         end
-        if (i_upd.rescan) outstanding_nxt = 1'b0;
+        if (i_upd.rescan) outstanding_upd = 1'b0;
       end
-
-      // claim took the cached bit
-      if (claim_hit[f]) begin
-        cvalid_nxt = 1'b0;
-        if (!cmulti_r[f]) summary_nxt = summary_nxt & ~cw_onehot;
-      end
-
-      if (load_hit[f]) outstanding_nxt = 1'b1;
     end
+
+    assign known_upd = cvalid_upd || summary_upd == '0;
+    assign best_upd = cvalid_upd ? {cw_upd, cbit_upd} : '0;
+
+    // the claim took the cached bit
+    assign summary_claimed = cmulti_r[f] ? summary_upd : summary_upd & ~cw_onehot;
+    assign known_claimed = summary_claimed == '0;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -146,14 +155,14 @@ module bc_select #(
         o_best_known[f] <= 1'b1;
         o_best_id[f] <= '0;
       end else begin
-        summary_r[f] <= summary_nxt;
-        cvalid_r[f] <= cvalid_nxt;
-        cw_r[f] <= cw_nxt;
-        cbit_r[f] <= cbit_nxt;
-        cmulti_r[f] <= cmulti_nxt;
-        outstanding_r[f] <= outstanding_nxt;
-        o_best_known[f] <= cvalid_nxt || summary_nxt == '0;
-        o_best_id[f] <= cvalid_nxt ? {cw_nxt, cbit_nxt} : '0;
+        summary_r[f] <= claim_hit[f] ? summary_claimed : summary_upd;
+        cvalid_r[f] <= cvalid_upd && !claim_hit[f];
+        cw_r[f] <= cw_upd;
+        cbit_r[f] <= cbit_upd;
+        cmulti_r[f] <= cmulti_upd;
+        outstanding_r[f] <= outstanding_upd || load_hit[f];
+        o_best_known[f] <= claim_hit[f] ? known_claimed : known_upd;
+        o_best_id[f] <= claim_hit[f] ? '0 : best_upd;
       end
     end
   end
@@ -162,13 +171,15 @@ module bc_select #(
   logic     [FILES_PER_BANK-1:0] pick;
   logic     [       LOCAL_W-1:0] pick_file;
   summary_t                      pick_summary;
-  logic                          early_valid;
   logic     [        WORD_W-1:0] claim_word;
   logic                          claim_outstanding;
   logic                          claim_early;
 
   assign pick = need & (~need + FILES_PER_BANK'(1));
+  assign pick_valid = |need;
 
+  // Both selects are one-hot, so they are written as AND-OR trees. An if per
+  // file would describe a 64-deep priority chain.
   always_comb begin
     pick_file = '0;
     pick_summary = '0;
@@ -176,40 +187,33 @@ module bc_select #(
     claim_outstanding = 1'b0;
     claim_early = 1'b0;
     for (int f = 0; f < FILES_PER_BANK; f++) begin
-      if (pick[f]) begin
-        pick_file = pick_file | LOCAL_W'(f);
-        pick_summary = pick_summary | summary_r[f];
-      end
-      if (claim_hit[f]) begin
-        claim_word = claim_word | early_word[f];
-        claim_outstanding = claim_outstanding | outstanding_r[f];
-        claim_early = claim_early | early_needed[f];
-      end
+      pick_file = pick_file | (LOCAL_W'(f) & {LOCAL_W{pick[f]}});
+      pick_summary = pick_summary | (summary_r[f] & {WORDS_PER_FILE{pick[f]}});
+      claim_word = claim_word | (early_word[f] & {WORD_W{claim_sel[f]}});
+      claim_outstanding = claim_outstanding | (outstanding_r[f] && claim_sel[f]);
+      claim_early = claim_early | (early_needed[f] && claim_sel[f]);
     end
   end
 
   // A claim whose file already has a rescan in flight sends no early one, so the
   // file never has two. The rescan result then leaves it unknown and the picker
   // asks again.
-  assign early_valid = claim_early && !claim_outstanding;
+  assign early_valid = i_claim_valid && claim_early && !claim_outstanding;
   assign rescan_free = !o_rescan_valid || i_rescan_ready;
+
+  always_comb begin
+    for (int f = 0; f < FILES_PER_BANK; f++) begin
+      load_hit[f] = rescan_free && (early_valid ? claim_sel[f] : pick[f]);
+    end
+  end
 
   always_comb begin
     rescan_valid_nxt = o_rescan_valid && !i_rescan_ready;
     rescan_nxt = o_rescan;
-    load_hit = '0;
-    if (rescan_free) begin
-      if (early_valid) begin
-        rescan_valid_nxt = 1'b1;
-        rescan_nxt.local_file = i_claim_file;
-        rescan_nxt.word = claim_word;
-        load_hit = claim_hit;
-      end else if (|need) begin
-        rescan_valid_nxt = 1'b1;
-        rescan_nxt.local_file = pick_file;
-        rescan_nxt.word = lowest_word(pick_summary);
-        load_hit = pick;
-      end
+    if (rescan_free && (early_valid || pick_valid)) begin
+      rescan_valid_nxt = 1'b1;
+      rescan_nxt.local_file = early_valid ? i_claim_file : pick_file;
+      rescan_nxt.word = early_valid ? claim_word : lowest_word(pick_summary);
     end
   end
 

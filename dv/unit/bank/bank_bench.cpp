@@ -157,6 +157,7 @@ class Bench {
   explicit Bench(uint32_t seed) : rng_(seed) {
     context_ = std::make_unique<VerilatedContext>();
     context_->randReset(2);
+    context_->randSeed(int(seed % 0x7fffffff) + 1);
     context_->fatalOnError(false);
     dut_ = std::make_unique<Vbank_tb>(context_.get());
     clear_model();
@@ -689,6 +690,20 @@ bool test_init(Bench &bench) {
   return true;
 }
 
+// Each round powers up from its own random flop state and takes one reset
+// cycle, so nothing may reach the SRAM before that edge.
+bool test_random_start(Bench &bench) {
+  for (int round = 0; round < 32; round++) {
+    Bench fresh(uint32_t(bench.rng()()));
+    fresh.reset(1);
+    if (!fresh.wait_init(kRows + 40)) fresh.error("initialization did not end");
+    fresh.push(make(READ_PEND, round, round));
+    fresh.drain();
+    if (fresh.errors() != 0) bench.error("power-up state %d failed", round);
+  }
+  return true;
+}
+
 bool test_every_kind(Bench &bench) {
   if (!start(bench)) return false;
   for (int spacing : {12, 0}) {
@@ -1055,6 +1070,7 @@ int main(int argc, char **argv) {
   };
   std::vector<Test> tests = {
       {"init", test_init},
+      {"random_start", test_random_start},
       {"every_kind", test_every_kind},
       {"forwarding", test_forwarding},
       {"window_eviction", test_window_eviction},
