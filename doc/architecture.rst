@@ -195,8 +195,9 @@ The delivery slice holds each file's threshold, delivery enable, line level
 and slot. A file's best identity is deliverable when it is known and not
 none, the delivery enable is set, and the threshold is 0 or above the
 identity. While the best is unknown the line keeps its level. A file whose
-level changes is marked, and one marked file per cycle sends a line event
-(slot, level) to the line router.
+level changes is marked. One marked file per cycle is chosen, and in the
+next cycle its line event (slot, level) leaves for the line router. The
+choice and the slot select are split over two stages for timing.
 
 Budgets
 -------
@@ -207,7 +208,7 @@ Budgets
    * - path
      - cycles
    * - doorbell to line on an idle file
-     - handshakes 0, decode 1, router and queue 2, issue 3, read and correct 4, modify 5, write and update 6, selection 7, delivery 8, line event 9, ``o_irq`` 10
+     - handshakes 0, decode 1, router and queue 2, issue 3, read and correct 4, modify 5, write and update 6, selection 7, delivery 8, event choice 9, line event 10, ``o_irq`` 11
    * - claim to response
      - address 0, decode and slot map 1, queue 2, issue 3, bank response 4, ``RVALID`` 5
    * - second claim to one file

@@ -75,28 +75,51 @@ module bc_deliver #(
   end
 
   // one line event a cycle
+  // the choice among marked files and the slot select take one stage each,
+  // because together they do not fit one cycle at full size.
+  logic [FILES_PER_BANK-1:0] sent_r;
+  logic sent_valid_r;
+  logic sent_level_r;
   line_event_t line_nxt;
 
-  assign sent = mark_r & (~mark_r + FILES_PER_BANK'(1));
+  // lowest marked file, by a log-depth prefix OR of the marks below each file
+  logic [FILES_PER_BANK-1:0] marked_below;
+
+  if (FILES_PER_BANK > 1) begin : g_prefix
+    always_comb begin
+      marked_below = {mark_r[FILES_PER_BANK-2:0], 1'b0};
+      for (int step = 1; step < FILES_PER_BANK; step = step * 2) begin
+        marked_below = marked_below | (marked_below << step);
+      end
+    end
+  end else begin : g_single
+    assign marked_below = '0;
+  end
+
+  assign sent = mark_r & ~marked_below;
 
   always_comb begin
     line_nxt = '0;
     for (int f = 0; f < FILES_PER_BANK; f++) begin
-      if (sent[f]) begin
-        line_nxt.slot  = line_nxt.slot | slot_r[f];
-        line_nxt.level = line_nxt.level | level_r[f];
-      end
+      line_nxt.slot = line_nxt.slot | (slot_r[f] & {SLOT_W{sent_r[f]}});
     end
+    line_nxt.level = sent_level_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mark_r <= '0;
+      sent_r <= '0;
+      sent_valid_r <= 1'b0;
+      sent_level_r <= 1'b0;
       o_line_valid <= 1'b0;
       o_line <= '0;
     end else begin
       mark_r <= mark_nxt;
-      o_line_valid <= |mark_r;
+      sent_r <= sent;
+      sent_valid_r <= |mark_r;
+      sent_level_r <= |(level_r & sent);
+      o_line_valid <= sent_valid_r;
       o_line <= line_nxt;
     end
   end
@@ -117,5 +140,9 @@ module bc_deliver #(
                      |=> !level_r[f]);
     assert property ($changed(level_r[f]) |-> mark_r[f]);
   end
+
+  // line event pipeline
+  assert property ($onehot0(sent_r));
+  assert property (sent_valid_r == (sent_r != '0));
 
 endmodule
