@@ -34,18 +34,46 @@ RTL_SOURCES := $(addprefix $(ROOT)/,$(strip $(file < $(RTL_F))) $(strip $(file <
 TB_SOURCES := $(filter-out %_test.cpp,$(wildcard $(CURDIR)/tb/*.cpp $(CURDIR)/model/*.cpp \
 	$(CURDIR)/tests/*.cpp))
 TB_HEADERS := $(wildcard $(CURDIR)/tb/*.h $(CURDIR)/model/*.h $(CURDIR)/tests/*.h)
-CXXFLAGS := -std=c++17 -O2 -I$(CURDIR)/tb -I$(CURDIR)/model -I$(CURDIR)/tests
+CXXFLAGS := -std=c++17 -I$(CURDIR)/tb -I$(CURDIR)/model -I$(CURDIR)/tests
+
+# The C++ compiler takes most of the build time. The generated model and the
+# harness are compiled at -O1 and the run-once code at -O0, which roughly
+# halves the build and costs little run time. CXXFLAGS must carry no -O,
+# because it comes after these on the compiler's command line.
+CXX_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+OUTPUT_SPLIT ?= 10000
 
 VERILATE_FLAGS := --cc --exe --build -O2 --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module bc_top -j $(JOBS) \
-	-CFLAGS "$(CXXFLAGS)" --Mdir $(OBJ_DIR) -o harness
+	--output-split $(OUTPUT_SPLIT) --output-split-cfuncs $(OUTPUT_SPLIT) \
+	-CFLAGS "$(CXXFLAGS)" -MAKEFLAGS "$(CXX_OPT)" --Mdir $(OBJ_DIR) -o harness
 VERILATE_EXTRA ?=
 
-.PHONY: build list run test clean
+.PHONY: build list run test clean model-test FORCE
 
 build: $(HARNESS)
 
-$(HARNESS): $(RTL_SOURCES) $(TB_SOURCES) $(TB_HEADERS) $(RTL_F) $(MACRO_F)
+MODEL_TEST := $(BUILD_DIR)/model/bc_model_test
+MODEL_TEST_SOURCES := $(CURDIR)/model/bc_model_test.cpp $(CURDIR)/model/bc_model.cpp \
+	$(CURDIR)/tb/scoreboard.cpp
+
+model-test: $(MODEL_TEST)
+
+$(MODEL_TEST): $(MODEL_TEST_SOURCES) $(TB_HEADERS)
+	@mkdir -p $(dir $@)
+	$(CXX) $(CXXFLAGS) -O1 -o $@ $(MODEL_TEST_SOURCES)
+
+# A source file added or removed changes no timestamp, so the list itself is
+# kept as a file that is rewritten only when it differs.
+SOURCE_LIST := $(OBJ_DIR)/sources.txt
+
+$(SOURCE_LIST): FORCE
+	@mkdir -p $(OBJ_DIR)
+	@echo '$(RTL_SOURCES) $(TB_SOURCES)' | cmp -s - $@ || echo '$(RTL_SOURCES) $(TB_SOURCES)' > $@
+
+FORCE:
+
+$(HARNESS): $(RTL_SOURCES) $(TB_SOURCES) $(TB_HEADERS) $(RTL_F) $(MACRO_F) $(SOURCE_LIST)
 	@mkdir -p $(OBJ_DIR)
 	cd $(ROOT) && $(VERILATE) $(VERILATE_FLAGS) $(COVERAGE_FLAGS) $(VERILATE_EXTRA) -f $(MACRO_F) -f $(RTL_F) $(TB_SOURCES) \
 		> $(OBJ_DIR)/build.log 2>&1 || { tail -40 $(OBJ_DIR)/build.log; exit 1; }
@@ -56,6 +84,9 @@ list:
 ifeq ($(T),unit_bank)
 run:
 	$(MAKE) -C unit/bank run
+else ifeq ($(T),model_selftest)
+run: $(MODEL_TEST)
+	$(MODEL_TEST)
 else
 run: $(HARNESS)
 	@[ -n "$(T)" ] || { echo "usage: make run T=<test>"; exit 2; }

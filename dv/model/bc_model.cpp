@@ -409,6 +409,36 @@ ReadDecode decode_register_read(const AddrPhase& ar, const Geometry& geometry) {
   return decode;
 }
 
+namespace {
+
+// the other beats get a zero strobe, which leaves them out of the decode
+bool pick_beat(const WriteDecode& decode, unsigned beat, FileOp& op) {
+  for (const FileOp& each : decode.ops) {
+    if (each.beat != beat) continue;
+    op = each;
+    return true;
+  }
+  return false;
+}
+
+std::vector<WriteBeat> lone_beat(const AddrPhase& aw, unsigned beat, const WriteBeat& data) {
+  std::vector<WriteBeat> beats(aw.len + 1u, WriteBeat{0, 0});
+  if (beat < beats.size()) beats[beat] = data;
+  return beats;
+}
+
+}  // namespace
+
+bool decode_doorbell_beat(const AddrPhase& aw, unsigned beat, const WriteBeat& data,
+                          const Geometry& geometry, FileOp& op) {
+  return pick_beat(decode_doorbell_write(aw, lone_beat(aw, beat, data), geometry), beat, op);
+}
+
+bool decode_register_beat(const AddrPhase& aw, unsigned beat, const WriteBeat& data,
+                          const Geometry& geometry, FileOp& op) {
+  return pick_beat(decode_register_write(aw, lone_beat(aw, beat, data), geometry), beat, op);
+}
+
 bool cfg_is_mapped(uint32_t addr) {
   switch (addr) {
     case cfg::ID:

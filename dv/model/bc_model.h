@@ -128,6 +128,13 @@ WriteDecode decode_register_write(const AddrPhase& aw, const std::vector<WriteBe
                                   const Geometry& geometry);
 ReadDecode decode_register_read(const AddrPhase& ar, const Geometry& geometry);
 
+// The operation of one beat of a write, which is known as soon as the address
+// and that beat's own data have arrived. False when the beat does nothing.
+bool decode_doorbell_beat(const AddrPhase& aw, unsigned beat, const WriteBeat& data,
+                          const Geometry& geometry, FileOp& op);
+bool decode_register_beat(const AddrPhase& aw, unsigned beat, const WriteBeat& data,
+                          const Geometry& geometry, FileOp& op);
+
 namespace cfg {
 constexpr uint32_t ID = 0x000;
 constexpr uint32_t STATUS = 0x004;

@@ -1,4 +1,5 @@
 #include <cinttypes>
+#include <cstdlib>
 #include <cstdio>
 #include <deque>
 #include <functional>
@@ -272,7 +273,7 @@ struct Bench {
   bool err_irq = false;
 
   Bench() : forced(512, -1) {
-    board.set_log(nullptr, 0);
+    board.set_log(getenv("BC_SCOREBOARD_LOG") ? stdout : nullptr, 20);
   }
 
   std::vector<uint32_t> design_lines() {
@@ -636,6 +637,60 @@ void test_scoreboard_burst_race() {
   }
 }
 
+// a read beat sees the write beats whose own data came before its data, and no later beat
+void test_scoreboard_early_beats() {
+  const uint64_t words[4][3] = {{0x0, 0x0, 0x0}, {0x1, 0x2, 0x0}, {0x0, 0x2, 0x0}, {0x1, 0x2, 0x4}};
+  for (int variant = 0; variant < 4; ++variant) {
+    Bench bench;
+    bench.reset_and_init();
+    const unsigned file = 62;
+    bench.board.aw(Port::Register, bench.cycle, 2, page(file, reg::RESTORE + 8), 2, 3, 1);
+    bench.board.w(Port::Register, bench.cycle, 0x1, 0xFF, false);
+    bench.step();
+    bench.board.w(Port::Register, bench.cycle, 0x2, 0xFF, false);
+    bench.board.ar(Port::Register, bench.cycle, 3, page(file, reg::PENDING + 8), 2, 3, 1);
+    bench.step(2);
+    for (unsigned beat = 0; beat < 3; ++beat) {
+      bench.board.r(Port::Register, bench.cycle, 3, words[variant][beat], 0, beat == 2);
+      bench.step();
+    }
+    bench.board.w(Port::Register, bench.cycle, 0x4, 0xFF, true);
+    bench.step(2);
+    bench.board.b(Port::Register, bench.cycle, 2, 0);
+    bench.step(20);
+    expect((bench.board.mismatches() != 0) == (variant == 3),
+           "read burst racing the beats of a RESTORE burst, variant " + std::to_string(variant));
+  }
+}
+
+// writes are ordered by the response of one before the address of the other, not by data
+void test_scoreboard_write_order() {
+  const uint64_t words[3] = {0x10, 0x50, 0x40};
+  for (int variant = 0; variant < 3; ++variant) {
+    Bench bench;
+    bench.reset_and_init();
+    const unsigned file = 63;
+    bench.board.aw(Port::Register, bench.cycle, 2, page(file, reg::PENDING + 8), 0, 3, 1);
+    bench.step();
+    bench.board.aw(Port::Doorbell, bench.cycle, 1, page(file, 0), 0, 2, 1);
+    bench.board.w(Port::Doorbell, bench.cycle, 70, 0x0F, true);
+    bench.step();
+    bench.board.b(Port::Doorbell, bench.cycle, 1, 0);
+    bench.step(2);
+    bench.board.w(Port::Register, bench.cycle, 0x10, 0xFF, true);
+    bench.step(2);
+    bench.board.b(Port::Register, bench.cycle, 2, 0);
+    bench.step(20);
+    bench.ar(file, reg::PENDING + 8);
+    bench.step(2);
+    bench.r(words[variant]);
+    bench.step();
+    expect((bench.board.mismatches() != 0) == (variant == 2),
+           "doorbell answered between the address and data of a PENDING write, variant " +
+               std::to_string(variant));
+  }
+}
+
 // thirty doorbells held without responses race claims on one file
 void test_scoreboard_storm() {
   Bench bench;
@@ -772,6 +827,8 @@ int main() {
   test_scoreboard_races();
   test_scoreboard_write_race();
   test_scoreboard_burst_race();
+  test_scoreboard_early_beats();
+  test_scoreboard_write_order();
   test_scoreboard_storm();
   test_scoreboard_lines();
   test_scoreboard_memory_errors();

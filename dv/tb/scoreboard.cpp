@@ -75,7 +75,6 @@ struct FileTrack {
   std::vector<Op> ops;
   uint64_t write_seq = 0;
   uint64_t doorbell_seq = 0;
-  unsigned partial_writes = 0;
   uint64_t last_maybe_on = 0;
   uint64_t last_maybe_off = 0;
   bool line = false;
@@ -144,7 +143,6 @@ struct Tally {
 struct InjectRecord {
   Injection injection;
   uint64_t arm_cycle = 0;
-  bool any_row = false;
   bool landed = false;
   bool cancelled = false;
   bool resolved = false;
@@ -160,9 +158,6 @@ struct WriteTxn {
   AddrPhase aw;
   uint64_t aw_cycle = 0;
   std::vector<WriteBeat> beats;
-  uint64_t last_w_cycle = 0;
-  std::vector<uint64_t> beat_cycles;
-  uint32_t partial_file = UINT32_MAX;
   bool complete = false;
   WriteDecode decode;
   std::vector<uint64_t> uids;
@@ -182,7 +177,7 @@ struct ReadTxn {
 
 struct PortState {
   std::deque<WriteTxn> writes;
-  std::deque<std::pair<WriteBeat, uint64_t>> early_beats;
+  std::deque<WriteBeat> early_beats;
   std::deque<ReadTxn> reads;
 };
 
@@ -463,8 +458,10 @@ struct Scoreboard::Impl {
     return nullptr;
   }
 
+  // earliest is the address handshake, which orders the operation after every
+  // write answered before it
   uint64_t create_op(unsigned file, const FileOp& fop, Chain chain, uint64_t start,
-                     uint64_t earliest) {
+                     uint64_t earliest, bool bounded = true) {
     FileTrack& track = files[file];
     Op op;
     op.uid = next_uid++;
@@ -482,7 +479,7 @@ struct Scoreboard::Impl {
       if (record.cancelled || record.injection.bank != bank || start < record.arm_cycle) continue;
       if (record.landed && start > record.stop_cycle) continue;
       if (record.first_write != OPEN && start > record.first_write + LANDING_WINDOW) continue;
-      if (record.first_write == OPEN && writes_row(fop.kind)) record.first_write = start;
+      if (record.first_write == OPEN && surely_writes(file, fop)) record.first_write = start;
       op.injections.push_back(i);
     }
 
@@ -494,7 +491,7 @@ struct Scoreboard::Impl {
     if (chain == Chain::Doorbell) port_quiet = doorbell.writes.size() <= 1;
     if (chain == Chain::RegWrite) port_quiet = port_quiet && regport.writes.size() <= 1;
     if (chain == Chain::RegRead) port_quiet = port_quiet && regport.writes.empty();
-    if (agree && track.ops.empty() && port_quiet) {
+    if (bounded && agree && track.ops.empty() && port_quiet) {
       BoundCheck bound;
       bound.file = file;
       bound.uid = op.uid;
@@ -514,7 +511,7 @@ struct Scoreboard::Impl {
   }
 
   // A beat of a write burst may execute once its own data has arrived, so one
-  // write follows another only when it started after that one was answered.
+  // write follows another only when its address came after that one was answered.
   static bool must_precede(const Op& first, const Op& second) {
     if (first.uid == second.uid) return false;
     if (first.end != OPEN && first.end < second.earliest) return true;
@@ -538,20 +535,19 @@ struct Scoreboard::Impl {
     }
   }
 
-  static bool writes_row(OpKind kind) {
-    switch (kind) {
-      case OpKind::ReadPend:
-      case OpKind::ReadEn:
-      case OpKind::Top:
-      case OpKind::ReadThreshold:
-      case OpKind::ReadDeliver:
-      case OpKind::WriteThreshold:
-      case OpKind::WriteDeliver:
-      case OpKind::Complete:
+  // A row is written only when the operation changes it, so the injection can
+  // pass over an operation unless it changes the row whatever order is chosen.
+  bool surely_writes(unsigned file, const FileOp& fop) const {
+    if (!touches_sram(fop.kind)) return false;
+    const FileTrack& track = files[file];
+    if (!track.ops.empty() || track.configs.empty()) return false;
+    for (const Config& config : track.configs) {
+      FileState state = config.state;
+      apply_op(state, file, fop, geometry);
+      if (state.pending == config.state.pending && state.enable == config.state.enable)
         return false;
-      default:
-        return true;
     }
+    return true;
   }
 
   bool preds_done(const FileTrack& track, const Op& op, const std::vector<uint64_t>& done) const {
@@ -646,9 +642,7 @@ struct Scoreboard::Impl {
       if (!record.injection.pend_double() || record.cancelled || record.resolved) continue;
       if (node.config.repaired & (uint64_t{1} << index)) continue;
       auto found = record.words.find(file);
-      const bool candidate =
-          (record.any_row && record.injection.bank == geometry.bank_of(file)) ||
-          (found != record.words.end() && (found->second >> word) & 1);
+      const bool candidate = found != record.words.end() && (found->second >> word) & 1;
       if (!candidate) continue;
       Node inside = next;
       inside.config.state.pending[word] = repaired_pending(word) & ~(uint64_t{1} << (claimed % 64));
@@ -665,8 +659,6 @@ struct Scoreboard::Impl {
       if ((!pend && !en) || record.cancelled || record.resolved) continue;
       if (node.config.repaired & (uint64_t{1} << index)) continue;
       uint32_t mask = 0;
-      if (record.any_row && record.injection.bank == geometry.bank_of(file))
-        mask = (1u << geometry.words()) - 1;
       auto found = record.words.find(file);
       if (found != record.words.end()) mask |= found->second;
       for (unsigned word = 0; word < geometry.words(); ++word) {
@@ -962,10 +954,17 @@ struct Scoreboard::Impl {
 
   void fold(unsigned file, uint64_t cycle) {
     FileTrack& track = files[file];
-    if (track.partial_writes != 0) return;
     uint64_t horizon = cycle + 1;
     for (const Op& op : track.ops)
       if (op_is_read(op.op.kind)) horizon = std::min(horizon, op.start);
+
+    // beats still to come may go ahead of any write not answered before their address
+    for (const PortState* state : {&doorbell, &regport}) {
+      for (const WriteTxn& txn : state->writes) {
+        if (txn.complete || txn.aw.addr >= geometry.decoded_bytes()) continue;
+        if (txn.aw.addr / PAGE_BYTES == file) horizon = std::min(horizon, txn.aw_cycle);
+      }
+    }
     std::vector<uint64_t> settled;
     for (const Op& op : track.ops) {
       if (op_is_read(op.op.kind)) continue;
@@ -987,7 +986,6 @@ struct Scoreboard::Impl {
   // transactions
   void finalize_write(Port port, WriteTxn& txn, uint64_t cycle) {
     txn.complete = true;
-    if (txn.partial_file != UINT32_MAX) --files[txn.partial_file].partial_writes;
     const bool is_doorbell = port == Port::Doorbell;
     txn.decode = is_doorbell ? decode_doorbell_write(txn.aw, txn.beats, geometry)
                              : decode_register_write(txn.aw, txn.beats, geometry);
@@ -1000,20 +998,24 @@ struct Scoreboard::Impl {
       txn.drop_event = drop_events.size();
       drop_events.push_back(Event{cycle, cycle, COUNT_LAG});
     }
-    for (const FileOp& op : txn.decode.ops) {
-      const uint64_t arrived = op.beat < txn.beat_cycles.size() ? txn.beat_cycles[op.beat] : cycle;
-      txn.uids.push_back(create_op(txn.decode.file, op,
-                                   is_doorbell ? Chain::Doorbell : Chain::RegWrite, cycle,
-                                   std::max(arrived, txn.aw_cycle)));
-    }
   }
 
-  // Beats of a burst whose last data is still to come may already have run.
-  // Writes of its file are not folded meanwhile, to keep both orders open.
-  void mark_partial(WriteTxn& txn) {
-    if (txn.partial_file != UINT32_MAX || txn.aw.addr >= geometry.decoded_bytes()) return;
-    txn.partial_file = txn.aw.addr / PAGE_BYTES;
-    ++files[txn.partial_file].partial_writes;
+  // Each beat is an operation of its own from the cycle in which both the
+  // address and its data have arrived.
+  void issue_beat(Port port, WriteTxn& txn, unsigned beat, uint64_t cycle) {
+    const bool is_doorbell = port == Port::Doorbell;
+    FileOp op;
+    const bool any = is_doorbell
+                         ? decode_doorbell_beat(txn.aw, beat, txn.beats[beat], geometry, op)
+                         : decode_register_beat(txn.aw, beat, txn.beats[beat], geometry, op);
+    if (!any) return;
+    const unsigned file = txn.aw.addr / PAGE_BYTES;
+    const uint64_t start = std::max(cycle, txn.aw_cycle);
+
+    // the line bounds count from the last data handshake of a write
+    const bool bounded = txn.aw.len == 0;
+    txn.uids.push_back(create_op(file, op, is_doorbell ? Chain::Doorbell : Chain::RegWrite, start,
+                                 txn.aw_cycle, bounded));
   }
 
   PortState& port_state(Port port) { return port == Port::Doorbell ? doorbell : regport; }
@@ -1028,20 +1030,17 @@ struct Scoreboard::Impl {
     txn.id = id;
     txn.aw = phase;
     txn.aw_cycle = cycle;
-    txn.last_w_cycle = cycle;
     while (txn.beats.size() < phase.len + 1u && !state.early_beats.empty()) {
-      txn.beats.push_back(state.early_beats.front().first);
-      txn.beat_cycles.push_back(state.early_beats.front().second);
-      txn.last_w_cycle = std::max(cycle, state.early_beats.front().second);
+      txn.beats.push_back(state.early_beats.front());
       state.early_beats.pop_front();
     }
     state.writes.push_back(txn);
-    if (!state.writes.back().beats.empty()) mark_partial(state.writes.back());
     const unsigned limit = port == Port::Doorbell ? DOORBELL_OUTSTANDING : REGISTER_OUTSTANDING;
     check(state.writes.size() <= limit, "outstanding",
           "%s port accepted write %zu without a response at cycle %" PRIu64, port_name(port),
           state.writes.size(), cycle);
     WriteTxn& stored = state.writes.back();
+    for (unsigned beat = 0; beat < stored.beats.size(); ++beat) issue_beat(port, stored, beat, cycle);
     if (stored.beats.size() == phase.len + 1u) finalize_write(port, stored, cycle);
   }
 
@@ -1051,17 +1050,11 @@ struct Scoreboard::Impl {
     for (WriteTxn& txn : state.writes) {
       if (txn.complete) continue;
       txn.beats.push_back(WriteBeat{data, strb});
-      txn.beat_cycles.push_back(cycle);
-      txn.last_w_cycle = cycle;
-      mark_partial(txn);
-
-      // a beat may run before the burst is complete
-      if (txn.aw.addr < geometry.decoded_bytes())
-        bank_any_start[geometry.bank_of(txn.aw.addr / PAGE_BYTES)] = cycle;
+      issue_beat(port, txn, static_cast<unsigned>(txn.beats.size() - 1), cycle);
       if (txn.beats.size() == txn.aw.len + 1u) finalize_write(port, txn, cycle);
       return;
     }
-    state.early_beats.push_back({WriteBeat{data, strb}, cycle});
+    state.early_beats.push_back(WriteBeat{data, strb});
   }
 
   void on_b(Port port, uint64_t cycle, uint32_t id, unsigned resp) {
@@ -1174,7 +1167,7 @@ struct Scoreboard::Impl {
           loc.enable_word ? record.injection.en_flips : record.injection.pend_flips;
       if (flips == 0 || (flips == 2) != loc.double_bit) continue;
       if (loc.enable_word && record.injection.pend_flips != 0) continue;
-      if (record.any_row || record.rows.count(loc.row)) return true;
+      if (record.rows.count(loc.row)) return true;
     }
     return false;
   }
@@ -1262,7 +1255,6 @@ struct Scoreboard::Impl {
     InjectRecord record;
     record.injection = injection;
     record.arm_cycle = cycle;
-    record.any_row = cycle < init_end_bound();
 
     // operations still queued in the bank when it is armed can take the flip
     for (const BankStart& start : bank_starts[injection.bank]) {
@@ -1368,9 +1360,8 @@ struct Scoreboard::Impl {
           inject_zero_seen = true;
           if (!injections.empty()) {
             InjectRecord& record = injections.back();
-            bool write_possible = record.any_row;
             const unsigned bank = record.injection.bank;
-            write_possible = write_possible || bank_last_start[bank] >= record.arm_cycle;
+            const bool write_possible = bank_last_start[bank] >= record.arm_cycle;
             check(write_possible, "memory error",
                   "INJECT disarmed at cycle %" PRIu64 " with no operation on bank %u since it was armed",
                   cycle, bank);
@@ -1466,7 +1457,7 @@ struct Scoreboard::Impl {
           open_writes = true;
       }
       for (const Config& config : track.configs) mark_state(track, config.deliverable, cycle);
-      if (open_writes || track.partial_writes != 0) track.last_maybe_on = track.last_maybe_off = cycle;
+      if (open_writes) track.last_maybe_on = track.last_maybe_off = cycle;
       if (open_reads) track.last_maybe_off = cycle;
 
       if (line && !track.line)
