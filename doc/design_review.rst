@@ -69,9 +69,8 @@ Findings of the first review
        core, the clock stops, and the core then falls asleep. No wake request
        can be raised. An open wake handshake froze the same way.
      - serious
-     - No acceptance while a wake request or acknowledge is high, and
-       ``o_qactive`` is asserted for any core with an asserted line and
-       ``i_core_awake`` low. The present release denies every request.
+     - A Q-Channel request is accepted only while ``o_qactive`` is low. The
+       present release denies every request.
      - ``unbuilt_ports`` for the denial; the rest still to come with wake and
        the Q-Channel
    * - With a small ``BANK_IDLE`` a claim drains the bank pipeline, the bank
@@ -86,7 +85,8 @@ Findings of the first review
        repairs nothing, so every later read logs the error again.
      - minor
      - The repaired row is written back, so each error is detected and counted
-       once.
+       once. A claim whose own row holds a double-bit error returns the
+       identity chosen before the repair and clears it in the repaired word.
      - ``ecc_double_twice``
    * - Merged sets counted once would make the moderation count depend on
        queue occupancy, which the model cannot predict.
@@ -166,6 +166,8 @@ Findings of the second review
      - minor
      - Steering that has to wake a core of a set picks one core and keeps
        picking it until a core of the set is awake, so a burst wakes one core.
+       With no awake core it picks first a core that will be woken anyway,
+       then the core it picked before.
      - still to come with steering and wake
 
 Checked and held

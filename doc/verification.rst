@@ -36,11 +36,53 @@ Running
      - the same run with the team simulator, whose command is taken from the
        tool settings
 
+The harness is built once and every test runs from that build. Most of the
+build time goes to the C++ compiler, which compiles the generated model and
+the harness at ``-O1`` and the model's run-once code at ``-O0``, with
+Verilator's ``--output-split`` at 10,000 and one compiler job per core.
+``--assert`` stays on. On an 8-core machine this build took 537 s at a load
+average near 37 (176 s in Verilator and 346 s in the compiler, 371 s of CPU
+time), and 278 s at a load average near 20. The same build with all of the
+C++ at ``-O2`` and the default split had produced 39 object files, with 65
+generated C++ files to compile, after 38 minutes at a load average between
+40 and 65, and was stopped there. With
+eight tests at a time, the whole list ran in about four minutes at a load
+average near 37 and in 40 s at one near 5.
+
 The test names, their seeds and extra arguments are listed in
 ``dv/tests/tests.list``. The runs ``random_init_1`` and ``random_init_2`` start
 the design from random flop and memory contents
 (``+verilator+rand+reset+2`` with the run's seed). Tests that fail on the
 current design are listed with their reason in ``dv/known_issues.txt``.
+
+Scoreboard
+----------
+
+The scoreboard turns every handshake into operations on one file and keeps,
+for each file, every state that the ordering rules of the interface
+specification allow. A read is checked at its data handshake against every
+order of the open writes that those rules permit, and only the states that
+give the value seen are kept. The rules are applied as follows:
+
+* Each beat of a write is an operation from the cycle in which both its
+  address and its own data have been accepted. A doorbell is one such beat.
+* Each beat of a read is checked on its own at its data handshake. It may
+  see any write beat accepted up to that cycle, and must see every write
+  answered before the read's address handshake.
+* A write answered before the address handshake of another operation on the
+  same file is ordered before it. Other writes to one file may be ordered
+  either way, except that the register port's write channel keeps its order
+  per file, beats in address order.
+* A double-bit error injected through ``INJECT`` may land on any row that an
+  operation of the chosen bank changes after it is armed, and the states
+  before and after the repair are both kept until a read tells them apart.
+
+A line may rise only within 64 cycles of an allowed state in which its file
+was deliverable, and fall likewise. Each line must equal its file's state 64
+cycles after the last accepted operation. The 16-cycle bounds are checked on
+single-beat operations that meet no other operation of their bank within 64
+cycles and no earlier open transaction of their port. Counters and status bits are checked against a window of 4 cycles
+around the events that they count.
 
 Bus-functional models
 ---------------------
@@ -198,6 +240,32 @@ R channels of both ports are held off at random.
        traffic. Every request is denied, ``o_wake_req`` stays low, and the
        scoreboard checks ``o_qactive`` and ``o_qdeny`` each cycle
      - 40 requests
+   * - ``take_behind_set``
+     - ``TAKE[0]`` whose address follows a doorbell's response by 1 to 7
+       cycles must hold the set, and a doorbell racing ``TAKE[0]`` is either
+       in the taken word or pending afterwards, never both and never lost
+     - every distance from B to AR
+   * - ``read_behind_rescan``
+     - a claim that empties a word, followed by a ``PENDING`` read, a
+       ``PENDING`` burst or ``TOP`` of the rescanned word, some with a racing
+       doorbell
+     - claim to read distances of 1 to 7 cycles
+   * - ``rescan_superseded``
+     - ``CLEAR_PEND`` 70, a set of 200 and ``CLEAR_PEND`` 200 at gaps of 0 to
+       8 cycles, the set sent both as ``SET_PEND`` and as a doorbell, each
+       followed by a claim that must return 330
+     - every write spacing
+   * - ``claim_file_number``
+     - the file number in bits 24:16 of the claim result on 20 slots, and
+       ``COMPLETE`` answered OKAY with no effect
+     - host and guest slots at both ends of the slot range
+   * - ``model_selftest``
+     - the reference model and the scoreboard on their own, without the
+       design: decoding, claims, memory errors, and scripted handshake
+       sequences that the scoreboard must accept or flag, among them reads
+       racing the beats of a write burst and writes answered between the
+       address and data of another write
+     - every ordering rule with one allowed and one forbidden value
    * - ``unit_bank``
      - the bitmap bank's own testbench, run by ``make -C dv/unit/bank run``
      -
@@ -221,7 +289,7 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
    * - ``perf_throughput``
      - doorbells accepted per cycle over 20,000 cycles after initialization,
        identities uniform over all files with every identity enabled, claims
-       at a tenth of the doorbell rate (1,998 claims)
+       at a tenth of the doorbell rate (1,999 claims)
      - at least 0.9
      - 0.987
    * - ``perf_line_latency``
@@ -229,7 +297,7 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
        both been accepted to an asserted line, on 64 idle files, 16 of them in
        a stopped bank
      - at most 16
-     - 10
+     - 11
    * - ``perf_claim_latency``
      - worst cycles from a claim's address handshake to its response, 32
        single claims
@@ -246,7 +314,7 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
        with identity 901 pending and masked in each file, cores claiming at
        their lines
      - at most 0.6
-     - 0.0004 (8 reads for 18,814 doorbells)
+     - 0.0004 (8 reads for 18,858 doorbells)
    * - ``perf_idle``
      - SRAM reads and writes in 500 idle cycles that follow 128 idle cycles
      - 0
@@ -264,9 +332,9 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
 Results
 -------
 
-The figures above and the table below come from the Verilator build of the
-design as it stood when this plan was last run, with assertions on. The
-team simulator build (``SIM=team``) was not yet run.
+The figures above and the table below come from one Verilator build of the
+design as it stood when this plan was last run, with assertions on, and every
+test of the list run from that build. The team simulator build (``SIM=team``) was not yet run.
 
 .. list-table::
    :header-rows: 1
@@ -274,17 +342,19 @@ team simulator build (``SIM=team``) was not yet run.
    * - result
      - tests
    * - passed
-     - ``smoke``, ``reg_map``, ``reg_errors``, ``db_errors``, ``apb_map``,
+     - every test of the list but ``unit_bank``: ``smoke``, ``reg_map``,
+       ``reg_errors``, ``db_errors``, ``apb_map``, ``array_bursts``,
        ``outstanding``, ``bank_full``, ``same_cycle``, ``same_word``,
        ``claim_pipeline``, ``claim_races``, ``claim_empty_word``,
        ``save_restore``, ``ecc_single``, ``ecc_double``,
        ``ecc_double_twice``, ``ecc_forward``, ``init_access``,
-       ``reset_traffic``, ``random_1``, ``unbuilt_ports`` and the five
-       ``perf_`` tests
-   * - failed, listed in ``dv/known_issues.txt``
-     - ``array_bursts``, ``random_2``, ``random_3``, ``random_ecc_1``,
+       ``reset_traffic``, ``random_1`` to ``random_3``, ``random_ecc_1``,
        ``random_ecc_2``, ``random_long``, ``random_init_1``,
-       ``random_init_2``
+       ``random_init_2``, ``unbuilt_ports``, the five ``perf_`` tests,
+       ``model_selftest``, ``take_behind_set``, ``read_behind_rescan``,
+       ``rescan_superseded`` and ``claim_file_number``
+   * - failed
+     - none, and ``dv/known_issues.txt`` is empty
    * - not run here
      - ``unit_bank``, which belongs to the bank's own testbench
 
