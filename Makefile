@@ -121,6 +121,8 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_UNITS ?= rtl/bc_bitmap_bank.sv rtl/bc_bank_window.sv rtl/bc_word_scan.sv \
 	rtl/bc_ecc_enc.sv rtl/bc_ecc_dec.sv
 MUTANT_JOBS ?= 4
+# at most two survivors may be waived, each with its reason
+MUTANT_WAIVERS := dv/mutants/waivers.tsv
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_ROWS = $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
 	'NR > 1 && index(units, " " $$2 " ") { print $$1 ":" $$7 }' $(MUTANT_TABLE))
@@ -128,6 +130,7 @@ MUTANT_ROWS = $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
 mutants:
 	@rm -rf $(MUTANT_DIR)
 	@[ -n "$(strip $(MUTANT_ROWS))" ] || { echo "no mutant rows to run"; exit 1; }
+	@[ $$(awk 'NR > 1 && NF' $(MUTANT_WAIVERS) | wc -l) -le 2 ] || { echo "more than two waivers"; exit 1; }
 	@printf '%s\n' $(addprefix base:,$(sort $(foreach row,$(MUTANT_ROWS),$(lastword $(subst :, ,$(row)))))) \
 	  $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row)))) | \
 	  BUILD=$(BUILD) xargs -P $(MUTANT_JOBS) -I{} sh -c 'dv/mutants/run.sh $$(echo {} | tr : " ")'; \
@@ -137,6 +140,9 @@ mutants:
 	  if ! grep -qs '^passed' $(MUTANT_DIR)/base_$$test/result; then \
 	    failed=$$((failed + 1)); echo "FAIL $$id ($$test fails unchanged, see $(MUTANT_DIR)/base_$$test)"; \
 	  elif grep -qs '^killed' $(MUTANT_DIR)/$$id/result; then passed=$$((passed + 1)); \
+	  elif grep -qs '^survived' $(MUTANT_DIR)/$$id/result && \
+	    awk -F'\t' -v id=$$id 'NR > 1 && $$1 == id { found = 1 } END { exit !found }' $(MUTANT_WAIVERS); then \
+	    passed=$$((passed + 1)); echo "WAIVED $$id (survived, reason in $(MUTANT_WAIVERS))"; \
 	  else failed=$$((failed + 1)); echo "FAIL $$id ($$(cat $(MUTANT_DIR)/$$id/result 2> /dev/null || echo did not run))"; fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \

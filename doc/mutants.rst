@@ -1,7 +1,7 @@
 Mutation testing
 ================
 
-The mutant table holds 30 deliberate one-line faults in the RTL. Each one is
+The mutant table was drawn with 30 deliberate one-line faults in the RTL. Each one is
 a bug planted on purpose to test the tests: it is applied to a copy of
 ``rtl/`` under ``build/mutants/<id>/``, never to the shipped sources and never
 through a switch in the product, and the test named in its row must then
@@ -202,9 +202,9 @@ lines of logic than a share of one row.
 Results
 -------
 
-The bank's rows were run by ``make mutants`` on 8 cores shared with other
-builds. It printed ``8 passed, 0 failed`` in 4 minutes. ``unit_bank`` passed
-on the unchanged copy. The evidence is the first failing check, and every
+The bank's rows were run by ``make mutants`` on 8 cores. It printed
+``8 passed, 0 failed`` in 77 seconds, seven rows killed and one survivor
+waived. ``unit_bank`` passed on the unchanged copy. The evidence is the first failing check, and every
 mutant failed first in the small configuration of the bench.
 
 .. list-table::
@@ -229,9 +229,8 @@ mutant failed first in the small configuration of the bench.
    * - M12
      - ``bc_bitmap_bank``
      - control
-     - killed
-     - assertion ``no_access_in_sleep`` of ``bc_sram_1rw`` (an access during
-       light sleep)
+     - survived, waived
+     - none (see below)
    * - M14
      - ``bc_bitmap_bank``
      - data
@@ -259,15 +258,24 @@ mutant failed first in the small configuration of the bench.
      - killed
      - cycle 75, row update ``multi 1 bit 5``, expected ``multi 1 bit 4``
 
-No row has survived, so none is waived and none needed an equivalence proof.
-No row has been removed. M12 was caught by an assertion of the RAM wrapper
-rather than by a check of the bench, which still counts because the bench
-runs with assertions on.
+M12 sets the reset value of ``awake_r`` to 1. It was first killed by the
+RAM wrapper's ``no_access_in_sleep`` assertion. Since then the bank masks the
+SRAM sleep input with the reset, so the light-sleep exit cycle after a reset
+falls inside the reset, and the mutant survives. Its only effect is that
+initialization ends one cycle earlier, which the interface specification
+allows. It is waived in ``dv/mutants/waivers.tsv`` with that reason, and
+``make mutants`` counts a waived survivor as passed. No equivalence proof was
+run for it, because it is not equivalent.
+
+M13 left the table because its line in ``bc_select`` was rewritten when the
+claim path was restructured for timing. M14's line moved in the same change,
+and its row now gives the new line. The table holds 29 rows, and a later draw
+adds rows only.
 
 Open points
 -----------
 
-The 22 rows of the other units have not been run. ``random_1`` passed on the
+The 21 rows of the other units have not been run. ``random_1`` passed on the
 unchanged RTL in a build without C++ optimization, but the top-level builds of
 the mutants did not finish in the time available. Their cost is the build
 rather than the run. Each top-level mutant needs its own build of the
