@@ -334,7 +334,9 @@ Results
 
 The figures above and the table below come from one Verilator build of the
 design as it stood when this plan was last run, with assertions on, and every
-test of the list run from that build. The team simulator build (``SIM=team``) was not yet run.
+test of the list run from that build. The same list, built once with the
+team simulator (``SIM=team``) and run by hand, passed as well. CI runs the
+Verilator build only.
 
 .. list-table::
    :header-rows: 1
