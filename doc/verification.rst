@@ -376,7 +376,9 @@ The units below are not yet present, and their tests will be added with them.
        is stopped
    * - steering
      - round robin within a core set, awake cores preferred, a burst to a
-       sleeping set wakes one core
+       sleeping set wakes one core, and the protocol models' case of a core
+       that falls asleep after its line rose while a second message of the
+       same source arrives before its wake request
    * - moderation
      - count and timer release, urgent identities bypassing, a window opened
        by ``SET_EN``, a threshold drop, a delivery enable and a restore with
@@ -389,4 +391,6 @@ The units below are not yet present, and their tests will be added with them.
        asserted and is woken after the Q-Channel exits
    * - Q-Channel
      - acceptance when idle, denial during a swap, an open wake handshake or a
-       running moderation timer, a request racing an arriving doorbell
+       running moderation timer, a request racing an arriving doorbell, and
+       the protocol models' case of a request in the cycle in which a
+       sleeping core's line rises
