@@ -7,30 +7,7 @@ module bc_ecc_dec
     output ecc_kind_e               o_kind
 );
 
-  // same column order as bc_ecc_enc, evaluated at elaboration only
-  /* verilator coverage_off */
-  function automatic logic [DATA_W-1:0][CHECK_W-1:0] data_columns();
-    logic [DATA_W-1:0][CHECK_W-1:0] columns;
-    int count;
-    int used;
-    columns = '0;
-    used = 0;
-    for (int value = 0; value < 2 ** CHECK_W; value++) begin
-      count = 0;
-      for (int c = 0; c < CHECK_W; c++) count += (value >> c) & 1;
-      if (count == 3 && used < DATA_W - CHECK_W) begin
-        columns[used] = CHECK_W'(value);
-        used++;
-      end
-    end
-    for (int r = 0; r < CHECK_W; r++) begin
-      columns[used+r] = CHECK_W'((16'h001f << r) | (16'h001f >> (CHECK_W - r)));
-    end
-    return columns;
-  endfunction
-  /* verilator coverage_on */
-
-  localparam logic [DATA_W-1:0][CHECK_W-1:0] DATA_COLUMNS = data_columns();
+  localparam logic [DATA_W-1:0][CHECK_W-1:0] DATA_COLUMNS = ecc_columns();
 
   logic [CHECK_W-1:0] expected;
   logic [CHECK_W-1:0] syndrome;

@@ -154,11 +154,11 @@ package bc_pkg;
 
   typedef struct packed {
     logic [LOCAL_W-1:0] local_file;
-    logic [WORD_W-1:0] word;
+    logic [WORD_W-1:0]  word;
   } rescan_req_t;
 
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
+    logic [TAG_W-1:0]  tag;
     logic [DATA_W-1:0] data;
   } bank_resp_t;
 
@@ -207,9 +207,8 @@ package bc_pkg;
     return LOCAL_W'(file >> bank_bits);
   endfunction
 
-  function automatic logic [FILE_W-1:0] file_of(input logic [BANK_W-1:0] bank,
-                                                input logic [LOCAL_W-1:0] local_file,
-                                                input int bank_bits);
+  function automatic logic [FILE_W-1:0] file_of(
+      input logic [BANK_W-1:0] bank, input logic [LOCAL_W-1:0] local_file, input int bank_bits);
     logic [FILE_W-1:0] file;
     logic [BANK_W-1:0] fold;
     file = FILE_W'(local_file) << bank_bits;
@@ -219,5 +218,31 @@ package bc_pkg;
     end
     return file;
   endfunction
+
+  // SECDED check columns of the data bits
+  // hsiao columns are the 56 weight-3 patterns in increasing order, then the
+  // eight rotations of 8'h1f, so every check bit covers 26 data bits. it runs
+  // at elaboration only and is kept out of coverage.
+  /* verilator coverage_off */
+  function automatic logic [DATA_W-1:0][CHECK_W-1:0] ecc_columns();
+    logic [DATA_W-1:0][CHECK_W-1:0] columns;
+    int count;
+    int used;
+    columns = '0;
+    used = 0;
+    for (int value = 0; value < 2 ** CHECK_W; value++) begin
+      count = 0;
+      for (int c = 0; c < CHECK_W; c++) count += (value >> c) & 1;
+      if (count == 3 && used < DATA_W - CHECK_W) begin
+        columns[used] = CHECK_W'(value);
+        used++;
+      end
+    end
+    for (int r = 0; r < CHECK_W; r++) begin
+      columns[used+r] = CHECK_W'((16'h001f << r) | (16'h001f >> (CHECK_W - r)));
+    end
+    return columns;
+  endfunction
+  /* verilator coverage_on */
 
 endpackage
