@@ -391,7 +391,7 @@ struct Scoreboard::Impl {
     ++total_checks;
   }
 
-  void fail(const char* category, const char* format, ...) {
+  void record_failure(const char* category, const char* format, va_list args) {
     ++checks[category];
     ++total_checks;
     ++failures[category];
@@ -399,11 +399,15 @@ struct Scoreboard::Impl {
     if (messages >= max_messages || log == nullptr) return;
     ++messages;
     char text[1024];
+    vsnprintf(text, sizeof text, format, args);
+    fprintf(log, "scoreboard: %s: %s\n", category, text);
+  }
+
+  void fail(const char* category, const char* format, ...) {
     va_list args;
     va_start(args, format);
-    vsnprintf(text, sizeof text, format, args);
+    record_failure(category, format, args);
     va_end(args);
-    fprintf(log, "scoreboard: %s: %s\n", category, text);
   }
 
   void check(bool ok, const char* category, const char* format, ...) {
@@ -411,18 +415,10 @@ struct Scoreboard::Impl {
       pass(category);
       return;
     }
-    ++checks[category];
-    ++total_checks;
-    ++failures[category];
-    ++total_failures;
-    if (messages >= max_messages || log == nullptr) return;
-    ++messages;
-    char text[1024];
     va_list args;
     va_start(args, format);
-    vsnprintf(text, sizeof text, format, args);
+    record_failure(category, format, args);
     va_end(args);
-    fprintf(log, "scoreboard: %s: %s\n", category, text);
   }
 
   uint64_t earliest_ready() const {
