@@ -2,6 +2,9 @@ module bc_apb_cfg
   import bc_pkg::*;
 #(
     parameter int NUM_BANKS = bc_pkg::NUM_BANKS,
+    parameter int NUM_FILES = bc_pkg::NUM_FILES,
+    parameter int NUM_WIRED = bc_pkg::NUM_WIRED,
+    parameter int NUM_CORE_SETS = bc_pkg::NUM_CORE_SETS,
     parameter int COUNT_W   = APB_DATA_W
 ) (
     input  logic                         i_clk,
@@ -29,12 +32,36 @@ module bc_apb_cfg
     input  logic                         i_sram_write  [NUM_BANKS],
     input  logic                         i_bank_gated  [NUM_BANKS],
     output logic        [           7:0] o_idle_limit,
-    output logic                         o_err_irq
+    output logic                         o_err_irq,
+    input  logic                         i_wired_drop,
+    input  logic                         i_swap_busy,
+    input  logic                         i_hold,
+    output logic                         o_mod_tick,
+
+    // unit windows
+    output cfg_req_t                     o_cfg_req,
+    output logic                         o_mod_cfg_valid  [NUM_BANKS],
+    input  logic                         i_mod_cfg_done   [NUM_BANKS],
+    input  logic        [APB_DATA_W-1:0] i_mod_cfg_rdata  [NUM_BANKS],
+    input  logic                         i_mod_cfg_error  [NUM_BANKS],
+    output logic                         o_remap_cfg_valid,
+    input  logic                         i_remap_cfg_done,
+    input  logic        [APB_DATA_W-1:0] i_remap_cfg_rdata,
+    input  logic                         i_remap_cfg_error,
+    output logic                         o_steer_cfg_valid,
+    input  logic                         i_steer_cfg_done,
+    input  logic        [APB_DATA_W-1:0] i_steer_cfg_rdata,
+    input  logic                         i_steer_cfg_error,
+    output logic                         o_gate_cfg_valid,
+    input  logic                         i_gate_cfg_done,
+    input  logic        [APB_DATA_W-1:0] i_gate_cfg_rdata,
+    input  logic                         i_gate_cfg_error
 );
 
   localparam int EVENT_W = $clog2(2 * NUM_BANKS + 1);
   localparam int ACCESS_W = $clog2(NUM_BANKS + 1);
   localparam logic [7:0] IDLE_RESET = 8'd32;
+  localparam int BANK_BITS = $clog2(NUM_BANKS);
 
   // error location fields
   localparam int LOC_BANK_LSB = 10;
@@ -88,6 +115,12 @@ module bc_apb_cfg
   logic [COUNT_W-1:0] db_err_count_r;
   logic [COUNT_W-1:0] reg_err_count_r;
   logic [7:0] bank_idle_r;
+  logic wr_wired_drop_count;
+  logic wr_prescale;
+  logic [COUNT_W-1:0] wired_drop_count_r;
+  logic wired_drop_r;
+  logic [PRESCALE_W-1:0] prescale_r;
+  logic [PRESCALE_W-1:0] prescale_count_r;
   logic [COUNT_W-1:0] sram_reads_r;
   logic [COUNT_W-1:0] sram_writes_r;
 
@@ -116,8 +149,92 @@ module bc_apb_cfg
     else ready_r <= 1'b1;
   end
 
-  assign access = i_psel && i_penable && ready_r;
-  assign write = access && i_pwrite;
+  // unit windows
+  // An access to a unit window is passed on once and completes when the unit
+  // answers, one cycle after its done, so the port has wait states there.
+  logic window;
+  logic window_ok;
+  logic window_start;
+  logic window_wait_r;
+  logic window_done_r;
+  logic [APB_DATA_W-1:0] window_rdata_r;
+  logic window_error_r;
+  logic any_done;
+  logic [APB_DATA_W-1:0] any_rdata;
+  logic any_error;
+  logic [APB_ADDR_W-1:0] index;
+  logic is_mod;
+  logic is_slot_file;
+  logic is_swap;
+  logic is_core_set;
+  logic is_route;
+
+  assign index = APB_ADDR_W'(i_paddr[CFG_WINDOW_W-1:2]);
+  assign is_mod = i_paddr[APB_ADDR_W-1:CFG_WINDOW_W] == CFG_MOD_BASE[APB_ADDR_W-1:CFG_WINDOW_W];
+  assign is_slot_file = i_paddr[APB_ADDR_W-1:CFG_WINDOW_W-1]
+      == CFG_SLOT_FILE_BASE[APB_ADDR_W-1:CFG_WINDOW_W-1];
+  assign is_swap = i_paddr == CFG_SWAP;
+  assign is_core_set = i_paddr[APB_ADDR_W-1:CFG_WINDOW_W]
+      == CFG_CORE_SET_BASE[APB_ADDR_W-1:CFG_WINDOW_W];
+  assign is_route = i_paddr[APB_ADDR_W-1:CFG_WINDOW_W] == CFG_ROUTE_BASE[APB_ADDR_W-1:CFG_WINDOW_W];
+
+  assign window = is_mod || is_slot_file || is_swap || is_core_set || is_route;
+  assign window_ok = i_paddr[1:0] == 2'b00 && (
+      (is_mod && 32'(index) < NUM_FILES)
+      || (is_slot_file && 32'(index) < NUM_FILES)
+      || is_swap
+      || (is_core_set && 32'(index) < NUM_CORE_SETS * CORE_SET_WORDS)
+      || (is_route && 32'(index) < NUM_WIRED));
+  assign window_start = i_psel && i_penable && ready_r && !i_hold && window && window_ok
+      && !window_wait_r && !window_done_r;
+
+  always_comb begin
+    any_done = i_remap_cfg_done || i_steer_cfg_done || i_gate_cfg_done;
+    any_rdata = i_remap_cfg_rdata | i_steer_cfg_rdata | i_gate_cfg_rdata;
+    any_error = i_remap_cfg_error || i_steer_cfg_error || i_gate_cfg_error;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      any_done |= i_mod_cfg_done[b];
+      any_rdata |= i_mod_cfg_rdata[b];
+      any_error |= i_mod_cfg_error[b];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_wait_r <= 1'b0;
+      window_done_r <= 1'b0;
+      window_rdata_r <= '0;
+      window_error_r <= 1'b0;
+    end else begin
+      if (window_start) window_wait_r <= 1'b1;
+      else if (any_done) window_wait_r <= 1'b0;
+      window_done_r <= window_wait_r && any_done;
+      if (window_wait_r && any_done) begin
+        window_rdata_r <= any_rdata;
+        window_error_r <= any_error;
+      end
+    end
+  end
+
+  assign o_cfg_req.write = i_pwrite;
+  assign o_cfg_req.addr = i_paddr;
+  assign o_cfg_req.wdata = i_pwdata;
+  assign o_remap_cfg_valid = window_start && (is_slot_file || is_swap);
+  assign o_steer_cfg_valid = window_start && is_core_set;
+  assign o_gate_cfg_valid = window_start && is_route;
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      o_mod_cfg_valid[b] = window_start && is_mod
+          && file_bank(FILE_W'(index), BANK_BITS) == BANK_W'(b);
+    end
+  end
+
+  // Registers of this block answer in the access phase. Window accesses with a
+  // bad index do the same, with an error.
+  logic local_ready;
+  assign local_ready = ready_r && !i_hold && (!window || !window_ok);
+  assign access = i_psel && i_penable && local_ready;
+  assign write = access && i_pwrite && !window;
 
   // write decode
   assign wr_err_ctrl = write && i_paddr == CFG_ERR_CTRL;
@@ -131,6 +248,8 @@ module bc_apb_cfg
   assign wr_bank_idle = write && i_paddr == CFG_BANK_IDLE;
   assign wr_sram_reads = write && i_paddr == CFG_SRAM_READS;
   assign wr_sram_writes = write && i_paddr == CFG_SRAM_WRITES;
+  assign wr_wired_drop_count = write && i_paddr == CFG_WIRED_DROP_COUNT;
+  assign wr_prescale = write && i_paddr == CFG_MOD_PRESCALE;
 
   // event collection
   always_comb begin
@@ -180,6 +299,7 @@ module bc_apb_cfg
       db_drop_r <= 1'b0;
       db_error_r <= 1'b0;
       reg_error_r <= 1'b0;
+      wired_drop_r <= 1'b0;
     end else begin
       ecc_any_r <= ecc_any;
       ecc_loc_r <= ecc_loc;
@@ -190,6 +310,7 @@ module bc_apb_cfg
       db_drop_r <= i_db_drop;
       db_error_r <= i_db_error;
       reg_error_r <= i_reg_error;
+      wired_drop_r <= i_wired_drop;
     end
   end
 
@@ -230,6 +351,7 @@ module bc_apb_cfg
       reg_err_count_r <= '0;
       sram_reads_r <= '0;
       sram_writes_r <= '0;
+      wired_drop_count_r <= '0;
     end else begin
       ce_count_r <= wr_ce_count ? COUNT_W'(ce_events_r) : saturate_add(
           ce_count_r, COUNT_W'(ce_events_r)
@@ -248,6 +370,9 @@ module bc_apb_cfg
       );
       sram_reads_r <= wr_sram_reads ? COUNT_W'(reads_r) : sram_reads_r + COUNT_W'(reads_r);
       sram_writes_r <= wr_sram_writes ? COUNT_W'(writes_r) : sram_writes_r + COUNT_W'(writes_r);
+      wired_drop_count_r <= wr_wired_drop_count ? COUNT_W'(wired_drop_r) : saturate_add(
+          wired_drop_count_r, COUNT_W'(wired_drop_r)
+      );
     end
   end
 
@@ -271,6 +396,19 @@ module bc_apb_cfg
     end
   end
 
+  // moderation prescaler, one tick every PRESCALE + 1 cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prescale_r <= '0;
+      prescale_count_r <= '0;
+      o_mod_tick <= 1'b0;
+    end else begin
+      if (wr_prescale) prescale_r <= i_pwdata[PRESCALE_W-1:0];
+      o_mod_tick <= prescale_count_r == prescale_r;
+      prescale_count_r <= prescale_count_r == prescale_r ? '0 : prescale_count_r + 1'b1;
+    end
+  end
+
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       o_inject_valid[b] = inject_armed_r && int'(inject_r.bank) == b;
@@ -289,7 +427,10 @@ module bc_apb_cfg
     read_data = '0;
     case (i_paddr)
       CFG_ID: read_data = CFG_ID_VALUE;
-      CFG_STATUS: read_data[0] = i_init_done;
+      CFG_STATUS: begin
+        read_data[STATUS_INIT_DONE] = i_init_done;
+        read_data[STATUS_SWAP_BUSY] = i_swap_busy;
+      end
       CFG_ERR_CTRL: read_data[0] = ue_irq_en_r;
       CFG_ERR_STATUS: read_data[1:0] = err_status_r;
       CFG_ERR_LOC: read_data = err_loc_r;
@@ -309,13 +450,22 @@ module bc_apb_cfg
       CFG_BANK_STATUS: read_data = APB_DATA_W'(gated);
       CFG_SRAM_READS: read_data = APB_DATA_W'(sram_reads_r);
       CFG_SRAM_WRITES: read_data = APB_DATA_W'(sram_writes_r);
+      CFG_WIRED_DROP_COUNT: read_data = APB_DATA_W'(wired_drop_count_r);
+      CFG_MOD_PRESCALE: read_data[PRESCALE_W-1:0] = prescale_r;
       default: mapped = 1'b0;
     endcase
   end
 
-  assign o_pready  = ready_r;
-  assign o_prdata  = access && !i_pwrite ? read_data : '0;
-  assign o_pslverr = access && !mapped;
+  assign o_pready = local_ready || window_done_r;
+  always_comb begin
+    if (window_done_r) begin
+      o_prdata = i_pwrite ? '0 : window_rdata_r;
+      o_pslverr = window_error_r;
+    end else begin
+      o_prdata = access && !i_pwrite && !window ? read_data : '0;
+      o_pslverr = access && (window || !mapped);
+    end
+  end
 
   logic unused_inputs;
   assign unused_inputs = ^{i_pstrb, i_pprot, i_pwdata[30:25], i_pwdata[23:19]};
@@ -332,10 +482,15 @@ module bc_apb_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_loc_r[LOC_VALID_BIT] |-> err_status_r != '0)
   else $error("error location kept with the status clear");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable |-> $past(
-      i_psel && !i_penable
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable && !$past(
+      i_psel && i_penable && !o_pready) |-> $past(i_psel && !i_penable))
   else $error("apb access phase without a setup phase");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_wait_r |-> !window_start)
+  else $error("second window request while one is open");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) any_done |-> window_wait_r)
+  else $error("unit answered with no request open");
 `endif
 
 endmodule

@@ -40,7 +40,8 @@ module bc_bitmap_bank #(
     input  logic                    [                7:0] i_idle_limit,
     output logic                                          o_gated,
     output logic                                          o_sram_read,
-    output logic                                          o_sram_write
+    output logic                                          o_sram_write,
+    output logic                                          o_busy
 );
 
   import bc_pkg::*;
@@ -215,6 +216,7 @@ module bc_bitmap_bank #(
   assign wake_any = i_wake || i_head_valid || i_rescan_valid;
   assign activity = wake_any || read_valid_r || modify_valid_r || write_valid_r || resp_valid_r
       || !init_done_r;
+  assign o_busy = activity;
 
   always_comb begin
     idle_count_nxt = idle_count_r;

@@ -11,7 +11,8 @@ module bc_coalescer
     output logic     o_head_valid,
     output bank_op_t o_head_op,
     input  logic     i_head_pop,
-    output logic     o_empty
+    output logic     o_empty,
+    output logic     o_reg_pending
 );
 
   localparam int COUNT_W = $clog2(DEPTH + 1);
@@ -69,6 +70,7 @@ module bc_coalescer
       if (merge && merge_hit[i]) begin
         entry_nxt[i].op.data = entry_r[i].op.data | i_push_op.data;
         entry_nxt[i].op.sets = sets_sum[i][SET_COUNT_W] ? '1 : sets_sum[i][SET_COUNT_W-1:0];
+        entry_nxt[i].op.from_reg = entry_r[i].op.from_reg || i_push_op.from_reg;
       end
       if (push && !push_is_set && same_file[i]) entry_nxt[i].mergeable = 1'b0;
       if (append && i == int'(count_r)) begin
@@ -109,6 +111,13 @@ module bc_coalescer
   assign o_head_valid = valid_r[0];
   assign o_head_op = entry_r[0].op;
   assign o_empty = !valid_r[0];
+
+  always_comb begin
+    o_reg_pending = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      o_reg_pending |= valid_r[i] && entry_r[i].op.from_reg;
+    end
+  end
 
 `ifndef SYNTHESIS
   logic [DEPTH-1:0] valid_thermometer;

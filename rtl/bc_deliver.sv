@@ -25,7 +25,22 @@ module bc_deliver #(
 
     input logic                       i_slot_write_valid,
     input logic [bc_pkg::LOCAL_W-1:0] i_slot_write_file,
-    input logic [ bc_pkg::SLOT_W-1:0] i_slot_write_slot
+    input logic [ bc_pkg::SLOT_W-1:0] i_slot_write_slot,
+
+    input logic                i_upd_valid,
+    input bc_pkg::row_update_t i_upd,
+    input logic                i_mod_tick,
+
+    input  logic                          i_cfg_valid,
+    input  bc_pkg::cfg_req_t              i_cfg_req,
+    output logic                          o_cfg_done,
+    output logic [bc_pkg::APB_DATA_W-1:0] o_cfg_rdata,
+    output logic                          o_cfg_error,
+
+    input  logic [FILES_PER_BANK-1:0] i_freeze,
+    output logic                      o_freeze_quiet,
+    output logic                      o_unsent,
+    output logic                      o_timer_open
 );
 
   import bc_pkg::*;
@@ -43,6 +58,19 @@ module bc_deliver #(
   // moderation is not built, so every file is released
   logic [FILES_PER_BANK-1:0] released;
   assign released = '1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_cfg_done <= 1'b0;
+    else o_cfg_done <= i_cfg_valid;
+  end
+
+  assign o_cfg_rdata = '0;
+  assign o_cfg_error = 1'b0;
+  assign o_freeze_quiet = 1'b1;
+  assign o_timer_open = 1'b0;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{i_upd_valid, i_upd, i_mod_tick, i_cfg_req, i_freeze};
 
   for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_file
     logic level_nxt;
@@ -123,6 +151,8 @@ module bc_deliver #(
       o_line <= line_nxt;
     end
   end
+
+  assign o_unsent = |mark_r || sent_valid_r || o_line_valid;
 
   default clocking @(posedge i_clk);
   endclocking

@@ -205,6 +205,7 @@ module bc_doorbell_port
     txn_new.req.op.reg_sel = FREG_THRESHOLD;
     txn_new.req.op.tag = '0;
     txn_new.req.op.sets = SET_COUNT_W'(1);
+    txn_new.req.op.from_reg = 1'b0;
   end
 
   // address and data holding queues

@@ -12,7 +12,9 @@ module bc_line_router
     input logic        i_line_valid[NUM_BANKS],
     input line_event_t i_line      [NUM_BANKS],
 
-    output logic [NUM_FILES-1:0] o_irq
+    output logic [NUM_FILES-1:0] o_irq,
+    output logic [NUM_CORES-1:0] o_core_line,
+    output logic [NUM_CORES-1:0] o_core_rising
 );
 
   logic [NUM_FILES-1:0] irq_r;
@@ -33,6 +35,15 @@ module bc_line_router
   end
 
   assign o_irq = irq_r;
+
+  // per-core summaries for steering and the wake handshake
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      o_core_line[c] = |irq_r[c*FILES_PER_CORE+:FILES_PER_CORE];
+      o_core_rising[c] = |(irq_nxt[c*FILES_PER_CORE+:FILES_PER_CORE]
+          & ~irq_r[c*FILES_PER_CORE+:FILES_PER_CORE]);
+    end
+  end
 
   // a slot is driven by one bank at a time
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check

@@ -94,7 +94,51 @@ package bc_pkg;
   localparam logic [APB_ADDR_W-1:0] CFG_BANK_STATUS = 16'h0044;
   localparam logic [APB_ADDR_W-1:0] CFG_SRAM_READS = 16'h0048;
   localparam logic [APB_ADDR_W-1:0] CFG_SRAM_WRITES = 16'h004C;
+  localparam logic [APB_ADDR_W-1:0] CFG_WIRED_DROP_COUNT = 16'h003C;
+  localparam logic [APB_ADDR_W-1:0] CFG_MOD_PRESCALE = 16'h0050;
   localparam logic [APB_DATA_W-1:0] CFG_ID_VALUE = 32'h4243_0100;
+
+  // STATUS bits
+  localparam int STATUS_INIT_DONE = 0;
+  localparam int STATUS_SWAP_BUSY = 1;
+
+  // Unit windows of the configuration port. Each window holds one 32-bit
+  // register per index, at the window base plus four times the index.
+  localparam int CFG_WINDOW_W = 12;
+  localparam logic [APB_ADDR_W-1:0] CFG_MOD_BASE = 16'h1000;
+  localparam logic [APB_ADDR_W-1:0] CFG_SLOT_FILE_BASE = 16'h2000;
+  localparam logic [APB_ADDR_W-1:0] CFG_SWAP = 16'h2800;
+  localparam logic [APB_ADDR_W-1:0] CFG_CORE_SET_BASE = 16'h3000;
+  localparam logic [APB_ADDR_W-1:0] CFG_ROUTE_BASE = 16'h4000;
+
+  // MODERATION register of a file
+  localparam int MOD_URGENCY_LSB = 0;
+  localparam int MOD_COUNT_LSB = 12;
+  localparam int MOD_COUNT_W = 4;
+  localparam int MOD_TIMER_LSB = 16;
+  localparam int MOD_TIMER_W = 12;
+  localparam int PRESCALE_W = 16;
+
+  // SWAP register
+  localparam int SWAP_FIRST_LSB = 0;
+  localparam int SWAP_SECOND_LSB = 16;
+  localparam int SWAP_BUSY_BIT = 31;
+
+  // CORE_SET registers, four words of 32 cores per set
+  localparam int CORE_SET_WORDS = 4;
+
+  // ROUTE register of a wired source
+  localparam int ROUTE_ENABLE_BIT = 0;
+  localparam int ROUTE_LEVEL_BIT = 1;
+  localparam int ROUTE_INVERT_BIT = 2;
+  localparam int ROUTE_STEER_BIT = 3;
+  localparam int ROUTE_ID_LSB = 4;
+  localparam int ROUTE_FILE_LSB = 16;
+  localparam int ROUTE_SET_LSB = 16;
+  localparam int ROUTE_SLOT_LSB = 20;
+  localparam int CORE_SET_W = 4;
+  localparam int SLOT_IN_CORE_W = 2;
+  localparam int WIRED_W = 8;
 
   // bank operations
   typedef enum logic [3:0] {
@@ -128,6 +172,7 @@ package bc_pkg;
     file_reg_e reg_sel;
     logic [TAG_W-1:0] tag;
     logic [SET_COUNT_W-1:0] sets;
+    logic from_reg;
   } bank_op_t;
 
   typedef struct packed {
@@ -186,6 +231,40 @@ package bc_pkg;
     logic [SLOT_W-1:0] slot;
     logic level;
   } line_event_t;
+
+  // request of the configuration port to a unit window
+  typedef struct packed {
+    logic write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] wdata;
+  } cfg_req_t;
+
+  // route table entry
+  typedef struct packed {
+    logic [SLOT_IN_CORE_W-1:0] slot;
+    logic [CORE_SET_W-1:0] core_set;
+    logic [FILE_W-1:0] file;
+    logic [ID_W-1:0] id;
+    logic steer;
+    logic invert;
+    logic level;
+    logic enable;
+  } route_t;
+
+  // wired message on its way from the arbiter to a bank
+  // steering sets no_member when the core set is empty, and the gateway then
+  // drops the message
+  typedef struct packed {
+    logic [WIRED_W-1:0] source;
+    logic no_member;
+    logic level;
+    logic steer;
+    logic [CORE_SET_W-1:0] core_set;
+    logic [SLOT_IN_CORE_W-1:0] slot_in_core;
+    logic [CORE_W-1:0] core;
+    logic [FILE_W-1:0] file;
+    logic [ID_W-1:0] id;
+  } wired_msg_t;
 
   // file placement
   function automatic logic [BANK_W-1:0] file_bank(input logic [FILE_W-1:0] file,

@@ -6,6 +6,10 @@ module bc_power
   input  logic                 i_clk,
   input  logic                 i_rst_n,
   input  logic                 i_bus_active,
+  input  logic                 i_active,
+  input  logic                 i_idle,
+  input  logic [NUM_CORES-1:0] i_core_line,
+  output logic                 o_hold,
   input  logic [NUM_CORES-1:0] i_wake_ack,
   input  logic [NUM_CORES-1:0] i_core_awake,
   output logic [NUM_CORES-1:0] o_wake_req,
@@ -33,6 +37,10 @@ module bc_power
   assign o_qdeny = qdeny_r;
   assign o_qactive = qactive_r;
   assign o_wake_req = '0;
+  assign o_hold = 1'b0;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{i_active, i_idle, i_core_line, i_wake_ack, i_core_awake};
 
   // q-channel handshake
   a_deny_follows_request :

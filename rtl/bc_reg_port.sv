@@ -12,6 +12,8 @@ module bc_reg_port
     input logic i_clk,
     input logic i_rst_n,
     input logic i_enable,
+    input logic i_hold,
+    output logic o_drained,
 
     input  logic [  AXI_ID_W-1:0] i_awid,
     input  logic [AXI_ADDR_W-1:0] i_awaddr,
@@ -162,8 +164,8 @@ module bc_reg_port
   assign w_beat.ident_ok = i_wdata[31:0] != '0 && i_wdata[31:0] < 32'(NUM_IDS);
   assign r_done          = o_rvalid && i_rready && o_rlast;
 
-  assign o_arready       = i_enable && !ar_full && reads_open_r != COUNT_W'(MAX_READS);
-  assign o_awready       = i_enable && !aw_full && writes_open_r != COUNT_W'(MAX_WRITES);
+  assign o_arready       = i_enable && !i_hold && !ar_full && reads_open_r != COUNT_W'(MAX_READS);
+  assign o_awready       = i_enable && !i_hold && !aw_full && writes_open_r != COUNT_W'(MAX_WRITES);
   assign o_wready        = i_enable && !w_full;
 
   bc_reg_fifo #(
@@ -241,6 +243,7 @@ module bc_reg_port
   end
 
   assign o_busy = reads_open_r != '0 || writes_open_r != '0 || !w_empty;
+  assign o_drained = !o_busy;
 
   // request selection
   // an idle engine is picked ahead of one on its last beat, so a read that waits
@@ -556,6 +559,7 @@ module bc_reg_port
       o_req.op.reg_sel    = wr_txn_r.reg_sel;
       o_req.op.tag        = '0;
       o_req.op.sets       = (wr_txn_r.kind == OP_SET) ? SET_COUNT_W'(1) : '0;
+      o_req.op.from_reg   = 1'b1;
       if (wr_txn_r.action == ACT_ID_WRITE) begin
         o_req.op.word = w_head.data[ID_W-1:BIT_W];
         o_req.op.data = DATA_W'(1) << w_head.data[BIT_W-1:0];
@@ -572,6 +576,7 @@ module bc_reg_port
       o_req.op.reg_sel    = rd_txn_r.reg_sel;
       o_req.op.tag        = alloc_tag;
       o_req.op.sets       = '0;
+      o_req.op.from_reg   = 1'b1;
     end
   end
 

@@ -7,6 +7,8 @@ rtl/bc_ecc_dec.sv
 rtl/bc_doorbell_port.sv
 rtl/bc_reg_port.sv
 rtl/bc_remap.sv
+rtl/bc_gateway.sv
+rtl/bc_steering.sv
 rtl/bc_bank_router.sv
 rtl/bc_coalescer.sv
 rtl/bc_bitmap_bank.sv

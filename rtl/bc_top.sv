@@ -133,6 +133,19 @@ module bc_top
   line_event_t            line             [NUM_BANKS];
   logic                   queue_empty      [NUM_BANKS];
   logic                   select_busy      [NUM_BANKS];
+  logic                   bank_busy        [NUM_BANKS];
+  logic                   reg_pending      [NUM_BANKS];
+  logic                   line_unsent      [NUM_BANKS];
+  logic                   timer_open       [NUM_BANKS];
+  logic [FILES_PER_BANK-1:0] freeze        [NUM_BANKS];
+  logic                   freeze_quiet     [NUM_BANKS];
+  logic                   slot_write_valid [NUM_BANKS];
+  logic [LOCAL_W-1:0]     slot_write_file  [NUM_BANKS];
+  logic [SLOT_W-1:0]      slot_write_slot  [NUM_BANKS];
+  logic                   mod_cfg_valid    [NUM_BANKS];
+  logic                   mod_cfg_done     [NUM_BANKS];
+  logic [APB_DATA_W-1:0]  mod_cfg_rdata    [NUM_BANKS];
+  logic                   mod_cfg_error    [NUM_BANKS];
   ecc_inject_t            inject;
   logic [7:0]             idle_limit;
 
@@ -147,6 +160,42 @@ module bc_top
   logic                   complete_valid;
   logic [FILE_W-1:0]      complete_file;
   logic [ID_W-1:0]        complete_id;
+  logic                   reg_drained;
+  logic                   reg_hold;
+  logic                   swap_busy;
+  logic                   power_hold;
+  logic                   mod_tick;
+  cfg_req_t               cfg_req;
+  logic                   remap_cfg_valid;
+  logic                   remap_cfg_done;
+  logic [APB_DATA_W-1:0]  remap_cfg_rdata;
+  logic                   remap_cfg_error;
+  logic                   steer_cfg_valid;
+  logic                   steer_cfg_done;
+  logic [APB_DATA_W-1:0]  steer_cfg_rdata;
+  logic                   steer_cfg_error;
+  logic                   gate_cfg_valid;
+  logic                   gate_cfg_done;
+  logic [APB_DATA_W-1:0]  gate_cfg_rdata;
+  logic                   gate_cfg_error;
+  logic                   steer_valid;
+  wired_msg_t             steer_msg;
+  logic                   steer_ready;
+  logic                   steered_valid;
+  wired_msg_t             steered_msg;
+  logic                   steered_ready;
+  logic [SLOT_W-1:0]      wired_lookup_slot;
+  logic [FILE_W-1:0]      wired_lookup_file;
+  logic                   wired_drop;
+  logic                   gateway_idle;
+  logic                   gateway_active;
+  logic                   steering_idle;
+  logic [NUM_CORES-1:0]   core_line;
+  logic [NUM_CORES-1:0]   core_rising;
+  logic                   block_idle;
+  logic                   block_active;
+  logic                   bus_active;
+  logic                   reg_pending_any;
 
   // initialization
   always_comb begin
@@ -194,7 +243,7 @@ module bc_top
     .o_rlast    (o_db_rlast),
     .o_rvalid   (o_db_rvalid),
     .i_rready   (i_db_rready),
-    .i_enable   (init_done),
+    .i_enable   (init_done && !power_hold),
     .o_req_valid(req_valid[SOURCE_DOORBELL]),
     .o_req      (req[SOURCE_DOORBELL]),
     .i_req_ready(req_ready[SOURCE_DOORBELL]),
@@ -240,7 +289,9 @@ module bc_top
     .o_rlast         (o_rg_rlast),
     .o_rvalid        (o_rg_rvalid),
     .i_rready        (i_rg_rready),
-    .i_enable        (init_done),
+    .i_enable        (init_done && !power_hold),
+    .i_hold          (reg_hold),
+    .o_drained       (reg_drained),
     .o_lookup_slot   (lookup_slot),
     .i_lookup_file   (lookup_file),
     .o_req_valid     (req_valid[SOURCE_REGISTER]),
@@ -255,18 +306,88 @@ module bc_top
     .o_busy          (reg_busy)
   );
 
-  // wired sources have no gateway yet
-  assign req_valid[SOURCE_WIRED] = 1'b0;
-  assign req[SOURCE_WIRED] = '0;
+  // wired sources
+  bc_gateway #(
+    .NUM_CORES     (NUM_CORES),
+    .FILES_PER_CORE(FILES_PER_CORE),
+    .NUM_IDS       (NUM_IDS),
+    .NUM_BANKS     (NUM_BANKS),
+    .NUM_WIRED     (NUM_WIRED),
+    .NUM_CORE_SETS (NUM_CORE_SETS)
+  ) u_gateway (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_wired         (i_wired),
+    .i_cfg_valid     (gate_cfg_valid),
+    .i_cfg_req       (cfg_req),
+    .o_cfg_done      (gate_cfg_done),
+    .o_cfg_rdata     (gate_cfg_rdata),
+    .o_cfg_error     (gate_cfg_error),
+    .o_steer_valid   (steer_valid),
+    .o_steer_msg     (steer_msg),
+    .i_steer_ready   (steer_ready),
+    .i_steered_valid (steered_valid),
+    .i_steered_msg   (steered_msg),
+    .o_steered_ready (steered_ready),
+    .o_lookup_slot   (wired_lookup_slot),
+    .i_lookup_file   (wired_lookup_file),
+    .o_req_valid     (req_valid[SOURCE_WIRED]),
+    .o_req           (req[SOURCE_WIRED]),
+    .i_req_ready     (req_ready[SOURCE_WIRED]),
+    .i_complete_valid(complete_valid),
+    .i_complete_file (complete_file),
+    .i_complete_id   (complete_id),
+    .o_drop          (wired_drop),
+    .o_idle          (gateway_idle),
+    .o_active        (gateway_active)
+  );
+
+  bc_steering #(
+    .NUM_CORES    (NUM_CORES),
+    .NUM_CORE_SETS(NUM_CORE_SETS)
+  ) u_steering (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_cfg_valid  (steer_cfg_valid),
+    .i_cfg_req    (cfg_req),
+    .o_cfg_done   (steer_cfg_done),
+    .o_cfg_rdata  (steer_cfg_rdata),
+    .o_cfg_error  (steer_cfg_error),
+    .i_valid      (steer_valid),
+    .i_msg        (steer_msg),
+    .o_ready      (steer_ready),
+    .o_valid      (steered_valid),
+    .o_msg        (steered_msg),
+    .i_ready      (steered_ready),
+    .i_core_awake (i_core_awake),
+    .i_core_waking(o_wake_req | core_line | core_rising),
+    .o_idle       (steering_idle)
+  );
 
   bc_remap #(
     .NUM_CORES     (NUM_CORES),
-    .FILES_PER_CORE(FILES_PER_CORE)
+    .FILES_PER_CORE(FILES_PER_CORE),
+    .NUM_BANKS     (NUM_BANKS)
   ) u_remap (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_lookup_slot(lookup_slot),
-    .o_lookup_file(lookup_file)
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_lookup_slot      (lookup_slot),
+    .o_lookup_file      (lookup_file),
+    .i_wired_lookup_slot(wired_lookup_slot),
+    .o_wired_lookup_file(wired_lookup_file),
+    .i_cfg_valid        (remap_cfg_valid),
+    .i_cfg_req          (cfg_req),
+    .o_cfg_done         (remap_cfg_done),
+    .o_cfg_rdata        (remap_cfg_rdata),
+    .o_cfg_error        (remap_cfg_error),
+    .o_reg_hold         (reg_hold),
+    .i_reg_drained      (reg_drained && !reg_pending_any),
+    .o_freeze           (freeze),
+    .i_freeze_quiet     (freeze_quiet),
+    .o_slot_write_valid (slot_write_valid),
+    .o_slot_write_file  (slot_write_file),
+    .o_slot_write_slot  (slot_write_slot),
+    .o_busy             (swap_busy)
   );
 
   bc_bank_router #(
@@ -311,8 +432,9 @@ module bc_top
       .o_push_ready(push_ready[b]),
       .o_head_valid(head_valid),
       .o_head_op   (head_op),
-      .i_head_pop  (head_pop),
-      .o_empty     (queue_empty[b])
+      .i_head_pop   (head_pop),
+      .o_empty      (queue_empty[b]),
+      .o_reg_pending(reg_pending[b])
     );
 
     assign wake = push_valid[b] || !queue_empty[b] || rescan_valid;
@@ -354,7 +476,8 @@ module bc_top
       .i_idle_limit  (idle_limit),
       .o_gated       (bank_gated[b]),
       .o_sram_read   (sram_read[b]),
-      .o_sram_write  (sram_write[b])
+      .o_sram_write  (sram_write[b]),
+      .o_busy        (bank_busy[b])
     );
 
     bc_select #(
@@ -394,9 +517,21 @@ module bc_top
       .o_deliver_en      (deliver_en),
       .o_line_valid      (line_valid[b]),
       .o_line            (line[b]),
-      .i_slot_write_valid(1'b0),
-      .i_slot_write_file ('0),
-      .i_slot_write_slot ('0)
+      .i_slot_write_valid(slot_write_valid[b]),
+      .i_slot_write_file (slot_write_file[b]),
+      .i_slot_write_slot (slot_write_slot[b]),
+      .i_upd_valid       (upd_valid),
+      .i_upd             (upd),
+      .i_mod_tick        (mod_tick),
+      .i_cfg_valid       (mod_cfg_valid[b]),
+      .i_cfg_req         (cfg_req),
+      .o_cfg_done        (mod_cfg_done[b]),
+      .o_cfg_rdata       (mod_cfg_rdata[b]),
+      .o_cfg_error       (mod_cfg_error[b]),
+      .i_freeze          (freeze[b]),
+      .o_freeze_quiet    (freeze_quiet[b]),
+      .o_unsent          (line_unsent[b]),
+      .o_timer_open      (timer_open[b])
     );
   end
 
@@ -408,12 +543,17 @@ module bc_top
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_line_valid(line_valid),
-    .i_line      (line),
-    .o_irq       (o_irq)
+    .i_line       (line),
+    .o_irq        (o_irq),
+    .o_core_line  (core_line),
+    .o_core_rising(core_rising)
   );
 
   bc_apb_cfg #(
-    .NUM_BANKS(NUM_BANKS)
+    .NUM_BANKS    (NUM_BANKS),
+    .NUM_FILES    (NUM_FILES),
+    .NUM_WIRED    (NUM_WIRED),
+    .NUM_CORE_SETS(NUM_CORE_SETS)
   ) u_apb_cfg (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
@@ -439,17 +579,58 @@ module bc_top
     .i_sram_read   (sram_read),
     .i_sram_write  (sram_write),
     .i_bank_gated  (bank_gated),
-    .o_idle_limit  (idle_limit),
-    .o_err_irq     (o_err_irq)
+    .o_idle_limit     (idle_limit),
+    .o_err_irq        (o_err_irq),
+    .i_wired_drop     (wired_drop),
+    .i_swap_busy      (swap_busy),
+    .i_hold           (power_hold),
+    .o_mod_tick       (mod_tick),
+    .o_cfg_req        (cfg_req),
+    .o_mod_cfg_valid  (mod_cfg_valid),
+    .i_mod_cfg_done   (mod_cfg_done),
+    .i_mod_cfg_rdata  (mod_cfg_rdata),
+    .i_mod_cfg_error  (mod_cfg_error),
+    .o_remap_cfg_valid(remap_cfg_valid),
+    .i_remap_cfg_done (remap_cfg_done),
+    .i_remap_cfg_rdata(remap_cfg_rdata),
+    .i_remap_cfg_error(remap_cfg_error),
+    .o_steer_cfg_valid(steer_cfg_valid),
+    .i_steer_cfg_done (steer_cfg_done),
+    .i_steer_cfg_rdata(steer_cfg_rdata),
+    .i_steer_cfg_error(steer_cfg_error),
+    .o_gate_cfg_valid (gate_cfg_valid),
+    .i_gate_cfg_done  (gate_cfg_done),
+    .i_gate_cfg_rdata (gate_cfg_rdata),
+    .i_gate_cfg_error (gate_cfg_error)
   );
+
+  // quiescence conditions
+  always_comb begin
+    reg_pending_any = 1'b0;
+    block_idle = !db_busy && !reg_busy && !swap_busy && gateway_idle && steering_idle
+        && !i_apb_psel;
+    block_active = swap_busy || gateway_active;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      reg_pending_any |= reg_pending[b];
+      block_idle &= queue_empty[b] && !bank_busy[b] && !select_busy[b] && !line_unsent[b]
+          && !timer_open[b];
+      block_active |= line_unsent[b];
+    end
+  end
+
+  assign bus_active = i_db_awvalid || i_db_wvalid || i_db_arvalid || i_rg_awvalid
+      || i_rg_wvalid || i_rg_arvalid || i_apb_psel;
 
   bc_power #(
     .NUM_CORES(NUM_CORES)
   ) u_power (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_bus_active  (i_db_awvalid || i_db_wvalid || i_db_arvalid || i_rg_awvalid ||
-                    i_rg_wvalid || i_rg_arvalid || i_apb_psel),
+    .i_bus_active  (bus_active),
+    .i_active      (block_active),
+    .i_idle        (block_idle),
+    .i_core_line   (core_line),
+    .o_hold        (power_hold),
     .i_wake_ack    (i_wake_ack),
     .i_core_awake  (i_core_awake),
     .o_wake_req    (o_wake_req),

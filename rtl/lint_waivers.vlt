@@ -13,14 +13,11 @@ lint_off -rule VARHIDDEN -file "*rtl/bc_*.sv" -match "*upper scope: 'WORDS_PER_F
 lint_off -rule VARHIDDEN -file "*rtl/bc_*.sv" -match "*upper scope: 'ROWS_PER_BANK'"
 lint_off -rule VARHIDDEN -file "*rtl/bc_*.sv" -match "*upper scope: 'WINDOW_ROWS'"
 
-// Wired sources, steering, the wake handshake and quiescence are not built
-// yet. Their inputs and the status that they will consume stay in place at the
-// top, unread.
-lint_off -rule UNUSEDPARAM -file "*rtl/bc_top.sv" -match "*'NUM_CORE_SETS'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bc_top.sv" -match "*'i_wired'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bc_top.sv" -match "*'select_busy'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bc_top.sv" -match "*'db_busy'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bc_top.sv" -match "*'reg_busy'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bc_top.sv" -match "*'complete_*'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bc_power.sv" -match "*'i_wake_ack'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bc_power.sv" -match "*'i_core_awake'"
+// The register-port mark of an operation matters only while it waits in its
+// bank queue, so the bank pipeline does not read it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bc_bitmap_bank.sv" -match "*'i_head_op'[0]*"
+
+// The wired gateway and steering are not built yet. Their ports and sizes are
+// in place at the top, unread.
+lint_off -rule UNUSEDPARAM -file "*rtl/bc_gateway.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/bc_steering.sv"

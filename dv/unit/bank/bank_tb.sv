@@ -78,7 +78,8 @@ module bank_tb #(
           data: i_head_data,
           reg_sel: file_reg_e'(i_head_reg_sel),
           tag: i_head_tag,
-          sets: i_head_sets
+          sets: i_head_sets,
+          from_reg: 1'b0
       };
   assign rescan = '{local_file: i_rescan_local, word: i_rescan_word};
   assign inject = '{
