@@ -9,10 +9,10 @@ module bc_reg_port
     localparam int WORDS_PER_FILE = NUM_IDS / WORD_BITS,
     localparam int BANK_BITS = $clog2(NUM_BANKS)
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_enable,
-    input logic i_hold,
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_enable,
+    input  logic i_hold,
     output logic o_drained,
 
     input  logic [  AXI_ID_W-1:0] i_awid,
@@ -243,7 +243,6 @@ module bc_reg_port
   end
 
   assign o_busy = reads_open_r != '0 || writes_open_r != '0 || !w_empty;
-  assign o_drained = !o_busy;
 
   // request selection
   // an idle engine is picked ahead of one on its last beat, so a read that waits
@@ -522,6 +521,17 @@ module bc_reg_port
 
   assign b_push = wr_done;
 
+  // drain for a guest swap
+  // An accepted address still in its queue counts as well, because it has not
+  // been looked up yet and must reach the file that was in the slot.
+  logic read_unpushed;
+  logic write_unpushed;
+
+  assign read_unpushed = rd_valid_r && rd_txn_r.action == ACT_READ;
+  assign write_unpushed = wr_valid_r && (wr_txn_r.action == ACT_ID_WRITE
+      || wr_txn_r.action == ACT_REG_WRITE || wr_txn_r.action == ACT_WORD_WRITE);
+  assign o_drained = ar_empty && aw_empty && !read_unpushed && !write_unpushed;
+
   // push arbitration
   // the grant is held while the router is not ready, so the pushed operation
   // stays stable until it is taken
@@ -622,6 +632,8 @@ module bc_reg_port
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !i_enable |-> !o_arready && !o_awready && !o_wready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !o_arready && !o_awready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drained |-> !o_req_valid);
 
   // open transaction limits
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -17,7 +17,7 @@ type
   entry_t : record op : op_t; identity : id_t; core : core_t; end;
 
   claim_state_t : enum { CL_IDLE, CL_DECODED, CL_QUEUED, CL_RESPONSE, CL_COMPLETION };
-  remap_state_t : enum { RM_IDLE, RM_DRAIN, RM_RELEASE };
+  remap_state_t : enum { RM_IDLE, RM_DRAIN, RM_WRITE };
 
   event_t : record valid : boolean; slot : slot_t; level : boolean; end;
 
@@ -36,6 +36,7 @@ var
   irq : array [slot_t] of boolean;
 
   remap : remap_state_t;
+  swapped : array [0..1] of file_t;
 
   claim : array [core_t] of record
     st : claim_state_t;
@@ -67,6 +68,11 @@ begin
   queue_count[f] := queue_count[f] + 1;
 end;
 
+function frozen(f : file_t) : boolean;
+begin
+  return remap != RM_IDLE & (swapped[0] = f | swapped[1] = f);
+end;
+
 function register_port_open() : boolean;
 begin
   return remap = RM_IDLE;
@@ -93,6 +99,7 @@ begin
     claim[c].st := CL_IDLE;
   end;
   remap := RM_IDLE;
+  undefine swapped;
   outstanding := false;
 end;
 
@@ -216,7 +223,7 @@ ruleset f : file_t do
 
   -- delivery slice line events
   rule "line event sent"
-    remap != RM_DRAIN & !event[f].valid & (resend[f] | sent_level[f] != level_of(f))
+    !frozen(f) & !event[f].valid & (resend[f] | sent_level[f] != level_of(f))
   ==>
   begin
     event[f].valid := true;
@@ -240,36 +247,38 @@ ruleset f : file_t do
 end;
 
 -- guest slot swap
+-- The map is swapped in one step with the first file's slot field, and the
+-- second field follows a step later, as the slices take one write a cycle.
+-- The freeze and the hold end with the second write.
 rule "swap requested"
   remap = RM_IDLE
 ==>
 begin
   remap := RM_DRAIN;
+  swapped[0] := slot_file[0];
+  swapped[1] := slot_file[1];
 end;
 
-rule "swap"
+rule "map and first slot field written"
   remap = RM_DRAIN
   & (forall c : core_t do claim[c].st != CL_DECODED & claim[c].st != CL_QUEUED endforall)
-  & (forall f : file_t do !event[f].valid endforall)
+  & (forall f : file_t do !(frozen(f) & event[f].valid) endforall)
 ==>
-var f0 : file_t; f1 : file_t;
 begin
-  f0 := slot_file[0];
-  f1 := slot_file[1];
-  slot_file[0] := f1;
-  slot_file[1] := f0;
-  file_slot[f0] := 1;
-  file_slot[f1] := 0;
-  for f : file_t do
-    resend[f] := true;
-  end;
-  remap := RM_RELEASE;
+  slot_file[0] := swapped[1];
+  slot_file[1] := swapped[0];
+  file_slot[swapped[0]] := 1;
+  resend[swapped[0]] := true;
+  remap := RM_WRITE;
 end;
 
-rule "register port released"
-  remap = RM_RELEASE
+rule "second slot field written, freeze and hold lifted"
+  remap = RM_WRITE
 ==>
 begin
+  file_slot[swapped[1]] := 0;
+  resend[swapped[1]] := true;
+  undefine swapped;
   remap := RM_IDLE;
 end;
 
@@ -279,7 +288,13 @@ invariant "settled lines reflect the file in each slot"
   -> forall s : slot_t do irq[s] = level_of(slot_file[s]) endforall;
 
 invariant "slot map is a permutation"
-  forall f : file_t do slot_file[file_slot[f]] = f endforall;
+  forall s : slot_t do forall t : slot_t do s != t -> slot_file[s] != slot_file[t] endforall endforall;
+
+invariant "slot fields follow the map outside the write step"
+  remap != RM_WRITE -> forall f : file_t do slot_file[file_slot[f]] = f endforall;
+
+invariant "no event of a frozen file once the map is swapped"
+  remap = RM_WRITE -> forall f : file_t do frozen(f) -> !event[f].valid endforall;
 
 invariant "nothing lost"
   forall f : file_t do forall i : id_t do live[f][i] -> pend[f][i] endforall endforall;
