@@ -10,7 +10,8 @@ BUILD ?= build
 DV ?= dv
 
 PARAMS ?=
-PROOF_PARAMS := NUM_CORES=1 FILES_PER_CORE=2 NUM_IDS=64 NUM_BANKS=2
+PROOF_PARAMS := NUM_CORES=1 FILES_PER_CORE=2 NUM_IDS=64 NUM_BANKS=2 NUM_WIRED=2 \
+	NUM_CORE_SETS=1
 
 MACRO_MODELS := $(strip $(file < $(MACRO_F)))
 MACRO_CELLS := $(filter-out bc_%,$(basename $(notdir $(MACRO_MODELS))))
@@ -115,30 +116,35 @@ FORCE:
 
 # mutants
 # Rows run only for the units listed here, which are those whose own tests pass.
-# Each of their tests also runs once on an unchanged copy, and a row counts as
-# passed only if it was killed and that run passed.
+# Their tests also run once on an unchanged copy, and a row counts as passed
+# only if it was killed and its test passed there.
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_UNITS ?= rtl/bc_bitmap_bank.sv rtl/bc_bank_window.sv rtl/bc_word_scan.sv \
-	rtl/bc_ecc_enc.sv rtl/bc_ecc_dec.sv
-MUTANT_JOBS ?= 4
+	rtl/bc_ecc_enc.sv rtl/bc_ecc_dec.sv rtl/bc_reg_port.sv rtl/bc_apb_cfg.sv \
+	rtl/bc_doorbell_port.sv rtl/bc_select.sv rtl/bc_deliver.sv rtl/bc_reg_read_buffer.sv \
+	rtl/bc_bank_router.sv rtl/bc_coalescer.sv
+# Each mutant builds its own harness with two compiler jobs.
+MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
+MUTANT_SIM ?= verilator
 # at most two survivors may be waived, each with its reason
 MUTANT_WAIVERS := dv/mutants/waivers.tsv
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_ROWS = $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
 	'NR > 1 && index(units, " " $$2 " ") { print $$1 ":" $$7 }' $(MUTANT_TABLE))
+MUTANT_TESTS = $(sort $(foreach row,$(MUTANT_ROWS),$(lastword $(subst :, ,$(row)))))
 
 mutants:
 	@rm -rf $(MUTANT_DIR)
 	@[ -n "$(strip $(MUTANT_ROWS))" ] || { echo "no mutant rows to run"; exit 1; }
 	@[ $$(awk 'NR > 1 && NF' $(MUTANT_WAIVERS) | wc -l) -le 2 ] || { echo "more than two waivers"; exit 1; }
-	@printf '%s\n' $(addprefix base:,$(sort $(foreach row,$(MUTANT_ROWS),$(lastword $(subst :, ,$(row)))))) \
-	  $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row)))) | \
-	  BUILD=$(BUILD) xargs -P $(MUTANT_JOBS) -I{} sh -c 'dv/mutants/run.sh $$(echo {} | tr : " ")'; \
+	@BUILD=$(BUILD) SIM=$(MUTANT_SIM) BUILD_JOBS=$(JOBS) dv/mutants/run.sh warm
+	@printf '%s\n' "base $(MUTANT_TESTS)" $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row)))) | \
+	  BUILD=$(BUILD) SIM=$(MUTANT_SIM) BUILD_JOBS=2 xargs -P $(MUTANT_JOBS) -L 1 dv/mutants/run.sh; \
 	passed=0; failed=0; \
 	for row in $(MUTANT_ROWS); do \
 	  id=$${row%%:*}; test=$${row#*:}; \
-	  if ! grep -qs '^passed' $(MUTANT_DIR)/base_$$test/result; then \
-	    failed=$$((failed + 1)); echo "FAIL $$id ($$test fails unchanged, see $(MUTANT_DIR)/base_$$test)"; \
+	  if ! grep -qsx "$$test passed" $(MUTANT_DIR)/base/result; then \
+	    failed=$$((failed + 1)); echo "FAIL $$id ($$test fails unchanged, see $(MUTANT_DIR)/base)"; \
 	  elif grep -qs '^killed' $(MUTANT_DIR)/$$id/result; then passed=$$((passed + 1)); \
 	  elif grep -qs '^survived' $(MUTANT_DIR)/$$id/result && \
 	    awk -F'\t' -v id=$$id 'NR > 1 && $$1 == id { found = 1 } END { exit !found }' $(MUTANT_WAIVERS); then \

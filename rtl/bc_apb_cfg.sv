@@ -121,6 +121,7 @@ module bc_apb_cfg
   logic wired_drop_r;
   logic [PRESCALE_W-1:0] prescale_r;
   logic [PRESCALE_W-1:0] prescale_count_r;
+  logic [PRESCALE_W-1:0] period_r;
   logic [COUNT_W-1:0] sram_reads_r;
   logic [COUNT_W-1:0] sram_writes_r;
 
@@ -208,7 +209,8 @@ module bc_apb_cfg
     end else begin
       if (window_start) window_wait_r <= 1'b1;
       else if (any_done) window_wait_r <= 1'b0;
-      window_done_r <= window_wait_r && any_done;
+      if (window_wait_r && any_done) window_done_r <= 1'b1;
+      else if (!i_hold) window_done_r <= 1'b0;
       if (window_wait_r && any_done) begin
         window_rdata_r <= any_rdata;
         window_error_r <= any_error;
@@ -400,12 +402,19 @@ module bc_apb_cfg
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prescale_r <= '0;
+      period_r <= '0;
       prescale_count_r <= '0;
       o_mod_tick <= 1'b0;
     end else begin
       if (wr_prescale) prescale_r <= i_pwdata[PRESCALE_W-1:0];
-      o_mod_tick <= prescale_count_r == prescale_r;
-      prescale_count_r <= prescale_count_r == prescale_r ? '0 : prescale_count_r + 1'b1;
+      // a new period is taken at each tick, so the running one ends at its old length
+      o_mod_tick <= prescale_count_r == period_r;
+      if (prescale_count_r == period_r) begin
+        prescale_count_r <= '0;
+        period_r <= prescale_r;
+      end else begin
+        prescale_count_r <= prescale_count_r + 1'b1;
+      end
     end
   end
 
@@ -456,9 +465,10 @@ module bc_apb_cfg
     endcase
   end
 
-  assign o_pready = local_ready || window_done_r;
+  // a unit answer that meets the quiescence hold waits until the hold ends
+  assign o_pready = local_ready || (window_done_r && !i_hold);
   always_comb begin
-    if (window_done_r) begin
+    if (window_done_r && !i_hold) begin
       o_prdata = i_pwrite ? '0 : window_rdata_r;
       o_pslverr = window_error_r;
     end else begin
@@ -485,6 +495,10 @@ module bc_apb_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable && !$past(
       i_psel && i_penable && !o_pready) |-> $past(i_psel && !i_penable))
   else $error("apb access phase without a setup phase");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   prescale_count_r <= period_r)
+  else $error("prescaler count past its period");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_wait_r |-> !window_start)
   else $error("second window request while one is open");

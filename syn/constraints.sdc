@@ -16,5 +16,10 @@ set_input_delay -min $input_min -clock i_clk $data_inputs
 set_output_delay -max $output_max -clock i_clk [all_outputs]
 set_output_delay -min $output_min -clock i_clk [all_outputs]
 
+# Wired sources are asynchronous. They reach logic only through the two-flop
+# synchronizers and the edge capture cells, and o_qactive only as a request to
+# restart the clock.
+set_false_path -from [get_ports {i_wired[*]}]
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]

@@ -56,7 +56,8 @@ module bank_tb #(
     input  logic [                    7:0] i_idle_limit,
     output logic                           o_gated,
     output logic                           o_sram_read,
-    output logic                           o_sram_write
+    output logic                           o_sram_write,
+    output logic                           o_busy
 );
 
   import bc_pkg::*;
@@ -132,7 +133,8 @@ module bank_tb #(
       .i_idle_limit  (i_idle_limit),
       .o_gated       (o_gated),
       .o_sram_read   (o_sram_read),
-      .o_sram_write  (o_sram_write)
+      .o_sram_write  (o_sram_write),
+      .o_busy        (o_busy)
   );
 
   assign o_upd_local = upd.local_file;
