@@ -31,11 +31,11 @@ module bc_deliver #(
     input bc_pkg::row_update_t i_upd,
     input logic                i_mod_tick,
 
-    input  logic                          i_cfg_valid,
-    input  bc_pkg::cfg_req_t              i_cfg_req,
-    output logic                          o_cfg_done,
-    output logic [bc_pkg::APB_DATA_W-1:0] o_cfg_rdata,
-    output logic                          o_cfg_error,
+    input  logic                                      i_cfg_valid,
+    input  bc_pkg::cfg_req_t                          i_cfg_req,
+    output logic                                      o_cfg_done,
+    output logic             [bc_pkg::APB_DATA_W-1:0] o_cfg_rdata,
+    output logic                                      o_cfg_error,
 
     input  logic [FILES_PER_BANK-1:0] i_freeze,
     output logic                      o_freeze_quiet,
@@ -54,23 +54,32 @@ module bc_deliver #(
   logic [FILES_PER_BANK-1:0] sent;
   logic [FILES_PER_BANK-1:0] freg_hit;
   logic [FILES_PER_BANK-1:0] slot_hit;
-
-  // moderation is not built, so every file is released
+  logic [FILES_PER_BANK-1:0] urgent;
   logic [FILES_PER_BANK-1:0] released;
-  assign released = '1;
+  logic [ID_W-1:0] urgency[FILES_PER_BANK];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_cfg_done <= 1'b0;
-    else o_cfg_done <= i_cfg_valid;
-  end
-
-  assign o_cfg_rdata = '0;
-  assign o_cfg_error = 1'b0;
-  assign o_freeze_quiet = 1'b1;
-  assign o_timer_open = 1'b0;
-
-  logic unused_inputs;
-  assign unused_inputs = ^{i_upd_valid, i_upd, i_mod_tick, i_cfg_req, i_freeze};
+  bc_moderation #(
+      .BANK          (BANK),
+      .NUM_CORES     (NUM_CORES),
+      .FILES_PER_CORE(FILES_PER_CORE),
+      .NUM_BANKS     (NUM_BANKS)
+  ) u_moderation (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_best_known (i_best_known),
+      .i_deliverable(deliverable),
+      .i_upd_valid  (i_upd_valid),
+      .i_upd        (i_upd),
+      .i_mod_tick   (i_mod_tick),
+      .i_cfg_valid  (i_cfg_valid),
+      .i_cfg_req    (i_cfg_req),
+      .o_cfg_done   (o_cfg_done),
+      .o_cfg_rdata  (o_cfg_rdata),
+      .o_cfg_error  (o_cfg_error),
+      .o_urgency    (urgency),
+      .o_released   (released),
+      .o_timer_open (o_timer_open)
+  );
 
   for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_file
     logic level_nxt;
@@ -80,9 +89,10 @@ module bc_deliver #(
 
     assign deliverable[f] = i_best_known[f] && i_best_id[f] != '0 && o_deliver_en[f]
         && (o_threshold[f] == '0 || i_best_id[f] < o_threshold[f]);
+    assign urgent[f] = i_best_id[f] < urgency[f];
 
     // an unknown best leaves the line where it is
-    assign level_nxt = i_best_known[f] ? deliverable[f] && released[f] : level_r[f];
+    assign level_nxt = i_best_known[f] ? deliverable[f] && (urgent[f] || released[f]) : level_r[f];
 
     // A slot write marks the file so its level reaches the new slot.
     assign mark_nxt[f] = (mark_r[f] && !sent[f]) || level_nxt != level_r[f] || slot_hit[f];
@@ -106,16 +116,21 @@ module bc_deliver #(
   // the choice among marked files and the slot select take one stage each,
   // because together they do not fit one cycle at full size.
   logic [FILES_PER_BANK-1:0] sent_r;
+  logic [FILES_PER_BANK-1:0] line_file_r;
   logic sent_valid_r;
   logic sent_level_r;
   line_event_t line_nxt;
 
-  // lowest marked file, by a log-depth prefix OR of the marks below each file
+  // frozen files keep their marks and wait
+  logic [FILES_PER_BANK-1:0] ready;
+  assign ready = mark_r & ~i_freeze;
+
+  // lowest ready file, by a log-depth prefix OR of the ready files below each file
   logic [FILES_PER_BANK-1:0] marked_below;
 
   if (FILES_PER_BANK > 1) begin : g_prefix
     always_comb begin
-      marked_below = {mark_r[FILES_PER_BANK-2:0], 1'b0};
+      marked_below = {ready[FILES_PER_BANK-2:0], 1'b0};
       for (int step = 1; step < FILES_PER_BANK; step = step * 2) begin
         marked_below = marked_below | (marked_below << step);
       end
@@ -124,7 +139,7 @@ module bc_deliver #(
     assign marked_below = '0;
   end
 
-  assign sent = mark_r & ~marked_below;
+  assign sent = ready & ~marked_below;
 
   always_comb begin
     line_nxt = '0;
@@ -138,6 +153,7 @@ module bc_deliver #(
     if (!i_rst_n) begin
       mark_r <= '0;
       sent_r <= '0;
+      line_file_r <= '0;
       sent_valid_r <= 1'b0;
       sent_level_r <= 1'b0;
       o_line_valid <= 1'b0;
@@ -145,7 +161,8 @@ module bc_deliver #(
     end else begin
       mark_r <= mark_nxt;
       sent_r <= sent;
-      sent_valid_r <= |mark_r;
+      line_file_r <= sent_r;
+      sent_valid_r <= |ready;
       sent_level_r <= |(level_r & sent);
       o_line_valid <= sent_valid_r;
       o_line <= line_nxt;
@@ -153,6 +170,7 @@ module bc_deliver #(
   end
 
   assign o_unsent = |mark_r || sent_valid_r || o_line_valid;
+  assign o_freeze_quiet = ((sent_r | line_file_r) & i_freeze) == '0;
 
   default clocking @(posedge i_clk);
   endclocking
@@ -169,10 +187,28 @@ module bc_deliver #(
     assert property (i_best_known[f] && o_threshold[f] != '0 && i_best_id[f] >= o_threshold[f]
                      |=> !level_r[f]);
     assert property ($changed(level_r[f]) |-> mark_r[f]);
+
+    // held and not urgent
+    assert property (i_best_known[f] && deliverable[f] && !urgent[f] && !released[f]
+                     |=> !level_r[f]);
+    assert property (i_best_known[f] && deliverable[f] && (urgent[f] || released[f])
+                     |=> level_r[f]);
   end
 
   // line event pipeline
   assert property ($onehot0(sent_r));
   assert property (sent_valid_r == (sent_r != '0));
+  assert property (line_file_r == $past(sent_r));
+  assert property (o_line_valid == (line_file_r != '0));
+
+  // frozen files
+  assert property ((sent_r & $past(i_freeze)) == '0);
+  assert property (($past(mark_r & i_freeze) & ~mark_r) == '0);
+  assert property (o_freeze_quiet |-> ((sent_r | line_file_r) & i_freeze) == '0);
+  assert property ($past(o_freeze_quiet) && (i_freeze & ~$past(i_freeze)) == '0 |-> o_freeze_quiet);
+
+  // an event takes its slot one cycle after the choice, so a slot write must
+  // not meet a chosen event of its file
+  assert property ((slot_hit & sent_r) == '0);
 
 endmodule

@@ -13,6 +13,7 @@ rtl/bc_bank_router.sv
 rtl/bc_coalescer.sv
 rtl/bc_bitmap_bank.sv
 rtl/bc_select.sv
+rtl/bc_moderation.sv
 rtl/bc_deliver.sv
 rtl/bc_line_router.sv
 rtl/bc_apb_cfg.sv
