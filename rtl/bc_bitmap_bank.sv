@@ -410,16 +410,16 @@ module bc_bitmap_bank #(
     else read_valid_r <= enter_pipe;
   end
 
+  // The read stage loads in every cycle and read_valid_r alone marks it. An
+  // enable from the issue decision on these flops missed the clock.
   always_ff @(posedge gclk) begin
-    if (enter_pipe) begin
-      read_r.op           <= issue_op;
-      read_r.read         <= need_read;
-      read_r.from_modify  <= match_read;
-      read_r.from_write   <= match_modify;
-      read_r.from_capture <= match_write || window_hit;
-      read_r.capture_pend <= match_write ? write_r.pend : window_pend;
-      read_r.capture_en   <= match_write ? write_r.en : window_en;
-    end
+    read_r.op           <= issue_op;
+    read_r.read         <= need_read;
+    read_r.from_modify  <= match_read;
+    read_r.from_write   <= match_modify;
+    read_r.from_capture <= match_write || window_hit;
+    read_r.capture_pend <= match_write ? write_r.pend : window_pend;
+    read_r.capture_en   <= match_write ? write_r.en : window_en;
   end
 
   // read stage: correct, repair, take the youngest copy

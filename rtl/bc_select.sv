@@ -54,6 +54,17 @@ module bc_select #(
     return below;
   endfunction
 
+  // bit f of the result is bit f - span of the input
+  function automatic logic [FILES_PER_BANK-1:0] shift_up(input logic [FILES_PER_BANK-1:0] bits,
+                                                         input int span);
+    logic [FILES_PER_BANK-1:0] shifted;
+    shifted = '0;
+    for (int f = span; f < FILES_PER_BANK; f++) begin
+      shifted[f] = bits[f-span];
+    end
+    return shifted;
+  endfunction
+
   // per-file state
   summary_t                      summary_r    [FILES_PER_BANK];
   logic                          cvalid_r     [FILES_PER_BANK];
@@ -62,11 +73,13 @@ module bc_select #(
   logic                          cmulti_r     [FILES_PER_BANK];
   logic                          outstanding_r[FILES_PER_BANK];
 
+  logic     [FILES_PER_BANK-1:0] need_r;
+
   logic     [FILES_PER_BANK-1:0] upd_hit;
   logic     [FILES_PER_BANK-1:0] claim_sel;
   logic     [FILES_PER_BANK-1:0] claim_hit;
   logic     [FILES_PER_BANK-1:0] load_hit;
-  logic     [FILES_PER_BANK-1:0] need;
+  logic     [FILES_PER_BANK-1:0] need_nxt;
   logic     [FILES_PER_BANK-1:0] early_needed;
   logic     [        WORD_W-1:0] early_word   [FILES_PER_BANK];
 
@@ -103,11 +116,12 @@ module bc_select #(
     logic                  known_upd;
     logic                  known_claimed;
     logic     [  ID_W-1:0] best_upd;
+    logic                  best_known_nxt;
+    logic                  outstanding_nxt;
 
     assign upd_hit[f]      = i_upd_valid && i_upd.local_file == LOCAL_W'(f);
     assign claim_sel[f]    = i_claim_file == LOCAL_W'(f);
     assign claim_hit[f]    = i_claim_valid && claim_sel[f];
-    assign need[f]         = !o_best_known[f] && !outstanding_r[f] && !upd_hit[f];
 
     // early rescan target if this file is claimed now
     assign cw_onehot       = word_onehot(cw_r[f]);
@@ -144,6 +158,10 @@ module bc_select #(
     assign summary_claimed = cmulti_r[f] ? summary_upd : summary_upd & ~cw_onehot;
     assign known_claimed = summary_claimed == '0;
 
+    assign best_known_nxt = claim_hit[f] ? known_claimed : known_upd;
+    assign outstanding_nxt = outstanding_upd || load_hit[f];
+    assign need_nxt[f] = !best_known_nxt && !outstanding_nxt;
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         summary_r[f] <= '0;
@@ -160,46 +178,89 @@ module bc_select #(
         cw_r[f] <= cw_upd;
         cbit_r[f] <= cbit_upd;
         cmulti_r[f] <= cmulti_upd;
-        outstanding_r[f] <= outstanding_upd || load_hit[f];
-        o_best_known[f] <= claim_hit[f] ? known_claimed : known_upd;
+        outstanding_r[f] <= outstanding_nxt;
+        o_best_known[f] <= best_known_nxt;
         o_best_id[f] <= claim_hit[f] ? '0 : best_upd;
       end
     end
   end
 
-  // pick a file that needs a rescan
-  logic     [FILES_PER_BANK-1:0] pick;
-  logic     [       LOCAL_W-1:0] pick_file;
-  summary_t                      pick_summary;
-  logic     [        WORD_W-1:0] claim_word;
-  logic                          claim_outstanding;
-  logic                          claim_early;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) need_r <= '0;
+    else need_r <= need_nxt;
+  end
 
-  assign pick = need & (~need + FILES_PER_BANK'(1));
-  assign pick_valid = |need;
+  // first and second files that need a rescan
+  logic [FILES_PER_BANK-1:0] any_upto;
+  logic [FILES_PER_BANK-1:0] many_upto;
+  logic [FILES_PER_BANK-1:0] any_below;
+  logic [FILES_PER_BANK-1:0] many_below;
+  logic [FILES_PER_BANK-1:0] first;
+  logic [FILES_PER_BANK-1:0] second;
+
+  always_comb begin
+    any_upto  = need_r;
+    many_upto = '0;
+    for (int span = 1; span < FILES_PER_BANK; span = span * 2) begin
+      many_upto = many_upto | shift_up(many_upto, span) | (any_upto & shift_up(any_upto, span));
+      any_upto  = any_upto | shift_up(any_upto, span);
+    end
+  end
+
+  assign any_below  = shift_up(any_upto, 1);
+  assign many_below = shift_up(many_upto, 1);
+  assign first      = need_r & ~any_below;
+  assign second     = need_r & any_below & ~many_below;
+
+  logic     [LOCAL_W-1:0] first_file;
+  logic     [LOCAL_W-1:0] second_file;
+  summary_t               first_summary;
+  summary_t               second_summary;
+  logic     [ WORD_W-1:0] claim_word;
+  logic                   claim_outstanding;
+  logic                   claim_early;
 
   // Both selects are one-hot, so they are written as AND-OR trees. An if per
   // file would describe a 64-deep priority chain.
   always_comb begin
-    pick_file = '0;
-    pick_summary = '0;
+    first_file = '0;
+    second_file = '0;
+    first_summary = '0;
+    second_summary = '0;
     claim_word = '0;
     claim_outstanding = 1'b0;
     claim_early = 1'b0;
     for (int f = 0; f < FILES_PER_BANK; f++) begin
-      pick_file = pick_file | (LOCAL_W'(f) & {LOCAL_W{pick[f]}});
-      pick_summary = pick_summary | (summary_r[f] & {WORDS_PER_FILE{pick[f]}});
+      first_file = first_file | (LOCAL_W'(f) & {LOCAL_W{first[f]}});
+      second_file = second_file | (LOCAL_W'(f) & {LOCAL_W{second[f]}});
+      first_summary = first_summary | (summary_r[f] & {WORDS_PER_FILE{first[f]}});
+      second_summary = second_summary | (summary_r[f] & {WORDS_PER_FILE{second[f]}});
       claim_word = claim_word | (early_word[f] & {WORD_W{claim_sel[f]}});
       claim_outstanding = claim_outstanding | (outstanding_r[f] && claim_sel[f]);
       claim_early = claim_early | (early_needed[f] && claim_sel[f]);
     end
   end
 
+  // A file whose row update lands this cycle is passed over because the update
+  // may change its lowest word. At most one file is updated per cycle, which
+  // lets the second candidate stand in for the first and keeps the write stage
+  // off the 64-file pick.
+  logic                      first_skipped;
+  logic [FILES_PER_BANK-1:0] pick;
+  logic [       LOCAL_W-1:0] pick_file;
+  logic [        WORD_W-1:0] pick_word;
+
+  assign first_skipped = i_upd_valid && i_upd.local_file == first_file;
+  assign pick          = first_skipped ? second : first;
+  assign pick_valid    = first_skipped ? |second : |need_r;
+  assign pick_file     = first_skipped ? second_file : first_file;
+  assign pick_word     = first_skipped ? lowest_word(second_summary) : lowest_word(first_summary);
+
   // A claim whose file already has a rescan in flight sends no early one, so the
   // file never has two. The rescan result then leaves it unknown and the picker
   // asks again.
-  assign early_valid = i_claim_valid && claim_early && !claim_outstanding;
-  assign rescan_free = !o_rescan_valid || i_rescan_ready;
+  assign early_valid   = i_claim_valid && claim_early && !claim_outstanding;
+  assign rescan_free   = !o_rescan_valid || i_rescan_ready;
 
   always_comb begin
     for (int f = 0; f < FILES_PER_BANK; f++) begin
@@ -213,7 +274,7 @@ module bc_select #(
     if (rescan_free && (early_valid || pick_valid)) begin
       rescan_valid_nxt = 1'b1;
       rescan_nxt.local_file = early_valid ? i_claim_file : pick_file;
-      rescan_nxt.word = early_valid ? claim_word : lowest_word(pick_summary);
+      rescan_nxt.word = early_valid ? claim_word : pick_word;
     end
   end
 
@@ -246,13 +307,15 @@ module bc_select #(
   assert property ($onehot0(load_hit));
 
   for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_check
-    summary_t cached;
-    summary_t below;
-    logic     cached_lowest;
+    summary_t                      cached;
+    summary_t                      below;
+    logic                          cached_lowest;
+    logic     [FILES_PER_BANK-1:0] lower;
 
     assign cached = word_onehot(cw_r[f]);
     assign below = words_below(cw_r[f]);
     assign cached_lowest = |(summary_r[f] & cached) && !(|(summary_r[f] & below));
+    assign lower = (FILES_PER_BANK'(1) << f) - FILES_PER_BANK'(1);
 
     // a known best is the cached bit of the lowest summary word
     assert property (o_best_known[f] && summary_r[f] == '0 |-> o_best_id[f] == '0);
@@ -271,6 +334,10 @@ module bc_select #(
 
     // rescans only for a file whose best is unknown
     assert property (load_hit[f] |=> !o_best_known[f]);
+
+    // registered need and pick order
+    assert property (need_r[f] == (!o_best_known[f] && !outstanding_r[f]));
+    assert property (pick[f] == (need_r[f] && !upd_hit[f] && (need_r & ~upd_hit & lower) == '0));
   end
 
 endmodule
