@@ -7,6 +7,9 @@ rtl/bc_ecc_dec.sv
 rtl/bc_doorbell_port.sv
 rtl/bc_reg_port.sv
 rtl/bc_remap.sv
+rtl/bc_edge_catch.sv
+rtl/bc_wired_arbiter.sv
+rtl/bc_gateway_route.sv
 rtl/bc_gateway.sv
 rtl/bc_steering.sv
 rtl/bc_bank_router.sv
