@@ -16,8 +16,3 @@ lint_off -rule VARHIDDEN -file "*rtl/bc_*.sv" -match "*upper scope: 'WINDOW_ROWS
 // The register-port mark of an operation matters only while it waits in its
 // bank queue, so the bank pipeline does not read it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bc_bitmap_bank.sv" -match "*'i_head_op'[0]*"
-
-// The wired gateway and steering are not built yet. Their ports and sizes are
-// in place at the top, unread.
-lint_off -rule UNUSEDPARAM -file "*rtl/bc_gateway.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/bc_steering.sv"
