@@ -1,51 +1,156 @@
 module bc_power
   import bc_pkg::*;
 #(
-  parameter int NUM_CORES = 128
+    parameter int NUM_CORES = 128
 ) (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
-  input  logic                 i_bus_active,
-  input  logic                 i_active,
-  input  logic                 i_idle,
-  input  logic [NUM_CORES-1:0] i_core_line,
-  output logic                 o_hold,
-  input  logic [NUM_CORES-1:0] i_wake_ack,
-  input  logic [NUM_CORES-1:0] i_core_awake,
-  output logic [NUM_CORES-1:0] o_wake_req,
-  input  logic                 i_qreqn,
-  output logic                 o_qacceptn,
-  output logic                 o_qdeny,
-  output logic                 o_qactive
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_bus_active,
+    input  logic                 i_active,
+    input  logic                 i_idle,
+    input  logic [NUM_CORES-1:0] i_core_line,
+    output logic                 o_hold,
+    input  logic [NUM_CORES-1:0] i_wake_ack,
+    input  logic [NUM_CORES-1:0] i_core_awake,
+    output logic [NUM_CORES-1:0] o_wake_req,
+    input  logic                 i_qreqn,
+    output logic                 o_qacceptn,
+    output logic                 o_qdeny,
+    output logic                 o_qactive
 );
 
-  logic qdeny_r;
-  logic qactive_r;
+  typedef enum logic [2:0] {
+    Q_RUN,
+    Q_HOLD,
+    Q_DECIDE,
+    Q_STOPPED,
+    Q_DENIED
+  } q_state_e;
 
-  // quiescence is always refused until the block can drain itself
+  logic     [NUM_CORES-1:0] wake_req_r;
+  logic     [NUM_CORES-1:0] wake_req_nxt;
+  q_state_e                 state_r;
+  q_state_e                 state_nxt;
+  logic                     hold_r;
+  logic                     qacceptn_r;
+  logic                     qdeny_r;
+  logic                     quiet_r;
+  logic                     sleeping_line;
+  logic                     handshake_open;
+  logic                     active;
+  logic                     quiet;
+  logic                     accept;
+
+  // wake handshake
+  // A request waits for the acknowledge of the previous one to fall, also
+  // after reset, so the four phases never overlap.
+  assign wake_req_nxt = ~i_wake_ack & (wake_req_r | (i_core_line & ~i_core_awake));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wake_req_r <= '0;
+    else wake_req_r <= wake_req_nxt;
+  end
+
+  assign o_wake_req = wake_req_r;
+
+  // activity seen at the ports
+  // o_qactive stays combinational so that it also rises while the clock is
+  // stopped. It includes every unit that is not idle, so work already inside
+  // the block keeps the clock running. i_active holds the raw wired pin
+  // compare, which reaches only this output and no flop. The reset input masks
+  // it directly, because a registered mask would still hold it low in the
+  // first cycle after reset.
+  assign sleeping_line = (i_core_line & ~i_core_awake) != '0;
+  assign active = i_bus_active || i_active || sleeping_line || !i_idle;
+  assign o_qactive = active && i_rst_n;
+
+  // q-channel
+  // Ready outputs are held low from the cycle after the request is sampled.
+  // The quiet state is registered in the first held cycle and checked again in
+  // the second, so a transfer taken just before the hold is seen.
+  assign handshake_open = wake_req_r != '0 || i_wake_ack != '0;
+  assign quiet = i_idle && !i_bus_active && !sleeping_line && !handshake_open;
+  assign accept = quiet_r && quiet;
+
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      Q_RUN:     if (!i_qreqn) state_nxt = Q_HOLD;
+      Q_HOLD:    state_nxt = Q_DECIDE;
+      Q_DECIDE:  state_nxt = accept ? Q_STOPPED : Q_DENIED;
+      Q_STOPPED: if (i_qreqn) state_nxt = Q_RUN;
+      Q_DENIED:  if (i_qreqn) state_nxt = Q_RUN;
+      default:   state_nxt = Q_RUN;
+    endcase
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      qdeny_r   <= 1'b0;
-      qactive_r <= 1'b0;
+      state_r    <= Q_RUN;
+      hold_r     <= 1'b0;
+      qacceptn_r <= 1'b1;
+      qdeny_r    <= 1'b0;
+      quiet_r    <= 1'b0;
     end else begin
-      qdeny_r   <= !i_qreqn;
-      qactive_r <= i_bus_active;
+      state_r    <= state_nxt;
+      hold_r     <= state_nxt == Q_HOLD || state_nxt == Q_DECIDE || state_nxt == Q_STOPPED;
+      qacceptn_r <= state_nxt != Q_STOPPED;
+      qdeny_r    <= state_nxt == Q_DENIED;
+      quiet_r    <= quiet;
     end
   end
 
-  assign o_qacceptn = 1'b1;
-  assign o_qdeny = qdeny_r;
-  assign o_qactive = qactive_r;
-  assign o_wake_req = '0;
-  assign o_hold = 1'b0;
+  assign o_hold     = hold_r;
+  assign o_qacceptn = qacceptn_r;
+  assign o_qdeny    = qdeny_r;
 
-  logic unused_inputs;
-  assign unused_inputs = ^{i_active, i_idle, i_core_line, i_wake_ack, i_core_awake};
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
 
-  // q-channel handshake
-  a_deny_follows_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_qreqn |=> o_qdeny);
-  a_never_accepted :
-  assert property (@(posedge i_clk) o_qacceptn);
+  // After a reset the power controller may still acknowledge a request that
+  // the reset withdrew, once, before the next request of the core.
+  logic [NUM_CORES-1:0] late_ack_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) late_ack_r <= '1;
+    else late_ack_r <= late_ack_r & ~o_wake_req & ~i_wake_ack;
+  end
+
+  // wake handshake phases
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_wake_check
+    assert property (!o_wake_req[c] && i_core_line[c] && !i_core_awake[c] && !i_wake_ack[c]
+        |=> o_wake_req[c]);
+    assert property (!o_wake_req[c] && !(i_core_line[c] && !i_core_awake[c] && !i_wake_ack[c])
+        |=> !o_wake_req[c]);
+    assert property (o_wake_req[c] && !i_wake_ack[c] |=> o_wake_req[c]);
+    assert property (o_wake_req[c] && i_wake_ack[c] |=> !o_wake_req[c]);
+    assert property ($rose(i_wake_ack[c]) |-> o_wake_req[c] || late_ack_r[c])
+    else $error("wake acknowledge of core %0d rose without a request", c);
+    assert property ($fell(i_wake_ack[c]) |-> !o_wake_req[c])
+    else $error("wake acknowledge of core %0d fell before its request", c);
+  end
+
+  // q-channel answers
+  assert property (state_r == Q_RUN && !i_qreqn |-> ##[1:4] (!o_qacceptn || o_qdeny));
+  assert property (!(!o_qacceptn && o_qdeny));
+  assert property (state_r == Q_HOLD || state_r == Q_DECIDE |-> !i_qreqn)
+  else $error("q-channel request withdrawn before its answer");
+
+  // acceptance only when quiet in both held cycles, which take no transfer
+  assert property (state_r == Q_HOLD && (!i_idle || i_bus_active || sleeping_line || handshake_open)
+      |-> ##2 o_qacceptn);
+  assert property (state_r == Q_DECIDE && (!i_idle || i_bus_active || sleeping_line || handshake_open)
+      |=> o_qacceptn);
+  assert property (o_qacceptn ##1 !o_qacceptn |-> $past(o_hold) && $past(o_hold, 2));
+  assert property (!o_qacceptn |-> o_hold);
+  assert property (!i_qreqn && !o_qdeny |=> o_hold || o_qdeny);
+
+  // deny and exit
+  assert property (o_qdeny && !i_qreqn |=> o_qdeny);
+  assert property (o_qdeny && i_qreqn |=> !o_qdeny);
+  assert property (o_qdeny |-> !o_hold);
+  assert property (!o_qacceptn && !i_qreqn |=> !o_qacceptn);
+  assert property (!o_qacceptn && i_qreqn |=> o_qacceptn && !o_hold);
 
 endmodule

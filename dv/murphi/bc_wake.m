@@ -3,7 +3,7 @@ const
 
 type
   core_t : 0..NUM_CORES-1;
-  q_state_t : enum { Q_RUN, Q_REQUEST, Q_STOPPED, Q_EXIT, Q_DENIED, Q_CONTINUE };
+  q_state_t : enum { Q_RUN, Q_HOLD, Q_DECIDE, Q_STOPPED, Q_DENIED };
   change_t : enum { NO_CHANGE, RISE, FALL };
   power_state_t : enum { PC_IDLE, PC_WAKING, PC_ACKED, PC_RELEASING };
 
@@ -15,37 +15,71 @@ var
   wake_ack : array [core_t] of boolean;
   power : array [core_t] of power_state_t;
 
+  -- inputs that wait at the ports
   doorbell_valid : boolean;
-  edge_captured : boolean;
+  swap_request : boolean;
+  edge_held : boolean;
+
+  -- level source: pin, two synchronizer stages, outstanding message
+  level_pin : boolean;
+  level_stage1 : boolean;
+  level_stage2 : boolean;
+  level_outstanding : boolean;
+
+  -- work inside the block, a message on its way to the line of a core
+  in_flight : array [core_t] of boolean;
   swap_busy : boolean;
 
+  -- q-channel of the block
   q_state : q_state_t;
+  quiet_r : boolean;
 
-  round_robin : core_t;
-  remembered_valid : boolean;
-  remembered : core_t;
+  -- clock controller
+  qreqn : boolean;
+  clock_on : boolean;
+  exiting : boolean;
+
+  -- steering of one set that holds every core
+  pointer : core_t;
   sleep_pick : array [core_t] of boolean;
 
-function any_awake() : boolean;
+function hold() : boolean;
 begin
-  return exists c : core_t do awake[c] endexists;
+  return q_state = Q_HOLD | q_state = Q_DECIDE | q_state = Q_STOPPED;
 end;
 
+-- the flop-based quiet terms of the block
+function idle() : boolean;
+begin
+  return !swap_busy & !(level_stage2 & !level_outstanding)
+       & (forall c : core_t do !in_flight[c] & change[c] = NO_CHANGE endforall);
+end;
+
+function sleeping_line() : boolean;
+begin
+  return exists c : core_t do line[c] & !awake[c] endexists;
+end;
+
+-- the wired pin compare reaches only this output
 function qactive() : boolean;
 begin
-  return doorbell_valid | edge_captured | swap_busy
-       | (exists c : core_t do (line[c] & !awake[c]) | change[c] != NO_CHANGE endexists);
+  return doorbell_valid | swap_request | edge_held | level_pin != level_stage2
+       | sleeping_line() | !idle();
 end;
 
-function quiet() : boolean;
+-- work that needs the clock, by an independent count; a level pulse that has
+-- already ended at the pin may or may not raise a message, so it is not work
+function work_pending() : boolean;
 begin
-  return !doorbell_valid & !edge_captured & !swap_busy
-       & (forall c : core_t do change[c] = NO_CHANGE & !wake_req[c] & !wake_ack[c] endforall);
+  return doorbell_valid | swap_request | edge_held | swap_busy
+       | level_pin != level_stage2 | (level_stage2 & !level_outstanding)
+       | (exists c : core_t do in_flight[c] | change[c] != NO_CHANGE | (line[c] & !awake[c])
+          endexists);
 end;
 
-function clock_running() : boolean;
+function handshake_open() : boolean;
 begin
-  return q_state != Q_STOPPED;
+  return exists c : core_t do wake_req[c] | wake_ack[c] endexists;
 end;
 
 function will_wake(c : core_t) : boolean;
@@ -53,43 +87,34 @@ begin
   return wake_req[c] | line[c] | change[c] = RISE;
 end;
 
--- steering for one core set
+-- pick after the pointer, the pointer's own core last
 procedure steer();
-var target : core_t; found : boolean;
+var target : core_t; found : boolean; c : core_t;
 begin
   found := false;
-  target := round_robin;
-  for k : core_t do
-    if !found & awake[(round_robin + k) % NUM_CORES] then
-      target := (round_robin + k) % NUM_CORES;
+  target := pointer;
+  for k : 1..NUM_CORES do
+    c := (pointer + k) % NUM_CORES;
+    if !found & awake[c] then
+      target := c;
       found := true;
     end;
   end;
-  if found then
-    round_robin := (target + 1) % NUM_CORES;
-    remembered_valid := false;
-    undefine remembered;
-  else
-    -- a sleeping core with a line up will be woken anyway, even if its request has not risen yet
-    for k : core_t do
-      if !found & will_wake((round_robin + k) % NUM_CORES) then
-        target := (round_robin + k) % NUM_CORES;
+  if !found then
+    for k : 1..NUM_CORES do
+      c := (pointer + k) % NUM_CORES;
+      if !found & will_wake(c) then
+        target := c;
         found := true;
       end;
     end;
-    if !found & remembered_valid then
-      target := remembered;
-      found := true;
-    end;
-    if !found then
-      target := round_robin;
-      round_robin := (target + 1) % NUM_CORES;
-    end;
-    remembered_valid := true;
-    remembered := target;
+  end;
+  -- with neither, the core picked last, which is a member
+  if !awake[target] & !(exists o : core_t do awake[o] endexists) then
     sleep_pick[target] := true;
   end;
-  if !line[target] | change[target] = FALL then change[target] := RISE; end;
+  pointer := target;
+  in_flight[target] := true;
 end;
 
 startstate
@@ -102,17 +127,25 @@ begin
     wake_ack[c] := false;
     power[c] := PC_IDLE;
     sleep_pick[c] := false;
+    in_flight[c] := false;
   end;
   doorbell_valid := false;
-  edge_captured := false;
+  swap_request := false;
+  edge_held := false;
+  level_pin := false;
+  level_stage1 := false;
+  level_stage2 := false;
+  level_outstanding := false;
   swap_busy := false;
   q_state := Q_RUN;
-  round_robin := 0;
-  remembered_valid := false;
-  undefine remembered;
+  quiet_r := false;
+  qreqn := true;
+  clock_on := true;
+  exiting := false;
+  pointer := NUM_CORES - 1;
 end;
 
--- inputs that may change with the clock stopped
+-- inputs, which may change while the clock is stopped
 rule "doorbell arrives"
   !doorbell_valid
 ==>
@@ -120,11 +153,32 @@ begin
   doorbell_valid := true;
 end;
 
-rule "edge captured"
-  !edge_captured
+rule "edge caught"
+  !edge_held
 ==>
 begin
-  edge_captured := true;
+  edge_held := true;
+end;
+
+rule "swap written"
+  !swap_request & !swap_busy
+==>
+begin
+  swap_request := true;
+end;
+
+rule "level input changes"
+  true
+==>
+begin
+  level_pin := !level_pin;
+end;
+
+rule "level message completed"
+  clock_on & !hold() & level_outstanding
+==>
+begin
+  level_outstanding := false;
 end;
 
 ruleset c : core_t do
@@ -133,7 +187,13 @@ ruleset c : core_t do
   ==>
   begin
     awake[c] := false;
-    sleep_pick[c] := false;
+  end;
+
+  rule "core claims"
+    clock_on & !hold() & line[c] & awake[c] & change[c] = NO_CHANGE
+  ==>
+  begin
+    change[c] := FALL;
   end;
 
   -- power controller
@@ -176,60 +236,77 @@ ruleset c : core_t do
   end;
 end;
 
--- register and bank activity that needs the clock
+-- a message reaches its line after any number of cycles
 ruleset c : core_t do
-  rule "claim empties the file"
-    clock_running() & line[c] & awake[c] & change[c] = NO_CHANGE
+  rule "message reaches its line"
+    clock_on & in_flight[c]
   ==>
   begin
-    change[c] := FALL;
+    if !line[c] | change[c] = FALL then change[c] := RISE; end;
+    in_flight[c] := false;
   end;
 end;
 
-rule "swap requested"
-  clock_running() & !swap_busy & q_state = Q_RUN
+-- clock controller
+rule "request quiescence"
+  clock_on & qreqn & q_state = Q_RUN
 ==>
 begin
-  swap_busy := true;
+  qreqn := false;
 end;
 
--- q-channel controller
-rule "quiesce request"
-  q_state = Q_RUN
+rule "end denied request"
+  !qreqn & q_state = Q_DENIED
 ==>
 begin
-  q_state := Q_REQUEST;
+  qreqn := true;
 end;
 
-rule "continue after deny"
-  q_state = Q_DENIED
+rule "stop clock"
+  clock_on & !qreqn & q_state = Q_STOPPED & !exiting
 ==>
 begin
-  q_state := Q_CONTINUE;
+  clock_on := false;
 end;
 
-rule "exit request"
-  q_state = Q_STOPPED & qactive()
+rule "restart on activity"
+  !clock_on & qactive()
 ==>
 begin
-  q_state := Q_EXIT;
+  clock_on := true;
+  exiting := true;
+end;
+
+-- with the clock running the controller may also end the quiescence when it
+-- happens to sample o_qactive high, or of its own accord
+rule "end quiescence while running"
+  clock_on & !qreqn & q_state = Q_STOPPED & !exiting
+==>
+begin
+  exiting := true;
+end;
+
+rule "end quiescence"
+  clock_on & exiting
+==>
+begin
+  qreqn := true;
+  exiting := false;
 end;
 
 -- one clock of the block
 rule "clock"
-  clock_running()
+  clock_on
 ==>
-var accept : boolean;
+var holding : boolean; accept : boolean; quiet : boolean;
 begin
-  -- a sleeping core with an asserted line raises its request in this same clock, so it denies too
-  accept := quiet() & !qactive();
+  holding := hold();
+  -- only flop-based and synchronous terms, no raw wired pin
+  quiet := idle() & !doorbell_valid & !swap_request & !sleeping_line() & !handshake_open();
+  accept := quiet_r & quiet;
 
   for c : core_t do
-    if wake_req[c] & wake_ack[c] then
-      wake_req[c] := false;
-    elsif !wake_req[c] & !wake_ack[c] & line[c] & !awake[c] then
-      wake_req[c] := true;
-    end;
+    wake_req[c] := !wake_ack[c] & (wake_req[c] | (line[c] & !awake[c]));
   end;
 
   for c : core_t do
@@ -238,27 +315,49 @@ begin
     change[c] := NO_CHANGE;
   end;
 
-  if swap_busy then swap_busy := false; end;
+  if swap_busy then
+    swap_busy := false;
+  elsif swap_request & !holding then
+    swap_request := false;
+    swap_busy := true;
+  end;
 
-  if doorbell_valid then
+  -- wired messages are taken while the ports hold, doorbells are not
+  if doorbell_valid & !holding then
     doorbell_valid := false;
     steer();
-  elsif edge_captured then
-    edge_captured := false;
+  elsif edge_held then
+    edge_held := false;
+    steer();
+  elsif level_stage2 & !level_outstanding then
+    level_outstanding := true;
     steer();
   end;
+  level_stage2 := level_stage1;
+  level_stage1 := level_pin;
 
   switch q_state
-  case Q_REQUEST:
-    if accept then q_state := Q_STOPPED; else q_state := Q_DENIED; end;
-  case Q_CONTINUE, Q_EXIT:
-    q_state := Q_RUN;
-  else
-  end;
-end;
+  case Q_RUN:
+    if !qreqn then q_state := Q_HOLD; end;
+  case Q_HOLD:
+    q_state := Q_DECIDE;
+  case Q_DECIDE:
+    if accept then
+      q_state := Q_STOPPED;
+      -- a wired message caught during the hold may already be on its way,
+      -- and o_qactive shows it
+      assert !swap_busy & forall c : core_t do
+        change[c] = NO_CHANGE & !wake_req[c]
+      endforall "quiescence accepted with work pending";
+    else
+      q_state := Q_DENIED;
+    end;
+  case Q_STOPPED, Q_DENIED:
+    if qreqn then q_state := Q_RUN; end;
+  endswitch;
 
-invariant "no wake handshake open while stopped"
-  q_state = Q_STOPPED -> forall c : core_t do !wake_req[c] & !wake_ack[c] endforall;
+  quiet_r := quiet;
+end;
 
 invariant "request never falls before its acknowledge"
   forall c : core_t do power[c] = PC_WAKING -> wake_req[c] endforall;
@@ -269,8 +368,14 @@ invariant "no new request until the acknowledge falls"
 invariant "a burst wakes one core"
   !(forall c : core_t do sleep_pick[c] endforall);
 
+invariant "no work hidden from o_qactive while the clock is stopped"
+  !clock_on -> qactive() | !work_pending();
+
 liveness "core with an asserted line is woken"
   forall c : core_t do line[c] -> awake[c] endforall;
+
+liveness "message delivered"
+  forall c : core_t do !in_flight[c] endforall;
 
 liveness "q-channel returns to run"
   q_state = Q_RUN;
