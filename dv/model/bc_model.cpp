@@ -439,7 +439,9 @@ bool decode_register_beat(const AddrPhase& aw, unsigned beat, const WriteBeat& d
   return pick_beat(decode_register_write(aw, lone_beat(aw, beat, data), geometry), beat, op);
 }
 
-bool cfg_is_mapped(uint32_t addr) {
+namespace {
+
+bool plain_register(uint32_t addr) {
   switch (addr) {
     case cfg::ID:
     case cfg::STATUS:
@@ -456,10 +458,66 @@ bool cfg_is_mapped(uint32_t addr) {
     case cfg::BANK_STATUS:
     case cfg::SRAM_READS:
     case cfg::SRAM_WRITES:
+    case cfg::WIRED_DROP_COUNT:
+    case cfg::MOD_PRESCALE:
       return true;
     default:
       return false;
   }
+}
+
+}  // namespace
+
+CfgDecode decode_cfg(uint32_t addr, const Geometry& geometry) {
+  CfgDecode decode;
+  if (addr < cfg::MODERATION) {
+    decode.mapped = plain_register(addr);
+    return decode;
+  }
+  const bool aligned = addr % 4 == 0;
+  const uint32_t offset = addr & 0xFFF;
+  switch (addr >> 12) {
+    case cfg::MODERATION >> 12:
+      decode.window = CfgWindow::Moderation;
+      decode.index = offset / 4;
+      decode.mapped = aligned && decode.index < geometry.files();
+      break;
+    case cfg::SLOT_FILE >> 12:
+      if (addr == cfg::SWAP) {
+        decode.window = CfgWindow::Swap;
+        decode.mapped = true;
+        break;
+      }
+      decode.window = CfgWindow::SlotFile;
+      decode.index = offset / 4;
+      decode.mapped = aligned && addr < cfg::SWAP && decode.index < geometry.files();
+      break;
+    case cfg::CORE_SET >> 12:
+      decode.window = CfgWindow::CoreSet;
+      decode.index = offset / 16;
+      decode.word = (offset % 16) / 4;
+      decode.mapped = aligned && decode.index < geometry.num_core_sets;
+      break;
+    case cfg::ROUTE >> 12:
+      decode.window = CfgWindow::Route;
+      decode.index = offset / 4;
+      decode.mapped = aligned && decode.index < geometry.num_wired;
+      break;
+    default:
+      break;
+  }
+  return decode;
+}
+
+bool cfg_is_mapped(uint32_t addr, const Geometry& geometry) {
+  return decode_cfg(addr, geometry).mapped;
+}
+
+bool cfg_is_mapped(uint32_t addr) { return cfg_is_mapped(addr, Geometry::full()); }
+
+bool cfg_may_wait(uint32_t addr, const Geometry& geometry) {
+  const CfgDecode decode = decode_cfg(addr, geometry);
+  return decode.mapped && decode.window != CfgWindow::None;
 }
 
 uint32_t cfg_write_mask(uint32_t addr) {
@@ -472,9 +530,45 @@ uint32_t cfg_write_mask(uint32_t addr) {
       return INJECT_MASK;
     case cfg::BANK_IDLE:
       return 0xFF;
+    case cfg::MOD_PRESCALE:
+      return cfg::PRESCALE_MASK;
     default:
       return 0;
   }
+}
+
+ModerationSettings ModerationSettings::from_register(uint32_t value) {
+  ModerationSettings settings;
+  settings.urgency = value & ID_MASK;
+  settings.count = (value >> 12) & 0xF;
+  settings.timer = (value >> 16) & 0xFFF;
+  return settings;
+}
+
+uint32_t ModerationSettings::to_register() const {
+  return (urgency & ID_MASK) | (count & 0xF) << 12 | (timer & 0xFFF) << 16;
+}
+
+ReleaseBounds timer_release_bounds(uint64_t accept, unsigned timer, unsigned prescale,
+                                   const Geometry& geometry) {
+  const uint64_t period = uint64_t{prescale} + 1;
+  ReleaseBounds bounds;
+  bounds.low_through = accept + (timer - 1) * period + 1;
+  bounds.high_by = accept + LINE_BOUND_CYCLES + timer * period + geometry.files_per_bank();
+  return bounds;
+}
+
+SwapRequest SwapRequest::from_register(uint32_t value) {
+  return SwapRequest{value & 0x1FF, (value >> 16) & 0x1FF};
+}
+
+uint32_t SwapRequest::to_register() const { return (first & 0x1FF) | (second & 0x1FF) << 16; }
+
+bool swap_legal(const SwapRequest& request, const Geometry& geometry) {
+  const unsigned files = geometry.files();
+  const unsigned per_core = geometry.files_per_core;
+  return request.first < files && request.second < files && request.first != request.second &&
+         request.first % per_core != 0 && request.second % per_core != 0;
 }
 
 Injection Injection::from_register(uint32_t value) {
@@ -529,6 +623,16 @@ void Model::reset() {
   db_err_count_ = 0;
   reg_err_count_ = 0;
   bank_idle_ = cfg::BANK_IDLE_RESET;
+  settings_.assign(geometry_.files(), ModerationSettings{});
+  windows_.assign(geometry_.files(), ModerationState{});
+  slot_file_.resize(geometry_.files());
+  file_slot_.resize(geometry_.files());
+  for (unsigned index = 0; index < geometry_.files(); ++index)
+    slot_file_[index] = file_slot_[index] = index;
+  prescale_ = 0;
+  swap_busy_ = false;
+  last_swap_ = 0;
+  if (extension_ != nullptr) extension_->reset();
 }
 
 void Model::count(uint32_t& counter) { counter = saturating_add(counter); }
@@ -537,14 +641,14 @@ Resp Model::doorbell_write(const AddrPhase& aw, const std::vector<WriteBeat>& be
   const WriteDecode decode = decode_doorbell_write(aw, beats, geometry_);
   if (decode.counted_error) count(db_err_count_);
   if (decode.dropped) count(db_drop_count_);
-  for (const FileOp& op : decode.ops) apply_op(files_[decode.file], decode.file, op, geometry_);
+  for (const FileOp& op : decode.ops) execute(decode.file, op);
   return decode.resp;
 }
 
 Resp Model::register_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats) {
   const WriteDecode decode = decode_register_write(aw, beats, geometry_);
   if (decode.counted_error) count(reg_err_count_);
-  for (const FileOp& op : decode.ops) apply_op(files_[decode.file], decode.file, op, geometry_);
+  for (const FileOp& op : decode.ops) execute(slot_file_[decode.file], op);
   return decode.resp;
 }
 
@@ -562,18 +666,38 @@ Resp Model::register_read(const AddrPhase& ar, std::vector<uint64_t>& data) {
     count(reg_err_count_);
     return decode.resp;
   }
+  const unsigned file = slot_file_[decode.file];
   for (unsigned beat = 0; beat < decode.ops.size(); ++beat)
-    data[beat] = apply_op(files_[decode.file], decode.file, decode.ops[beat], geometry_);
+    data[beat] = execute(file, decode.ops[beat]);
   return decode.resp;
 }
 
 uint32_t Model::apb_read(uint32_t addr, bool& slverr) {
-  slverr = !cfg_is_mapped(addr);
+  uint32_t data = 0;
+  if (extension_ != nullptr && extension_->cfg_read(addr, data, slverr)) return data;
+  const CfgDecode decode = decode_cfg(addr, geometry_);
+  slverr = !decode.mapped;
+  if (!decode.mapped) return 0;
+  switch (decode.window) {
+    case CfgWindow::Moderation:
+      return settings_[decode.index].to_register();
+    case CfgWindow::SlotFile:
+      return slot_file_[decode.index];
+    case CfgWindow::Swap:
+      return last_swap_ | (swap_busy_ ? cfg::SWAP_BUSY : 0);
+    case CfgWindow::CoreSet:
+    case CfgWindow::Route:
+      return 0;
+    case CfgWindow::None:
+      break;
+  }
   switch (addr) {
     case cfg::ID:
       return cfg::ID_VALUE;
     case cfg::STATUS:
-      return 1;
+      return cfg::STATUS_INIT_DONE | (swap_busy_ ? cfg::STATUS_SWAP_BUSY : 0);
+    case cfg::MOD_PRESCALE:
+      return prescale_;
     case cfg::ERR_CTRL:
       return err_ctrl_;
     case cfg::ERR_STATUS:
@@ -600,8 +724,36 @@ uint32_t Model::apb_read(uint32_t addr, bool& slverr) {
 }
 
 bool Model::apb_write(uint32_t addr, uint32_t data) {
-  if (!cfg_is_mapped(addr)) return false;
+  bool slverr = false;
+  if (extension_ != nullptr && extension_->cfg_write(addr, data, slverr)) return !slverr;
+  const CfgDecode decode = decode_cfg(addr, geometry_);
+  if (!decode.mapped) return false;
+  switch (decode.window) {
+    case CfgWindow::Moderation:
+      settings_[decode.index] = ModerationSettings::from_register(data);
+      check_release(decode.index, true);
+      return true;
+    case CfgWindow::Swap: {
+      const SwapRequest request = SwapRequest::from_register(data);
+      if (swap_busy_ || !swap_legal(request, geometry_)) return false;
+      std::swap(slot_file_[request.first], slot_file_[request.second]);
+      file_slot_[slot_file_[request.first]] = request.first;
+      file_slot_[slot_file_[request.second]] = request.second;
+      last_swap_ = request.to_register();
+      swap_busy_ = true;
+      return true;
+    }
+    case CfgWindow::SlotFile:
+    case CfgWindow::CoreSet:
+    case CfgWindow::Route:
+      return true;
+    case CfgWindow::None:
+      break;
+  }
   switch (addr) {
+    case cfg::MOD_PRESCALE:
+      prescale_ = data & cfg::PRESCALE_MASK;
+      break;
     case cfg::ERR_CTRL:
       err_ctrl_ = data & 1;
       break;
@@ -654,10 +806,64 @@ void Model::memory_error(unsigned bank, unsigned row, const Injection& injection
   if (injection.en_flips != 0) record_error(bank, row, true, injection.en_double());
   if (injection.pend_double()) files_[file].pending[word] = repaired_pending(word);
   if (injection.en_double()) files_[file].enable[word] = REPAIRED_ENABLE;
+  update_window(file, false);
   inject_ &= ~INJECT_ARMED;
 }
 
-bool Model::line(unsigned slot) const { return is_deliverable(files_[slot], geometry_); }
+uint64_t Model::execute(unsigned file, const FileOp& op) {
+  const uint64_t value = apply_op(files_[file], file, op, geometry_);
+  update_window(file, op.kind == OpKind::Set || op.kind == OpKind::Restore);
+  return value;
+}
+
+void Model::set(unsigned file, unsigned identity) {
+  if (!valid_identity(identity, geometry_)) return;
+  execute(file, FileOp{OpKind::Set, identity / 64, identity});
+}
+
+void Model::update_window(unsigned file, bool counts) {
+  ModerationState& state = windows_[file];
+  const bool deliverable = is_deliverable(files_[file], geometry_);
+  if (!deliverable) {
+    state = ModerationState{};
+    return;
+  }
+  if (!state.window) state = ModerationState{true, false, 0, 0};
+  if (counts) state.sets = std::min(state.sets + 1, MAX_SET_COUNT);
+  check_release(file, false);
+}
+
+void Model::check_release(unsigned file, bool with_timer) {
+  ModerationState& state = windows_[file];
+  const ModerationSettings& settings = settings_[file];
+  if (!state.window || state.released) return;
+  if (settings.off()) state.released = true;
+  if (settings.count != 0 && state.sets >= settings.count) state.released = true;
+  if (with_timer && settings.timer != 0 && state.ticks >= settings.timer) state.released = true;
+}
+
+void Model::tick() {
+  for (ModerationState& state : windows_)
+    if (state.window && !state.released) state.ticks = std::min(state.ticks + 1, MAX_TICKS);
+}
+
+void Model::compare_timers() {
+  for (unsigned file = 0; file < geometry_.files(); ++file) check_release(file, true);
+}
+
+unsigned Model::top(unsigned file) const { return deliverable_identity(files_[file], geometry_); }
+
+bool Model::pending(unsigned file, unsigned identity) const {
+  return identity < geometry_.num_ids && (files_[file].pending[identity / 64] >> (identity % 64)) & 1;
+}
+
+bool Model::file_line(unsigned file) const {
+  const unsigned identity = deliverable_identity(files_[file], geometry_);
+  if (identity == 0) return false;
+  return identity < settings_[file].urgency || windows_[file].released;
+}
+
+bool Model::line(unsigned slot) const { return file_line(slot_file_[slot]); }
 
 bool Model::err_irq() const { return (err_status_ & 2) != 0 && (err_ctrl_ & 1) != 0; }
 

@@ -17,9 +17,11 @@ struct Geometry {
   unsigned files_per_core = 4;
   unsigned num_ids = 1024;
   unsigned num_banks = 8;
+  unsigned num_wired = 256;
+  unsigned num_core_sets = 16;
 
   static Geometry full() { return Geometry{}; }
-  static Geometry proof() { return Geometry{1, 2, 64, 2}; }
+  static Geometry proof() { return Geometry{1, 2, 64, 2, 2, 1}; }
 
   unsigned files() const { return num_cores * files_per_core; }
   unsigned words() const { return num_ids / 64; }
@@ -151,9 +153,39 @@ constexpr uint32_t BANK_IDLE = 0x040;
 constexpr uint32_t BANK_STATUS = 0x044;
 constexpr uint32_t SRAM_READS = 0x048;
 constexpr uint32_t SRAM_WRITES = 0x04C;
+constexpr uint32_t WIRED_DROP_COUNT = 0x03C;
+constexpr uint32_t MOD_PRESCALE = 0x050;
+constexpr uint32_t MODERATION = 0x1000;
+constexpr uint32_t SLOT_FILE = 0x2000;
+constexpr uint32_t SWAP = 0x2800;
+constexpr uint32_t CORE_SET = 0x3000;
+constexpr uint32_t ROUTE = 0x4000;
 constexpr uint32_t ID_VALUE = 0x42430100;
 constexpr uint32_t BANK_IDLE_RESET = 32;
+constexpr uint32_t STATUS_INIT_DONE = 0x1;
+constexpr uint32_t STATUS_SWAP_BUSY = 0x2;
+constexpr uint32_t PRESCALE_MASK = 0xFFFF;
+constexpr uint32_t MODERATION_MASK = 0x0FFFF3FF;
+constexpr uint32_t SWAP_BUSY = 0x80000000;
+constexpr uint32_t SWAP_FIELDS = 0x01FF01FF;
+constexpr unsigned CORE_SET_WORDS = 4;
+constexpr unsigned MAX_WAIT_STATES = 8;
 }  // namespace cfg
+
+// Configuration addresses from 0x1000 up are windows served by the units with
+// wait states. An index out of range or a misaligned address is an error.
+enum class CfgWindow : uint8_t { None, Moderation, SlotFile, Swap, CoreSet, Route };
+
+struct CfgDecode {
+  bool mapped = false;
+  CfgWindow window = CfgWindow::None;
+  unsigned index = 0;
+  unsigned word = 0;
+};
+
+CfgDecode decode_cfg(uint32_t addr, const Geometry& geometry);
+bool cfg_is_mapped(uint32_t addr, const Geometry& geometry);
+bool cfg_may_wait(uint32_t addr, const Geometry& geometry);
 
 namespace reg {
 constexpr uint32_t CLAIM = 0x000;
@@ -173,6 +205,66 @@ constexpr uint32_t RESTORE = 0x280;
 
 bool cfg_is_mapped(uint32_t addr);
 uint32_t cfg_write_mask(uint32_t addr);
+
+struct ModerationSettings {
+  unsigned urgency = 0;
+  unsigned count = 0;
+  unsigned timer = 0;
+
+  static ModerationSettings from_register(uint32_t value);
+  uint32_t to_register() const;
+  bool off() const { return count == 0 && timer == 0; }
+  bool operator==(const ModerationSettings& other) const {
+    return urgency == other.urgency && count == other.count && timer == other.timer;
+  }
+};
+
+// A window is open while the file has a deliverable identity. Sets saturate
+// at 15 like the queue's merge count, ticks at the width of TIMER.
+struct ModerationState {
+  bool window = false;
+  bool released = false;
+  unsigned sets = 0;
+  unsigned ticks = 0;
+};
+
+constexpr unsigned MAX_SET_COUNT = 15;
+constexpr unsigned MAX_TICKS = 0xFFF;
+
+// Release bounds of the specification for a window opened by a doorbell
+// accepted in cycle accept on an idle file of a quiet bank.
+struct ReleaseBounds {
+  uint64_t low_through = 0;
+  uint64_t high_by = 0;
+};
+
+ReleaseBounds timer_release_bounds(uint64_t accept, unsigned timer, unsigned prescale,
+                                   const Geometry& geometry);
+constexpr uint64_t LINE_BOUND_CYCLES = 16;
+constexpr uint64_t MODERATION_WRITE_CYCLES = 4;
+constexpr uint64_t SWAP_BOUND_CYCLES = 64;
+
+// a swap request as the SWAP register decodes it
+struct SwapRequest {
+  unsigned first = 0;
+  unsigned second = 0;
+
+  static SwapRequest from_register(uint32_t value);
+  uint32_t to_register() const;
+};
+
+bool swap_legal(const SwapRequest& request, const Geometry& geometry);
+
+// Registers of other units (routes, core sets, wired drops) are modelled
+// outside the core, by an extension attached to the model.
+class CfgExtension {
+ public:
+  virtual ~CfgExtension() = default;
+  // true when the extension owns the address
+  virtual bool cfg_read(uint32_t addr, uint32_t& data, bool& slverr) = 0;
+  virtual bool cfg_write(uint32_t addr, uint32_t data, bool& slverr) = 0;
+  virtual void reset() {}
+};
 
 // what an INJECT value does to the row it lands on
 struct Injection {
@@ -231,12 +323,50 @@ class Model {
   bool line(unsigned slot) const;
   bool err_irq() const;
 
+  // one SET of an identity in a file, as a doorbell or a wired message makes it
+  void set(unsigned file, unsigned identity);
+  void wired_set(unsigned file, unsigned identity) { set(file, identity); }
+  // any operation on a file, with its effect on moderation
+  uint64_t execute(unsigned file, const FileOp& op);
+
+  // claim state of a file: its deliverable identity (0 for none) and its pending bits
+  unsigned top(unsigned file) const;
+  bool pending(unsigned file, unsigned identity) const;
+  // the line a file drives into its slot
+  bool file_line(unsigned file) const;
+
+  // moderation
+  const ModerationSettings& moderation(unsigned file) const { return settings_[file]; }
+  const ModerationState& moderation_state(unsigned file) const { return windows_[file]; }
+  uint32_t prescale() const { return prescale_; }
+  // one prescaler tick for every open window, then the timer comparison of every file
+  void tick();
+  void compare_timers();
+
+  // slot map and swap
+  unsigned file_in_slot(unsigned slot) const { return slot_file_[slot]; }
+  unsigned slot_of(unsigned file) const { return file_slot_[file]; }
+  bool swap_busy() const { return swap_busy_; }
+  void swap_end() { swap_busy_ = false; }
+
+  void attach(CfgExtension* extension) { extension_ = extension; }
+
  private:
   void count(uint32_t& counter);
   void record_error(unsigned bank, unsigned row, bool enable_word, bool double_bit);
+  void update_window(unsigned file, bool counts);
+  void check_release(unsigned file, bool with_timer);
 
   Geometry geometry_;
   std::vector<FileState> files_;
+  std::vector<ModerationSettings> settings_;
+  std::vector<ModerationState> windows_;
+  std::vector<unsigned> slot_file_;
+  std::vector<unsigned> file_slot_;
+  uint32_t prescale_ = 0;
+  bool swap_busy_ = false;
+  uint32_t last_swap_ = 0;
+  CfgExtension* extension_ = nullptr;
   uint32_t err_ctrl_ = 0;
   uint32_t err_status_ = 0;
   uint32_t err_loc_ = 0;

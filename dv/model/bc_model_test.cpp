@@ -261,6 +261,139 @@ void test_memory_errors() {
          "two corrected words, the pending word recorded");
 }
 
+void test_moderation() {
+  Model model;
+  const unsigned file = 41;
+  auto write = [&](uint32_t offset, uint64_t data) {
+    const bool wide = offset >= reg::PENDING;
+    return model.register_write(phase(page(file, offset), 0, wide ? 3 : 2, 1),
+                                beat(data, wide ? 0xFF : 0x0F));
+  };
+  auto ring = [&](unsigned identity) {
+    return model.doorbell_write(phase(page(file, 0), 0, 2, 1), beat(identity, 0x0F));
+  };
+  bool slverr = false;
+
+  // count release
+  model.register_write(phase(page(file, reg::ENABLE), 15, 3, 1),
+                       std::vector<WriteBeat>(16, WriteBeat{~uint64_t{0}, 0xFF}));
+  write(reg::DELIVER, 1);
+  expect(model.apb_write(cfg::MODERATION + 4 * file, 0x00005000 | 100), "MODERATION write");
+  expect(model.apb_read(cfg::MODERATION + 4 * file, slverr) == 0x5064 && !slverr,
+         "MODERATION reads back");
+  ring(200);
+  ring(201);
+  expect(!model.line(file) && model.moderation_state(file).window &&
+             model.moderation_state(file).sets == 2,
+         "held after two of five sets");
+  ring(90);
+  expect(model.line(file), "urgent identity asserts a held line");
+  expect(!model.moderation_state(file).released, "urgent identity leaves the file held");
+  std::vector<uint64_t> data;
+  model.register_read(phase(page(file, reg::CLAIM), 0, 2, 1), data);
+  expect(data[0] == (file << 16 | 90) && !model.line(file), "line falls with the urgent one claimed");
+  ring(1000);
+  expect(!model.line(file) && model.moderation_state(file).sets == 4,
+         "a set above the urgency mark counts");
+  model.apb_write(cfg::MODERATION + 4 * file, 0x00003000);
+  expect(model.line(file), "count already past the new limit releases");
+
+  // window closes with nothing deliverable
+  write(reg::THRESHOLD, 100);
+  expect(!model.line(file) && !model.moderation_state(file).window, "threshold closes the window");
+  write(reg::THRESHOLD, 0);
+  expect(!model.line(file) && model.moderation_state(file).window &&
+             model.moderation_state(file).sets == 0,
+         "threshold write opens a window that does not count");
+  write(reg::RESTORE, 0);
+  write(reg::SET_PEND, 500);
+  expect(!model.line(file) && model.moderation_state(file).sets == 2, "restore and SET_PEND count");
+  model.set(file, 501);
+  expect(model.line(file), "wired set brings the count to the limit");
+  model.apb_write(cfg::MODERATION + 4 * file, 0x000F0000);
+  expect(model.line(file), "a released file stays released");
+
+  // timer release
+  write(reg::CLEAR_EN, 200);
+  write(reg::CLEAR_EN, 201);
+  write(reg::CLEAR_EN, 500);
+  write(reg::CLEAR_EN, 501);
+  write(reg::CLEAR_EN, 1000);
+  expect(!model.moderation_state(file).window, "masked file has no window");
+  model.apb_write(cfg::MODERATION + 4 * file, 0x00030000);
+  write(reg::SET_EN, 1000);
+  for (int n = 0; n < 2; ++n) model.tick();
+  model.compare_timers();
+  expect(!model.line(file), "held before three ticks");
+  model.tick();
+  expect(!model.line(file), "released only at a comparison");
+  model.compare_timers();
+  expect(model.line(file), "released at the comparison after three ticks");
+
+  // bounds
+  const ReleaseBounds bounds = timer_release_bounds(100, 3, 9, Geometry::full());
+  expect(bounds.low_through == 100 + 2 * 10 + 1 && bounds.high_by == 100 + 16 + 30 + 64,
+         "timer release bounds");
+
+  // prescaler and window addresses
+  model.apb_write(cfg::MOD_PRESCALE, 0x12345);
+  expect(model.apb_read(cfg::MOD_PRESCALE, slverr) == 0x2345 && !slverr, "MOD_PRESCALE bits 15:0");
+  model.apb_read(cfg::MODERATION + 4 * 512, slverr);
+  expect(slverr, "MODERATION index out of range");
+  model.apb_read(cfg::MODERATION + 2, slverr);
+  expect(slverr, "misaligned MODERATION");
+  expect(cfg_may_wait(cfg::MODERATION + 4 * 511, Geometry::full()) &&
+             !cfg_may_wait(cfg::MODERATION + 4 * 512, Geometry::full()) &&
+             !cfg_may_wait(cfg::STATUS, Geometry::full()),
+         "wait states only in the windows");
+  expect(cfg_is_mapped(cfg::ROUTE + 4 * 255) && !cfg_is_mapped(cfg::ROUTE + 4 * 256) &&
+             cfg_is_mapped(cfg::CORE_SET + 16 * 15 + 12) && !cfg_is_mapped(cfg::CORE_SET + 16 * 16),
+         "route and core set windows");
+  expect(!cfg_is_mapped(0x2804) && cfg_is_mapped(cfg::SWAP) && cfg_is_mapped(0x27FC),
+         "swap register after the slot map");
+  model.reset();
+  expect(model.moderation(file).off() && model.prescale() == 0, "reset clears moderation");
+}
+
+void test_swap() {
+  Model model;
+  bool slverr = false;
+  auto swap = [&](unsigned first, unsigned second) {
+    return model.apb_write(cfg::SWAP, SwapRequest{first, second}.to_register());
+  };
+  expect(!swap(4, 5), "host slot refused");
+  expect(!swap(5, 5), "same slot refused");
+  expect(!swap(5, 600), "slot out of range refused");
+  expect(model.apb_read(cfg::SWAP, slverr) == 0 && !slverr, "SWAP reads 0 after refusals");
+
+  // moderation moves with the file
+  model.apb_write(cfg::MODERATION + 4 * 9, 0x00002000);
+  model.register_write(phase(page(9, reg::ENABLE), 0, 3, 1), beat(~uint64_t{0}, 0xFF));
+  model.register_write(phase(page(9, reg::DELIVER), 0, 2, 1), beat(1, 0x0F));
+  model.set(9, 7);
+  expect(!model.line(9), "held file before the swap");
+  expect(swap(9, 22), "guest slots swapped");
+  expect(!swap(1, 2), "swap while busy refused");
+  expect(model.apb_read(cfg::SWAP, slverr) == (0x80000000u | 22u << 16 | 9u), "SWAP busy");
+  expect(model.apb_read(cfg::STATUS, slverr) == 3, "STATUS.SWAP_BUSY");
+  model.swap_end();
+  expect(model.apb_read(cfg::STATUS, slverr) == 1, "swap ended");
+  expect(model.file_in_slot(22) == 9 && model.slot_of(22) == 9 &&
+             model.apb_read(cfg::SLOT_FILE + 4 * 22, slverr) == 9,
+         "slot map after the swap");
+  std::vector<uint64_t> data;
+  model.register_read(phase(page(22, reg::TOP), 0, 2, 1), data);
+  expect(data[0] == (9u << 16 | 7), "register page of slot 22 reaches file 9");
+  model.set(9, 8);
+  expect(model.line(22) && !model.line(9), "line follows the file to its new slot");
+  model.register_read(phase(page(22, reg::CLAIM), 0, 2, 1), data);
+  expect(data[0] == (9u << 16 | 7), "claim result names the file");
+  model.apb_write(cfg::SLOT_FILE + 4 * 22, 3);
+  expect(model.file_in_slot(22) == 9, "SLOT_FILE writes ignored");
+  model.reset();
+  expect(model.file_in_slot(22) == 22 && !model.swap_busy(), "reset restores the map");
+}
+
 // scoreboard against a scripted design
 
 struct Bench {
@@ -288,6 +421,8 @@ struct Bench {
 
   void step(unsigned count = 1) {
     for (unsigned i = 0; i < count; ++i) {
+      if (cycle % (design.prescale() + 1) == 0) design.tick();
+      if (cycle % 64 == 0) design.compare_timers();
       lines.push_back(design_lines());
       while (lines.size() > delay + 1) lines.pop_front();
       board.end_cycle(cycle, true, lines.front().data(), err_irq);
@@ -814,6 +949,120 @@ void test_scoreboard_memory_errors() {
          "second repair of one injection flagged");
 }
 
+void test_scoreboard_moderation() {
+  Bench bench;
+  bench.reset_and_init();
+  bench.enable(50, {12, 13, 14});
+  bench.apb_write(cfg::MODERATION + 4 * 50, 0x00003000);
+  bench.step(80);
+  bench.doorbell(50, 12);
+  bench.doorbell(50, 13);
+  bench.step(200);
+  expect(!bench.design.line(50) && bench.board.mismatches() == 0, "held line accepted as low");
+  bench.doorbell(50, 14);
+  bench.step(100);
+  expect(bench.design.line(50) && bench.board.mismatches() == 0, "count release accepted");
+  expect(!flags(bench, [&] { bench.apb_read(cfg::MODERATION + 4 * 50, 0x3000); }),
+         "MODERATION read back");
+  expect(flags(bench, [&] { bench.apb_read(cfg::MODERATION + 4 * 50, 0x2000); }),
+         "MODERATION read of another value flagged");
+
+  Bench early;
+  early.reset_and_init();
+  early.enable(51, {12});
+  early.apb_write(cfg::MODERATION + 4 * 51, 0x00003000);
+  early.step(80);
+  early.doorbell(51, 12);
+  early.step(100);
+  early.forced[51] = 1;
+  expect(flags(early, [&] { early.step(5); }), "line of a held file rising flagged");
+
+  Bench urgent;
+  urgent.reset_and_init();
+  urgent.enable(52, {12});
+  urgent.apb_write(cfg::MODERATION + 4 * 52, 0x00003000 | 13);
+  urgent.step(80);
+  urgent.doorbell(52, 12);
+  urgent.step(100);
+  expect(urgent.design.line(52) && urgent.board.mismatches() == 0, "urgent identity accepted");
+
+  Bench late;
+  late.reset_and_init();
+  late.enable(55, {12, 40});
+  late.apb_write(cfg::MODERATION + 4 * 55, 0x00009000 | 13);
+  late.step(80);
+  late.doorbell(55, 40);
+  late.step(100);
+  late.delay = 40;
+  late.doorbell(55, 12);
+  late.step(100);
+  expect(late.design.line(55) && late.board.mismatches() == 0,
+         "urgent identity long after the window opened accepted");
+
+  Bench stuck;
+  stuck.reset_and_init();
+  stuck.enable(53, {12, 13});
+  stuck.apb_write(cfg::MODERATION + 4 * 53, 0x00002000);
+  stuck.step(80);
+  stuck.forced[53] = 0;
+  stuck.doorbell(53, 12);
+  stuck.doorbell(53, 13);
+  stuck.doorbell(53, 12);
+  expect(flags(stuck, [&] { stuck.step(300); }), "line low after the count limit flagged");
+
+  Bench timer;
+  timer.reset_and_init();
+  timer.enable(54, {12});
+  timer.apb_write(cfg::MOD_PRESCALE, 9);
+  timer.apb_write(cfg::MODERATION + 4 * 54, 0x00050000);
+  timer.step(80);
+  timer.forced[54] = 0;
+  timer.doorbell(54, 12);
+  timer.step(40);
+  expect(timer.board.mismatches() == 0, "held line before the timer limit accepted");
+  expect(flags(timer, [&] { timer.step(400); }), "line low long after the timer limit flagged");
+  expect(!flags(timer, [&] { timer.apb_read(cfg::MOD_PRESCALE, 9); }), "MOD_PRESCALE read back");
+}
+
+void test_scoreboard_swap() {
+  Bench bench;
+  bench.reset_and_init();
+  bench.enable(5, {12});
+  bench.enable(9, {20});
+  bench.doorbell(5, 12);
+  bench.step(80);
+  auto swap = [&](unsigned first, unsigned second, bool slverr) {
+    const uint32_t value = SwapRequest{first, second}.to_register();
+    if (!slverr) bench.design.apb_write(cfg::SWAP, value);
+    bench.board.apb(bench.cycle, true, cfg::SWAP, value, 0, slverr);
+    bench.step();
+  };
+  expect(flags(bench, [&] { swap(4, 9, false); }), "swap of a host slot accepted flagged");
+  expect(!flags(bench, [&] { swap(4, 9, true); }), "swap of a host slot refused");
+  expect(flags(bench, [&] { bench.apb_read(cfg::STATUS, 3); }), "SWAP_BUSY with no swap flagged");
+  expect(!flags(bench, [&] { swap(5, 9, false); }), "swap accepted");
+  expect(!flags(bench, [&] { bench.apb_read(cfg::STATUS, 3); }), "SWAP_BUSY during the swap");
+  expect(!flags(bench, [&] { bench.apb_read(cfg::SWAP, 0x80090005u); }), "SWAP busy read");
+  bench.design.swap_end();
+  expect(!flags(bench, [&] { bench.apb_read(cfg::STATUS, 1); }), "swap ended");
+  expect(!flags(bench, [&] { bench.step(100); }) && bench.design.line(9) && !bench.design.line(5),
+         "line moved with its file");
+  expect(!flags(bench, [&] { bench.reg_read(9, reg::TOP); }), "slot 9 reaches file 5");
+  expect(flags(bench, [&] {
+           bench.ar(9, reg::TOP);
+           bench.step(2);
+           bench.r(0);
+           bench.step();
+         }),
+         "slot 9 read as empty flagged");
+  expect(!flags(bench, [&] { bench.apb_read(cfg::SLOT_FILE + 4 * 9, 5); }), "SLOT_FILE after the swap");
+  expect(flags(bench, [&] { bench.apb_read(cfg::SLOT_FILE + 4 * 9, 9); }),
+         "SLOT_FILE of the old map flagged");
+  expect(!flags(bench, [&] { bench.reg_read(9, reg::CLAIM); }), "claim through the new slot");
+  bench.step(100);
+  expect(bench.board.mismatches() == 4, "no mismatch beyond the four provoked ones");
+}
+
 }  // namespace
 
 int main() {
@@ -822,6 +1071,8 @@ int main() {
   test_register_decode();
   test_claims();
   test_memory_errors();
+  test_moderation();
+  test_swap();
   test_scoreboard_sequential();
   test_scoreboard_power();
   test_scoreboard_races();
@@ -832,6 +1083,8 @@ int main() {
   test_scoreboard_storm();
   test_scoreboard_lines();
   test_scoreboard_memory_errors();
+  test_scoreboard_moderation();
+  test_scoreboard_swap();
   printf("model self-test: %u checks passed, %u failed\n", passes, failures);
   return failures == 0 ? 0 : 1;
 }

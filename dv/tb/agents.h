@@ -106,30 +106,4 @@ class WiredDevices : public Agent {
   std::array<bool, NUM_WIRED> level_;
 };
 
-// power controller with a wake latency, and the Q-Channel requester
-class PowerController : public Agent {
- public:
-  explicit PowerController(Bench &bench) : bench_(bench) { clear(); }
-  void drive(uint64_t cycle) override;
-  void sample(uint64_t cycle) override;
-  void reset() override { clear(); }
-
-  unsigned wake_latency = 20;
-  int sleep_per_mille = 0;
-  bool q_request = false;
-
-  uint64_t wake_requests = 0;
-  uint64_t q_denied = 0;
-  uint64_t q_accepted = 0;
-  std::vector<std::string> errors;
-
- private:
-  void clear();
-  Bench &bench_;
-  std::array<bool, NUM_CORES> awake_;
-  std::array<uint64_t, NUM_CORES> ack_at_;
-  bool qreqn_ = true;
-  bool q_done_ = false;
-};
-
 }  // namespace bc

@@ -2,6 +2,8 @@
 
 #include <cstdio>
 
+#include "bc_model.h"
+
 namespace bc {
 
 void ApbMaster::abandon() {
@@ -17,6 +19,7 @@ void ApbMaster::abandon() {
 
 void ApbMaster::drive(uint64_t cycle) {
   if (cur_) {
+    if (!access_) late_reported_ = false;
     access_ = true;
   } else if (!queue_.empty() && !(gap_pct > 0 && int(rng_() % 100) < gap_pct)) {
     cur_ = queue_.front();
@@ -38,12 +41,18 @@ void ApbMaster::drive(uint64_t cycle) {
 void ApbMaster::sample(uint64_t cycle) {
   if (!cur_ || !access_) return;
   if (!*pins_.pready) {
-    char text[96];
-    std::snprintf(text, sizeof text, "apb cycle %llu: wait state on 0x%04x",
-                  (unsigned long long)cycle, cur_->addr);
-    errors.push_back(text);
+    ++cur_->waits;
+    const bool window = cfg_may_wait(cur_->addr, Geometry::full());
+    if ((!window || cur_->waits > cfg::MAX_WAIT_STATES) && !late_reported_) {
+      char text[96];
+      std::snprintf(text, sizeof text, "apb cycle %llu: %u wait states on 0x%04x",
+                    (unsigned long long)cycle, cur_->waits, cur_->addr);
+      errors.push_back(text);
+      late_reported_ = true;
+    }
     return;
   }
+  if (cur_->waits > max_waits_seen) max_waits_seen = cur_->waits;
   ApbPtr txn = cur_;
   cur_.reset();
   access_ = false;

@@ -23,6 +23,7 @@ struct ApbPins {
 
 struct ApbTxn {
   bool write = false;
+  unsigned waits = 0;
   uint16_t addr = 0;
   uint32_t wdata = 0;
   uint8_t strb = 0xF;
@@ -55,6 +56,7 @@ class ApbMaster {
   int gap_pct = 0;
   ApbObserver *observer = nullptr;
   std::vector<std::string> errors;
+  unsigned max_waits_seen = 0;
 
  private:
   ApbPins pins_;
@@ -62,6 +64,7 @@ class ApbMaster {
   std::deque<ApbPtr> queue_;
   ApbPtr cur_;
   bool access_ = false;
+  bool late_reported_ = false;
 };
 
 }  // namespace bc

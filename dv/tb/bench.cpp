@@ -52,6 +52,10 @@ Bench::~Bench() {
 void Bench::step(unsigned cycles) {
   for (unsigned n = 0; n < cycles; ++n) {
     if (cycle >= cycle_limit_) throw Hang("watchdog: cycle limit reached");
+    if (clock_stopped) {
+      stopped_step();
+      continue;
+    }
 
     top->i_rst_n = reset_low_ ? 0 : 1;
     for (Agent *agent : agents) agent->drive(cycle);
@@ -75,15 +79,8 @@ void Bench::step(unsigned cycles) {
     apb.sample(cycle);
     for (Agent *agent : agents) agent->sample(cycle);
 
-    bool any_valid = top->i_db_awvalid || top->i_db_wvalid || top->i_db_arvalid ||
-                     top->i_rg_awvalid || top->i_rg_wvalid || top->i_rg_arvalid ||
-                     top->i_apb_psel;
-    bool any_wake = false;
-    for (unsigned word = 0; word < top->o_wake_req.Words; ++word)
-      any_wake |= top->o_wake_req[word] != 0;
-    sb.power_ports(cycle, top->i_qreqn, top->o_qacceptn, top->o_qdeny, top->o_qactive,
-                   any_valid, any_wake);
-    sb.end_cycle(cycle, !reset_low_, top->o_irq.data(), top->o_err_irq);
+    check_power(true);
+    if (scoring) sb.end_cycle(cycle, !reset_low_, top->o_irq.data(), top->o_err_irq);
     for (auto &monitor : monitors) monitor(cycle);
 
     top->i_clk = 1;
@@ -91,6 +88,59 @@ void Bench::step(unsigned cycles) {
     context->timeInc(1);
     ++cycle;
   }
+}
+
+void Bench::stopped_step() {
+  for (Agent *agent : agents) agent->drive(cycle);
+  db.drive(cycle);
+  rg.drive(cycle);
+  top->eval();
+  context->timeInc(2);
+  check_power(false);
+  for (auto &monitor : monitors) monitor(cycle);
+  ++stopped_cycles;
+  ++cycle;
+}
+
+void Bench::check_power(bool running) {
+  PowerSample sample;
+  sample.cycle = cycle;
+  sample.rst_n = !reset_low_;
+  sample.clock_running = running;
+  sample.qreqn = top->i_qreqn;
+  sample.qacceptn = top->o_qacceptn;
+  sample.qdeny = top->o_qdeny;
+  sample.qactive = top->o_qactive;
+  sample.any_valid = top->i_db_awvalid || top->i_db_wvalid || top->i_db_arvalid ||
+                     top->i_rg_awvalid || top->i_rg_wvalid || top->i_rg_arvalid ||
+                     top->i_apb_psel;
+  sample.any_ready = top->o_db_awready || top->o_db_wready || top->o_db_arready ||
+                     top->o_rg_awready || top->o_rg_wready || top->o_rg_arready ||
+                     (top->i_apb_psel && top->o_apb_pready);
+  sample.transactions_open = db.writes_unanswered() + db.reads_unanswered() +
+                                 rg.writes_unanswered() + rg.reads_unanswered() >
+                             0 || top->i_apb_psel;
+
+  // the wired term compares with the inputs of the last clock edge
+  if (sampled_wired_.size() != top->i_wired.Words) sampled_wired_.assign(top->i_wired.Words, 0);
+  for (unsigned word = 0; word < top->i_wired.Words && word < wired_watch.size(); ++word)
+    sample.wired_changed |= ((top->i_wired[word] ^ sampled_wired_[word]) & wired_watch[word]) != 0;
+  if (running)
+    for (unsigned word = 0; word < top->i_wired.Words; ++word)
+      sampled_wired_[word] = top->i_wired[word];
+
+  const unsigned cores = top->o_wake_req.Words * 32;
+  sample.line.resize(cores);
+  sample.wake_req.resize(cores);
+  sample.wake_ack.resize(cores);
+  sample.awake.resize(cores);
+  for (unsigned core = 0; core < cores; ++core) {
+    sample.line[core] = core_line(core);
+    sample.wake_req[core] = (top->o_wake_req[core / 32] >> (core % 32)) & 1;
+    sample.wake_ack[core] = (top->i_wake_ack[core / 32] >> (core % 32)) & 1;
+    sample.awake[core] = (top->i_core_awake[core / 32] >> (core % 32)) & 1;
+  }
+  power.cycle(sample);
 }
 
 void Bench::check_reset_outputs() {
@@ -300,6 +350,10 @@ void Bench::set_backpressure(int ready_pct) {
 
 bool Bench::irq(unsigned slot) const { return (top->o_irq[slot / 32] >> (slot % 32)) & 1; }
 
+bool Bench::core_line(unsigned core) const {
+  return (top->o_irq[core / 8] >> (core % 8 * 4)) & 0xF;
+}
+
 void Bench::check(bool condition, const char *format, ...) {
   if (condition) return;
   ++failures_;
@@ -329,12 +383,22 @@ void Bench::measure(const std::string &name, double value, double limit, bool at
 }
 
 int Bench::finish() {
-  sb.finish(cycle);
+  if (scoring) sb.finish(cycle);
+  for (auto &error : power.errors()) check(false, "%s", error.c_str());
   for (auto *master : {&db, &rg})
     for (auto &error : master->errors) check(false, "%s", error.c_str());
   for (auto &error : apb.errors) check(false, "%s", error.c_str());
-  check(sb.passed(), "scoreboard: %llu mismatches", (unsigned long long)sb.mismatches());
-  std::printf("  %s\n", sb.summary().c_str());
+  if (scoring) {
+    check(sb.passed(), "scoreboard: %llu mismatches", (unsigned long long)sb.mismatches());
+    std::printf("  %s\n", sb.summary().c_str());
+  } else {
+    std::printf("  scoreboard off, the test checks its own traffic\n");
+  }
+  std::printf("  power checks: %llu, %llu Q-Channel requests (%llu accepted, %llu denied), "
+              "%llu wake requests\n",
+              (unsigned long long)power.checks(), (unsigned long long)power.requests(),
+              (unsigned long long)power.accepted(), (unsigned long long)power.denied(),
+              (unsigned long long)power.wake_requests());
   std::printf("  doorbell port: %llu writes, %llu reads accepted; register port: %llu writes, "
               "%llu reads accepted; %llu cycles\n",
               (unsigned long long)db.writes_accepted, (unsigned long long)db.reads_accepted,
@@ -359,6 +423,7 @@ const char *port_name(int port) { return port == 0 ? "db" : "rg"; }
 
 void Bench::axi_addr(int port, AxiTxn &txn, uint64_t at) {
   trace_line(trace, at, port_name(port), txn.write ? "AW" : "AR", txn, 0);
+  if (!scoring) return;
   if (txn.write)
     sb.aw(port_of(port), at, txn.id, txn.addr, txn.len, txn.size, txn.burst);
   else
@@ -367,21 +432,23 @@ void Bench::axi_addr(int port, AxiTxn &txn, uint64_t at) {
 
 void Bench::axi_wbeat(int port, AxiTxn &txn, unsigned beat, uint64_t at) {
   trace_line(trace, at, port_name(port), "W ", txn, txn.data[beat]);
-  sb.w(port_of(port), at, txn.data[beat], txn.strb[beat], beat + 1 == txn.beats());
+  if (scoring) sb.w(port_of(port), at, txn.data[beat], txn.strb[beat], beat + 1 == txn.beats());
 }
 
 void Bench::axi_bresp(int port, AxiTxn &txn, uint64_t at) {
   trace_line(trace, at, port_name(port), "B ", txn, txn.resp);
-  sb.b(port_of(port), at, txn.id_seen, txn.resp);
+  if (scoring) sb.b(port_of(port), at, txn.id_seen, txn.resp);
 }
 
 void Bench::axi_rbeat(int port, AxiTxn &txn, unsigned beat, uint64_t at) {
   trace_line(trace, at, port_name(port), "R ", txn, txn.rdata[beat]);
-  sb.r(port_of(port), at, txn.id_seen, txn.rdata[beat], txn.rresp[beat], beat + 1 == txn.beats());
+  if (scoring)
+    sb.r(port_of(port), at, txn.id_seen, txn.rdata[beat], txn.rresp[beat],
+         beat + 1 == txn.beats());
 }
 
 void Bench::apb_done(ApbTxn &txn, uint64_t at) {
-  sb.apb(at, txn.write, txn.addr, txn.wdata, txn.rdata, txn.slverr);
+  if (scoring) sb.apb(at, txn.write, txn.addr, txn.wdata, txn.rdata, txn.slverr);
 }
 
 }  // namespace bc

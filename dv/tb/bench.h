@@ -12,6 +12,7 @@
 #include "Vbc_top.h"
 #include "apb_master.h"
 #include "axi_master.h"
+#include "bc_power_model.h"
 #include "scoreboard.h"
 #include "verilated.h"
 
@@ -70,6 +71,7 @@ class Bench : public AxiObserver, public ApbObserver {
 
   // lines
   bool irq(unsigned slot) const;
+  bool core_line(unsigned core) const;
 
   // checks
   void check(bool condition, const char *format, ...);
@@ -89,6 +91,15 @@ class Bench : public AxiObserver, public ApbObserver {
   std::vector<Agent *> agents;
   bool trace = false;
 
+  // a stopped clock still drives the inputs and settles the outputs each step;
+  // with scoring off the test checks its traffic on its own
+  bool clock_stopped = false;
+  bool scoring = true;
+  uint64_t stopped_cycles = 0;
+  PowerChecker power;
+  // wired inputs whose changes must raise o_qactive, those of enabled sources
+  std::vector<uint32_t> wired_watch;
+
   std::map<uint64_t, std::vector<uint64_t>> db_okay_by_file;
 
   // per-cycle hooks run after sampling, for test-local monitors
@@ -101,12 +112,15 @@ class Bench : public AxiObserver, public ApbObserver {
   void axi_rbeat(int port, AxiTxn &txn, unsigned beat, uint64_t cycle) override;
   void apb_done(ApbTxn &txn, uint64_t cycle) override;
   void check_reset_outputs();
+  void stopped_step();
+  void check_power(bool running);
 
   uint64_t cycle_limit_;
   bool reset_low_ = false;
   unsigned reset_cycles_seen_ = 0;
   uint64_t reset_release_cycle_ = 0;
   uint64_t init_done_cycle_ = 0;
+  std::vector<uint32_t> sampled_wired_;
   int failures_ = 0;
   unsigned printed_ = 0;
 };

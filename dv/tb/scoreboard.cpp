@@ -34,8 +34,9 @@ constexpr unsigned MAX_INJECTIONS = 64;
 constexpr uint64_t LANDING_WINDOW = 32;
 constexpr uint64_t QUEUED_WINDOW = 128;
 constexpr uint64_t INJECT_TIMEOUT = 64;
+constexpr uint64_t SWAP_LINE_SLACK = 2;
 
-enum class Chain : uint8_t { Doorbell, RegWrite, RegRead };
+enum class Chain : uint8_t { Doorbell, RegWrite, RegRead, Wired };
 
 struct Op {
   uint64_t uid = 0;
@@ -78,6 +79,16 @@ struct FileTrack {
   uint64_t last_maybe_on = 0;
   uint64_t last_maybe_off = 0;
   bool line = false;
+
+  // moderation: the earliest opening of the current window, the sets that may
+  // count in it, and the cycle from which the window has surely stayed open
+  uint64_t window_from = OPEN;
+  uint64_t closed_run = 0;
+  std::deque<uint64_t> set_starts;
+  uint64_t steady_from = OPEN;
+  uint64_t urgent_from = OPEN;
+  uint64_t last_maybe_released = 0;
+  uint64_t lines_unchecked_until = 0;
 };
 
 struct BankStart {
@@ -155,6 +166,7 @@ struct InjectRecord {
 
 struct WriteTxn {
   uint32_t id = 0;
+  unsigned file = 0;
   AddrPhase aw;
   uint64_t aw_cycle = 0;
   std::vector<WriteBeat> beats;
@@ -322,6 +334,25 @@ struct Scoreboard::Impl {
   uint32_t loc_value = 0;
   bool ue_irq_seen = false;
 
+  // slot map, swap and moderation
+  std::vector<unsigned> slot_file;
+  std::vector<unsigned> file_slot;
+  std::vector<unsigned> previous_slot_file;
+  bool swap_pending = false;
+  bool swap_open = false;
+  uint64_t swap_cycle = 0;
+  SwapRequest swap_request;
+  uint32_t last_swap = 0;
+  uint64_t last_busy_read = 0;
+  std::vector<uint64_t> handshakes_in_swap;
+  std::vector<ModerationSettings> settings;
+  std::vector<ModerationSettings> previous_settings;
+  std::vector<uint64_t> settings_cycle;
+  uint32_t prescale = 0;
+  uint32_t previous_prescale = 0;
+  uint64_t prescale_cycle = 0;
+  CfgMonitor* monitor = nullptr;
+
   // power ports
   bool previous_qreqn = true;
   bool previous_bus_active = false;
@@ -383,6 +414,28 @@ struct Scoreboard::Impl {
     first_handshake = OPEN;
     last_init_zero = 0;
     init_one_seen = false;
+    slot_file.resize(geometry.files());
+    file_slot.resize(geometry.files());
+    for (unsigned index = 0; index < geometry.files(); ++index)
+      slot_file[index] = file_slot[index] = index;
+    previous_slot_file = slot_file;
+    swap_pending = swap_open = false;
+    swap_cycle = last_busy_read = 0;
+    last_swap = 0;
+    handshakes_in_swap.clear();
+    settings.assign(geometry.files(), ModerationSettings{});
+    previous_settings = settings;
+    settings_cycle.assign(geometry.files(), 0);
+    prescale = previous_prescale = 0;
+    prescale_cycle = 0;
+    if (monitor != nullptr) monitor->reset();
+  }
+
+  unsigned map_slot(unsigned slot) const { return slot < slot_file.size() ? slot_file[slot] : slot; }
+
+  bool line_of(const uint32_t* irq_words, unsigned file) const {
+    const unsigned slot = file_slot[file];
+    return (irq_words[slot / 32] >> (slot % 32)) & 1;
   }
 
   // reporting
@@ -497,6 +550,7 @@ struct Scoreboard::Impl {
       bound_checks.push_back(bound);
     }
 
+    if (fop.kind == OpKind::Set || fop.kind == OpKind::Restore) track.set_starts.push_back(start);
     bank_starts[bank].push_back(BankStart{start, op.uid, file, fop});
     if (touches_sram(fop.kind)) bank_last_start[bank] = start;
     ++bank_open[bank];
@@ -958,7 +1012,7 @@ struct Scoreboard::Impl {
     for (const PortState* state : {&doorbell, &regport}) {
       for (const WriteTxn& txn : state->writes) {
         if (txn.complete || txn.aw.addr >= geometry.decoded_bytes()) continue;
-        if (txn.aw.addr / PAGE_BYTES == file) horizon = std::min(horizon, txn.aw_cycle);
+        if (txn.file == file) horizon = std::min(horizon, txn.aw_cycle);
       }
     }
     std::vector<uint64_t> settled;
@@ -1005,7 +1059,7 @@ struct Scoreboard::Impl {
                          ? decode_doorbell_beat(txn.aw, beat, txn.beats[beat], geometry, op)
                          : decode_register_beat(txn.aw, beat, txn.beats[beat], geometry, op);
     if (!any) return;
-    const unsigned file = txn.aw.addr / PAGE_BYTES;
+    const unsigned file = txn.file;
     const uint64_t start = std::max(cycle, txn.aw_cycle);
 
     // the line bounds count from the last data handshake of a write
@@ -1026,6 +1080,11 @@ struct Scoreboard::Impl {
     txn.id = id;
     txn.aw = phase;
     txn.aw_cycle = cycle;
+    txn.file = phase.addr / PAGE_BYTES;
+    if (port == Port::Register) {
+      txn.file = map_slot(txn.file);
+      address_in_swap(cycle, "AW");
+    }
     while (txn.beats.size() < phase.len + 1u && !state.early_beats.empty()) {
       txn.beats.push_back(state.early_beats.front());
       state.early_beats.pop_front();
@@ -1072,12 +1131,12 @@ struct Scoreboard::Impl {
           resp_name(static_cast<Resp>(resp & 3)), cycle, resp_name(txn.decode.resp));
     if (txn.event != SIZE_MAX)
       (port == Port::Doorbell ? db_err_events : reg_err_events)[txn.event].last = cycle;
-    FileTrack& track = files[txn.decode.file % files.size()];
+    FileTrack& track = files[txn.file % files.size()];
     for (uint64_t uid : txn.uids) {
       Op* op = find_op(track, uid);
       if (op == nullptr) continue;
       op->end = cycle;
-      note_answered(txn.decode.file, *op);
+      note_answered(txn.file, *op);
     }
   }
 
@@ -1090,6 +1149,10 @@ struct Scoreboard::Impl {
     txn.cycle = cycle;
     txn.decode = port == Port::Doorbell ? decode_doorbell_read(phase, geometry)
                                         : decode_register_read(phase, geometry);
+    if (port == Port::Register) {
+      address_in_swap(cycle, "AR");
+      if (!txn.decode.counted_error) txn.decode.file = map_slot(txn.decode.file);
+    }
     if (txn.decode.counted_error) {
       auto& events = port == Port::Doorbell ? db_err_events : reg_err_events;
       txn.event = events.size();
@@ -1174,7 +1237,13 @@ struct Scoreboard::Impl {
       fail("config", "APB transfer at cycle %" PRIu64 " outside operation", cycle);
       return;
     }
-    const bool mapped = cfg_is_mapped(addr);
+    if (monitor != nullptr && monitor->apb(cycle, write, addr, wdata, rdata, slverr)) return;
+    const CfgDecode decode = decode_cfg(addr, geometry);
+    if (decode.mapped && decode.window != CfgWindow::None) {
+      unit_window(cycle, write, addr, decode, wdata, rdata, slverr);
+      return;
+    }
+    const bool mapped = decode.mapped;
     check(slverr == !mapped, "config", "APB %s of 0x%04x at cycle %" PRIu64 ": PSLVERR %d",
           write ? "write" : "read", addr, cycle, slverr);
     if (!mapped) {
@@ -1186,6 +1255,122 @@ struct Scoreboard::Impl {
       apb_write(cycle, addr, wdata);
     else
       apb_read(cycle, addr, rdata);
+  }
+
+  // registers of the moderation, remap and wired units
+  void unit_window(uint64_t cycle, bool write, uint32_t addr, const CfgDecode& decode,
+                   uint32_t wdata, uint32_t rdata, bool slverr) {
+    const unsigned index = decode.index;
+    switch (decode.window) {
+      case CfgWindow::Moderation:
+        check(!slverr, "config", "MODERATION[%u] %s answered PSLVERR at cycle %" PRIu64, index,
+              write ? "write" : "read", cycle);
+        if (write) {
+          previous_settings[index] = settings[index];
+          settings[index] = ModerationSettings::from_register(wdata);
+          settings_cycle[index] = cycle;
+        } else {
+          check(rdata == settings[index].to_register(), "config",
+                "MODERATION[%u] read 0x%08x at cycle %" PRIu64 ", written 0x%08x", index, rdata,
+                cycle, settings[index].to_register());
+        }
+        return;
+      case CfgWindow::SlotFile:
+        check(!slverr, "config", "SLOT_FILE[%u] answered PSLVERR at cycle %" PRIu64, index, cycle);
+        if (!write) {
+          const bool either = swap_open || swap_pending;
+          check(rdata == slot_file[index] || (either && rdata == previous_slot_file[index]),
+                "swap", "SLOT_FILE[%u] read %u at cycle %" PRIu64 ", expected %u", index, rdata,
+                cycle, slot_file[index]);
+        }
+        return;
+      case CfgWindow::Swap:
+        if (write)
+          swap_write(cycle, wdata, slverr);
+        else
+          swap_read(cycle, rdata, slverr);
+        return;
+      case CfgWindow::CoreSet:
+      case CfgWindow::Route:
+        // the refusal rules of these units are checked by their own monitor
+        if (!write) check(!slverr, "config", "APB read of 0x%04x answered PSLVERR", addr);
+        return;
+      case CfgWindow::None:
+        return;
+    }
+  }
+
+  void swap_write(uint64_t cycle, uint32_t data, bool slverr) {
+    const SwapRequest request = SwapRequest::from_register(data);
+    if (!swap_legal(request, geometry)) {
+      check(slverr, "swap", "SWAP of slots %u and %u accepted at cycle %" PRIu64, request.first,
+            request.second, cycle);
+      return;
+    }
+    const bool maybe_busy = swap_open || swap_pending;
+    check(slverr ? maybe_busy : true, "swap",
+          "SWAP of slots %u and %u refused at cycle %" PRIu64 " with no swap in progress",
+          request.first, request.second, cycle);
+    if (slverr) return;
+    swap_pending = true;
+    swap_open = true;
+    swap_cycle = cycle;
+    swap_request = request;
+    last_swap = request.to_register();
+    handshakes_in_swap.clear();
+  }
+
+  void swap_read(uint64_t cycle, uint32_t value, bool slverr) {
+    check(!slverr, "config", "SWAP read answered PSLVERR at cycle %" PRIu64, cycle);
+    check((value & ~cfg::SWAP_BUSY) == last_swap, "swap",
+          "SWAP read 0x%08x at cycle %" PRIu64 ", last accepted swap 0x%08x", value, cycle, last_swap);
+    busy_seen(cycle, (value & cfg::SWAP_BUSY) != 0, "SWAP.BUSY");
+  }
+
+  void busy_seen(uint64_t cycle, bool busy, const char* what) {
+    if (!busy) {
+      swap_open = false;
+      handshakes_in_swap.clear();
+      return;
+    }
+    check(swap_open, "swap", "%s read 1 at cycle %" PRIu64 " with no swap in progress", what, cycle);
+    last_busy_read = cycle;
+    for (uint64_t at : handshakes_in_swap)
+      check(at + SWAP_LINE_SLACK > cycle, "swap",
+            "register port address accepted at cycle %" PRIu64 " during the swap of cycle %" PRIu64,
+            at, swap_cycle);
+    handshakes_in_swap.clear();
+    for (unsigned slot : {swap_request.first, swap_request.second}) {
+      FileTrack& track = files[slot_file[slot]];
+      track.lines_unchecked_until =
+          std::max(track.lines_unchecked_until, cycle + LINE_BOUND + SWAP_LINE_SLACK);
+    }
+  }
+
+  // no register port address may be accepted between the SWAP transfer and the end of the swap
+  void address_in_swap(uint64_t cycle, const char* what) {
+    if (!swap_open || cycle <= swap_cycle) return;
+    check(cycle > last_busy_read || last_busy_read < swap_cycle, "swap",
+          "register port %s accepted at cycle %" PRIu64 " while SWAP.BUSY read 1 at %" PRIu64, what,
+          cycle, last_busy_read);
+    handshakes_in_swap.push_back(cycle);
+  }
+
+  // the new map applies to addresses accepted after the cycle of the SWAP transfer
+  void apply_swap(uint64_t cycle) {
+    if (!swap_pending || cycle < swap_cycle) return;
+    swap_pending = false;
+    previous_slot_file = slot_file;
+    const unsigned first = swap_request.first;
+    const unsigned second = swap_request.second;
+    std::swap(slot_file[first], slot_file[second]);
+    file_slot[slot_file[first]] = first;
+    file_slot[slot_file[second]] = second;
+    const uint64_t until = swap_cycle + SWAP_BOUND_CYCLES + LINE_BOUND + SWAP_LINE_SLACK;
+    for (unsigned slot : {first, second}) {
+      FileTrack& track = files[slot_file[slot]];
+      track.lines_unchecked_until = std::max(track.lines_unchecked_until, until);
+    }
   }
 
   void apb_write(uint64_t cycle, uint32_t addr, uint32_t data) {
@@ -1224,6 +1409,11 @@ struct Scoreboard::Impl {
       case cfg::BANK_IDLE:
         bank_idle = data & 0xFF;
         bank_idle_history.push_back({cycle, bank_idle});
+        break;
+      case cfg::MOD_PRESCALE:
+        previous_prescale = prescale;
+        prescale = data & cfg::PRESCALE_MASK;
+        prescale_cycle = cycle;
         break;
       case cfg::SRAM_READS:
         sram_reads_clear = cycle;
@@ -1280,7 +1470,8 @@ struct Scoreboard::Impl {
         break;
       case cfg::STATUS: {
         const bool done = value & 1;
-        check((value & ~1u) == 0, "config", "STATUS read 0x%08x", value);
+        check((value & ~3u) == 0, "config", "STATUS read 0x%08x", value);
+        busy_seen(cycle, (value & cfg::STATUS_SWAP_BUSY) != 0, "STATUS.SWAP_BUSY");
         if (done) {
           check(cycle >= earliest_ready(), "init",
                 "STATUS.INIT_DONE read 1 at cycle %" PRIu64 ", reset released at %" PRIu64, cycle,
@@ -1380,6 +1571,10 @@ struct Scoreboard::Impl {
         check(value == bank_idle, "config", "BANK_IDLE read 0x%08x, expected 0x%08x", value,
               bank_idle);
         break;
+      case cfg::MOD_PRESCALE:
+        check(value == prescale, "config", "MOD_PRESCALE read 0x%08x, expected 0x%08x", value,
+              prescale);
+        break;
       case cfg::BANK_STATUS:
         check_bank_status(cycle, value);
         break;
@@ -1413,7 +1608,8 @@ struct Scoreboard::Impl {
       uint64_t woken = bank_old_start[bank];
       for (const auto& entry : bank_history[bank])
         if (entry.first + BANK_WAKE <= cycle) woken = std::max(woken, entry.second);
-      const uint64_t idle_from = std::max(woken, init_end_bound());
+      // a bank may stop as early as initialization can end
+      const uint64_t idle_from = std::max(woken, earliest_ready());
 
       // every BANK_IDLE value in force since the last operation may apply
       bool allowed = false;
@@ -1439,11 +1635,130 @@ struct Scoreboard::Impl {
   }
 
   // lines
+  static bool can_end_window(OpKind kind) {
+    switch (kind) {
+      case OpKind::Set:
+      case OpKind::SetEn:
+      case OpKind::Restore:
+      case OpKind::Complete:
+      case OpKind::ReadPend:
+      case OpKind::ReadEn:
+      case OpKind::Top:
+      case OpKind::ReadThreshold:
+      case OpKind::ReadDeliver:
+        return false;
+      default:
+        return true;
+    }
+  }
+
+  // settings that may apply in this cycle: the current ones, and the previous
+  // ones while a write of them may not have taken effect on the line
+  std::vector<ModerationSettings> settings_in_force(unsigned file, uint64_t cycle) const {
+    std::vector<ModerationSettings> list{settings[file]};
+    if (cycle <= settings_cycle[file] + MODERATION_WRITE_CYCLES + LINE_LAG &&
+        !(previous_settings[file] == settings[file]))
+      list.push_back(previous_settings[file]);
+    return list;
+  }
+
+  bool moderated(unsigned file, uint64_t cycle) const {
+    for (const ModerationSettings& each : settings_in_force(file, cycle))
+      if (!each.off()) return true;
+    return false;
+  }
+
+  // Follows the window of a file well enough to bound its release from both
+  // sides, since the exact cycle of a timer release is not specified.
+  void track_window(unsigned file, uint64_t cycle, bool possibly_on) {
+    FileTrack& track = files[file];
+    const std::vector<ModerationSettings> in_force = settings_in_force(file, cycle);
+    bool any_off = false;
+    for (const ModerationSettings& each : in_force) any_off = any_off || each.off();
+    bool surely_on = !any_off && !track.configs.empty();
+    for (const Config& config : track.configs) surely_on = surely_on && config.deliverable;
+    for (const Op& op : track.ops) surely_on = surely_on && !can_end_window(op.op.kind);
+
+    track.closed_run = possibly_on ? 0 : track.closed_run + 1;
+    if (track.closed_run >= LINE_LAG) {
+      track.window_from = OPEN;
+      while (!track.set_starts.empty() && track.set_starts.front() + LINE_LAG < cycle)
+        track.set_starts.pop_front();
+    } else if (possibly_on && track.window_from == OPEN) {
+      track.window_from = cycle;
+    }
+    if (!surely_on)
+      track.steady_from = OPEN;
+    else if (track.steady_from == OPEN)
+      track.steady_from = cycle;
+    bool surely_urgent = surely_on && settings[file].urgency != 0;
+    for (const Config& config : track.configs) {
+      if (!surely_urgent) break;
+      surely_urgent = deliverable_identity(config.state, geometry) < settings[file].urgency;
+    }
+    if (!surely_urgent)
+      track.urgent_from = OPEN;
+    else if (track.urgent_from == OPEN)
+      track.urgent_from = cycle;
+
+    const uint64_t period_low = std::min(prescale, cycle <= prescale_cycle + LINE_LAG
+                                                       ? previous_prescale
+                                                       : prescale) + uint64_t{1};
+    bool maybe = any_off ||
+                 (track.window_from != OPEN && track.last_maybe_released >= track.window_from);
+    for (const ModerationSettings& each : in_force) {
+      if (maybe) break;
+      for (const Config& config : track.configs) {
+        if (each.urgency == 0) break;
+        const unsigned identity = deliverable_identity(config.state, geometry);
+        if (identity != 0 && identity < each.urgency) maybe = true;
+      }
+      if (each.count != 0 && track.set_starts.size() >= each.count) maybe = true;
+      if (each.timer != 0 && track.window_from != OPEN &&
+          cycle > track.window_from + (each.timer - 1) * period_low + 1)
+        maybe = true;
+    }
+    if (maybe) track.last_maybe_released = cycle;
+    while (track.set_starts.size() > 2 * MAX_SET_COUNT) track.set_starts.pop_front();
+  }
+
+  // the cycle by which a held file with a steady window must be released, or OPEN
+  uint64_t release_due(unsigned file, uint64_t cycle) const {
+    const FileTrack& track = files[file];
+    if (track.steady_from == OPEN) return OPEN;
+    const ModerationSettings& each = settings[file];
+    if (settings_cycle[file] + MODERATION_WRITE_CYCLES >= track.steady_from) return OPEN;
+    // the tick after a MOD_PRESCALE write may still come at the old period
+    const uint64_t ticking = std::max<uint64_t>(track.steady_from,
+                                                prescale_cycle + previous_prescale + 2);
+    const uint64_t lag = 2 * LINE_LAG;
+    uint64_t due = OPEN;
+    if (each.off()) due = track.steady_from + lag;
+    // an urgent best counts from the cycle it surely became the best
+    if (track.urgent_from != OPEN && settings_cycle[file] + MODERATION_WRITE_CYCLES < track.urgent_from)
+      due = std::min(due, track.urgent_from + lag);
+    if (each.timer != 0)
+      due = std::min(due, ticking + lag + each.timer * (uint64_t{prescale} + 1) +
+                              geometry.files_per_bank());
+    if (each.count != 0) {
+      unsigned counted = 0;
+      for (uint64_t start : track.set_starts) {
+        if (start < track.steady_from) continue;
+        if (++counted == each.count) {
+          due = std::min(due, start + lag);
+          break;
+        }
+      }
+    }
+    (void)cycle;
+    return due;
+  }
+
   void check_lines(uint64_t cycle, const uint32_t* irq_words) {
     const bool quiet = cycle >= last_accept + SETTLE_CYCLES;
     for (unsigned file = 0; file < files.size(); ++file) {
       FileTrack& track = files[file];
-      const bool line = (irq_words[file / 32] >> (file % 32)) & 1;
+      const bool line = line_of(irq_words, file);
       bool open_reads = false;
       bool open_writes = false;
       for (const Op& op : track.ops) {
@@ -1455,33 +1770,56 @@ struct Scoreboard::Impl {
       for (const Config& config : track.configs) mark_state(track, config.deliverable, cycle);
       if (open_writes) track.last_maybe_on = track.last_maybe_off = cycle;
       if (open_reads) track.last_maybe_off = cycle;
+      track_window(file, cycle, track.last_maybe_on == cycle);
 
-      if (line && !track.line)
+      // the two lines of a swap keep their levels until it ends
+      if (cycle <= track.lines_unchecked_until) {
+        track.line = line;
+        continue;
+      }
+
+      if (line && !track.line) {
         check(cycle <= track.last_maybe_on + LINE_LAG, "line glitch",
-              "o_irq[%u] rose at cycle %" PRIu64 " with nothing deliverable since %" PRIu64, file,
-              cycle, track.last_maybe_on);
+              "o_irq[%u] (file %u) rose at cycle %" PRIu64 " with nothing deliverable since %" PRIu64,
+              file_slot[file], file, cycle, track.last_maybe_on);
+        check(cycle <= track.last_maybe_released + LINE_LAG, "moderation",
+              "o_irq[%u] (file %u) rose at cycle %" PRIu64
+              " with the file held and its best identity not urgent since %" PRIu64,
+              file_slot[file], file, cycle, track.last_maybe_released);
+      }
       if (!line && track.line)
         check(cycle <= track.last_maybe_off + LINE_LAG, "line glitch",
-              "o_irq[%u] fell at cycle %" PRIu64 " while deliverable since %" PRIu64, file, cycle,
-              track.last_maybe_off);
+              "o_irq[%u] (file %u) fell at cycle %" PRIu64 " while deliverable since %" PRIu64,
+              file_slot[file], file, cycle, track.last_maybe_off);
       track.line = line;
+
+      const bool held_back = moderated(file, cycle);
+      if (held_back && !line) {
+        const uint64_t due = release_due(file, cycle);
+        if (due != OPEN && cycle == due + 1)
+          fail("moderation", "o_irq[%u] (file %u) still low at cycle %" PRIu64
+               ", its window open since %" PRIu64 " with %u sets and MODERATION 0x%08x",
+               file_slot[file], file, cycle, track.steady_from,
+               static_cast<unsigned>(track.set_starts.size()), settings[file].to_register());
+      }
 
       if (!quiet || !track.ops.empty()) continue;
       bool on = false;
       bool off = false;
       for (const Config& config : track.configs) (config.deliverable ? on : off) = true;
+      if (held_back && !line && on) continue;
       if (line ? on : off) {
         if (cycle == last_accept + SETTLE_CYCLES) pass("line settled");
-        if (on && off) {
+        if (on && off && !held_back) {
           std::vector<Config> kept;
           for (const Config& config : track.configs)
             if (config.deliverable == line) kept.push_back(config);
           track.configs = std::move(kept);
         }
       } else {
-        fail("line settled", "o_irq[%u] is %d at cycle %" PRIu64 ", %" PRIu64
+        fail("line settled", "o_irq[%u] (file %u) is %d at cycle %" PRIu64 ", %" PRIu64
              " cycles after the last accepted operation",
-             file, line, cycle, cycle - last_accept);
+             file_slot[file], file, line, cycle, cycle - last_accept);
       }
     }
   }
@@ -1513,7 +1851,8 @@ struct Scoreboard::Impl {
     for (BoundCheck& bound : bound_checks) {
       const unsigned file = bound.file;
       const unsigned bank = geometry.bank_of(file);
-      const bool line = (irq_words[file / 32] >> (file % 32)) & 1;
+      const bool line = line_of(irq_words, file);
+      if (cycle <= files[file].lines_unchecked_until) continue;
 
       // the line must show the change in the outputs after edge start + 16
       const uint64_t due = bound.start + LINE_BOUND + 1;
@@ -1541,7 +1880,8 @@ struct Scoreboard::Impl {
         if (start.start >= bound.start && start.start <= due) next_other = std::min(next_other, start.start);
       }
       if (!quiet_before || !bound.known) continue;
-      const bool rising = bound.after && !bound.before && bound.doorbell;
+      const bool rising = bound.after && !bound.before && bound.doorbell &&
+                          !moderated(file, bound.start);
       const bool falling = !bound.after;
       if (!rising && !falling) continue;
       const uint64_t limit = next_other == OPEN ? due : std::min(due, next_other + 1);
@@ -1612,6 +1952,7 @@ struct Scoreboard::Impl {
 
     for (const Ended& each : ended) finish_read(each.file, each.uid, cycle);
     ended.clear();
+    apply_swap(cycle);
     for (unsigned file = 0; file < files.size(); ++file) {
       if (!files[file].ops.empty()) fold(file, cycle);
     }
@@ -1640,6 +1981,22 @@ struct Scoreboard::Impl {
     }
     previous_qreqn = qreqn;
     previous_bus_active = any_valid;
+  }
+
+  uint64_t wired_set(uint64_t cycle, unsigned file, unsigned identity) {
+    last_accept = std::max(last_accept, cycle);
+    if (file >= files.size() || identity == 0 || identity >= geometry.num_ids) return 0;
+    const FileOp op{OpKind::Set, identity / 64, identity};
+    return create_op(file, op, Chain::Wired, cycle, cycle, false);
+  }
+
+  void wired_settled(unsigned file, uint64_t uid, uint64_t cycle) {
+    last_accept = std::max(last_accept, cycle);
+    if (file >= files.size()) return;
+    Op* op = find_op(files[file], uid);
+    if (op == nullptr || op->end != OPEN) return;
+    op->end = cycle;
+    note_answered(file, *op);
   }
 
   void finish(uint64_t cycle) {
@@ -1717,6 +2074,22 @@ bool Scoreboard::transactions_open() const {
 }
 
 void Scoreboard::finish(uint64_t cycle) { impl_->finish(cycle); }
+
+uint64_t Scoreboard::wired_set(uint64_t cycle, unsigned file, unsigned identity) {
+  return impl_->wired_set(cycle, file, identity);
+}
+
+void Scoreboard::wired_settled(unsigned file, uint64_t uid, uint64_t cycle) {
+  impl_->wired_settled(file, uid, cycle);
+}
+
+void Scoreboard::set_cfg_monitor(CfgMonitor* monitor) { impl_->monitor = monitor; }
+
+unsigned Scoreboard::file_in_slot(unsigned slot) const { return impl_->map_slot(slot); }
+
+unsigned Scoreboard::slot_of(unsigned file) const { return impl_->file_slot.at(file); }
+
+ModerationSettings Scoreboard::moderation(unsigned file) const { return impl_->settings.at(file); }
 
 bool Scoreboard::passed() const { return impl_->total_failures == 0 && impl_->total_checks > 0; }
 uint64_t Scoreboard::checks() const { return impl_->total_checks; }

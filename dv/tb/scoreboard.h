@@ -12,6 +12,16 @@ namespace bc {
 
 enum class Port : uint8_t { Doorbell, Register };
 
+// Checks the configuration registers of units modelled outside the core. It
+// returns true for the addresses it owns, which the scoreboard then leaves alone.
+class CfgMonitor {
+ public:
+  virtual ~CfgMonitor() = default;
+  virtual bool apb(uint64_t cycle, bool write, uint32_t addr, uint32_t wdata, uint32_t rdata,
+                   bool slverr) = 0;
+  virtual void reset() {}
+};
+
 // Cycle numbers count rising edges of i_clk. A handshake belongs to the cycle
 // whose closing edge samples valid and ready both high. Report every handshake
 // of a cycle before the end_cycle() call of that cycle, in any order.
@@ -40,6 +50,18 @@ class Scoreboard {
   // word s / 32 (the layout of a Verilator wide signal). A cycle with rst_n low
   // abandons every open transaction and resets the model.
   void end_cycle(uint64_t cycle, bool rst_n, const uint32_t* irq_words, bool err_irq);
+
+  // A SET from a wired source, ordered anywhere from cycle on and against no
+  // port. wired_settled() orders it before every operation accepted after cycle.
+  uint64_t wired_set(uint64_t cycle, unsigned file, unsigned identity);
+  void wired_settled(unsigned file, uint64_t uid, uint64_t cycle);
+
+  void set_cfg_monitor(CfgMonitor* monitor);
+
+  // slot map as the register port uses it for addresses accepted from now on
+  unsigned file_in_slot(unsigned slot) const;
+  unsigned slot_of(unsigned file) const;
+  ModerationSettings moderation(unsigned file) const;
 
   // optional, once per cycle: the ports of the units not yet present
   void power_ports(uint64_t cycle, bool qreqn, bool qacceptn, bool qdeny, bool qactive,

@@ -44,6 +44,7 @@
 #define BC_CFG_ID_VALUE 0x42430100u
 #define BC_CFG_STATUS 0x004u
 #define BC_STATUS_INIT_DONE 0x1u
+#define BC_STATUS_SWAP_BUSY 0x2u
 #define BC_CFG_ERR_CTRL 0x010u
 #define BC_ERR_CTRL_UE_IRQ 0x1u
 #define BC_CFG_ERR_STATUS 0x014u
@@ -64,9 +65,48 @@
 #define BC_CFG_DB_DROP_COUNT 0x030u
 #define BC_CFG_DB_ERR_COUNT 0x034u
 #define BC_CFG_REG_ERR_COUNT 0x038u
+#define BC_CFG_WIRED_DROP_COUNT 0x03Cu
 #define BC_CFG_BANK_IDLE 0x040u
 #define BC_CFG_BANK_STATUS 0x044u
 #define BC_CFG_SRAM_READS 0x048u
 #define BC_CFG_SRAM_WRITES 0x04Cu
+#define BC_CFG_MOD_PRESCALE 0x050u
+#define BC_MOD_PRESCALE_MASK 0xFFFFu
+
+/* moderation, one register per file */
+#define BC_CFG_MODERATION(file) (0x1000u + 4u * (uint32_t)(file))
+#define BC_MOD_URGENCY(value) ((uint32_t)(value) & 0x3FFu)
+#define BC_MOD_COUNT(value) (((uint32_t)(value) >> 12) & 0xFu)
+#define BC_MOD_TIMER(value) (((uint32_t)(value) >> 16) & 0xFFFu)
+#define BC_MOD_VALUE(urgency, count, timer)                                      \
+  (((uint32_t)(urgency) & 0x3FFu) | (((uint32_t)(count) & 0xFu) << 12) |        \
+   (((uint32_t)(timer) & 0xFFFu) << 16))
+
+/* guest file swap */
+#define BC_CFG_SLOT_FILE(slot) (0x2000u + 4u * (uint32_t)(slot))
+#define BC_SLOT_FILE(value) ((uint32_t)(value) & 0x1FFu)
+#define BC_CFG_SWAP 0x2800u
+#define BC_SWAP_VALUE(first, second) \
+  (((uint32_t)(first) & 0x1FFu) | (((uint32_t)(second) & 0x1FFu) << 16))
+#define BC_SWAP_FIRST(value) ((uint32_t)(value) & 0x1FFu)
+#define BC_SWAP_SECOND(value) (((uint32_t)(value) >> 16) & 0x1FFu)
+#define BC_SWAP_BUSY 0x80000000u
+
+/* steering core sets, bit i of word j is core 32 j + i */
+#define BC_NUM_CORE_SETS 16u
+#define BC_CORE_SET_WORDS 4u
+#define BC_CFG_CORE_SET(set, word) (0x3000u + 16u * (uint32_t)(set) + 4u * (uint32_t)(word))
+
+/* wired source routes */
+#define BC_NUM_WIRED 256u
+#define BC_CFG_ROUTE(source) (0x4000u + 4u * (uint32_t)(source))
+#define BC_ROUTE_ENABLE 0x1u
+#define BC_ROUTE_LEVEL 0x2u
+#define BC_ROUTE_INVERT 0x4u
+#define BC_ROUTE_STEER 0x8u
+#define BC_ROUTE_IDENTITY(id) (((uint32_t)(id) & 0x3FFu) << 4)
+#define BC_ROUTE_FILE(file) (((uint32_t)(file) & 0x1FFu) << 16)
+#define BC_ROUTE_CORE_SET(set) (((uint32_t)(set) & 0xFu) << 16)
+#define BC_ROUTE_SLOT(slot) (((uint32_t)(slot) & 0x3u) << 20)
 
 #endif

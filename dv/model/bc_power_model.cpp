@@ -1,0 +1,219 @@
+#include "bc_power_model.h"
+
+#include <cstdarg>
+#include <cstdio>
+
+namespace bc {
+
+const char* qstate_name(QState state) {
+  switch (state) {
+    case QState::Running:
+      return "running";
+    case QState::Request:
+      return "request";
+    case QState::Quiescent:
+      return "quiescent";
+    case QState::Exit:
+      return "exit";
+    case QState::Denied:
+      return "denied";
+    case QState::DenyEnd:
+      return "end of denial";
+  }
+  return "?";
+}
+
+PowerChecker::PowerChecker(unsigned num_cores) : num_cores_(num_cores) { reset(); }
+
+void PowerChecker::reset() {
+  seen_ = false;
+  history_.clear();
+  state_ = QState::Running;
+  ack_since_rise_.assign(num_cores_, false);
+  condition_run_.assign(num_cores_, 0);
+  ack_run_.assign(num_cores_, 0);
+}
+
+void PowerChecker::check(bool condition, const char* format, ...) {
+  ++checks_;
+  if (condition) return;
+  char text[256];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  errors_.push_back(text);
+}
+
+void PowerChecker::cycle(const PowerSample& sample) {
+  if (!sample.rst_n) {
+    reset();
+    return;
+  }
+
+  // o_qactive must follow the conditions that the ports show, also with the clock stopped
+  bool sleeping_line = false;
+  for (unsigned core = 0; core < num_cores_ && core < sample.line.size(); ++core)
+    sleeping_line |= sample.line[core] && !sample.awake[core];
+  if (sample.any_valid || sample.wired_changed || sleeping_line)
+    check(sample.qactive,
+          "cycle %llu: o_qactive low with%s%s%s",
+          (unsigned long long)sample.cycle, sample.any_valid ? " a valid input or PSEL high" : "",
+          sample.wired_changed ? " a wired input changed" : "",
+          sleeping_line ? " a line asserted on a sleeping core" : "");
+
+  if (sample.wired_changed) {
+    wired_change_ = sample.cycle;
+    wired_seen_ = true;
+  }
+
+  if (!sample.clock_running) {
+    check(state_ == QState::Quiescent, "cycle %llu: clock stopped in Q-Channel state %s",
+          (unsigned long long)sample.cycle, qstate_name(state_));
+    return;
+  }
+
+  if (seen_) {
+    check_wake(sample);
+    check_qchannel(sample);
+  }
+  seen_ = true;
+  history_.push_back(sample);
+  if (history_.size() > 4) history_.erase(history_.begin());
+}
+
+void PowerChecker::check_wake(const PowerSample& sample) {
+  const PowerSample& last = history_.back();
+  const unsigned long long at = (unsigned long long)sample.cycle;
+  for (unsigned core = 0; core < num_cores_; ++core) {
+    bool request = sample.wake_req[core];
+    bool before = last.wake_req[core];
+
+    // a request rises only after its condition and stays until acknowledged
+    if (request && !before) {
+      bool cause = false;
+      for (const PowerSample& old : history_)
+        cause |= old.line[core] && !old.awake[core] && !old.wake_ack[core];
+      check(cause, "cycle %llu: o_wake_req[%u] rose without an asserted line on a sleeping core",
+            at, core);
+      ++wake_requests_;
+      ack_since_rise_[core] = false;
+    }
+    if (!request && before)
+      check(ack_since_rise_[core], "cycle %llu: o_wake_req[%u] fell before i_wake_ack was high",
+            at, core);
+
+    // the condition held for the allowed cycles and more
+    check(condition_run_[core] <= power::WAKE_RISE || request,
+          "cycle %llu: o_wake_req[%u] still low %u cycles after its condition", at, core,
+          condition_run_[core]);
+    check(ack_run_[core] <= power::WAKE_FALL || !request,
+          "cycle %llu: o_wake_req[%u] high %u cycles into i_wake_ack", at, core, ack_run_[core]);
+
+    bool condition = sample.line[core] && !sample.awake[core] && !sample.wake_ack[core];
+    condition_run_[core] = condition ? condition_run_[core] + 1 : 0;
+    ack_run_[core] = sample.wake_ack[core] ? ack_run_[core] + 1 : 0;
+    if (request && sample.wake_ack[core]) ack_since_rise_[core] = true;
+  }
+}
+
+void PowerChecker::check_qchannel(const PowerSample& sample) {
+  const PowerSample& last = history_.back();
+  const unsigned long long at = (unsigned long long)sample.cycle;
+  const uint64_t edge = sample.cycle;
+
+  switch (state_) {
+    case QState::Running:
+      check(sample.qacceptn && !sample.qdeny,
+            "cycle %llu: o_qacceptn %d o_qdeny %d with no request", at, sample.qacceptn,
+            sample.qdeny);
+      if (!sample.qreqn) {
+        state_ = QState::Request;
+        request_edge_ = edge;
+        ++requests_;
+      }
+      break;
+
+    case QState::Request:
+      if (!sample.qacceptn) {
+        check(!sample.qdeny, "cycle %llu: o_qacceptn low and o_qdeny high together", at);
+        check(!last.transactions_open, "cycle %llu: quiescence accepted with a transaction open",
+              at);
+        bool wake = false;
+        for (unsigned core = 0; core < num_cores_; ++core)
+          wake |= last.wake_req[core] || last.wake_ack[core];
+        check(!wake, "cycle %llu: quiescence accepted with a wake handshake open", at);
+        // a wired change in the last cycles may be seen only after the acceptance
+        bool quiet = wired_seen_ && sample.cycle - wired_change_ <= power::Q_ANSWER;
+        for (size_t back = 1; back <= 2 && back <= history_.size(); ++back)
+          quiet |= !history_[history_.size() - back].qactive;
+        check(quiet, "cycle %llu: quiescence accepted while o_qactive was high", at);
+        check(!sample.any_ready, "cycle %llu: a ready output high when quiescence is accepted",
+              at);
+        state_ = QState::Quiescent;
+        ++accepted_;
+      } else if (sample.qdeny) {
+        check(!expect_accept, "cycle %llu: quiescence denied in an idle system", at);
+        state_ = QState::Denied;
+        ++denied_;
+      } else {
+        check(!sample.any_ready, "cycle %llu: a ready output high while a request waits", at);
+        check(edge - request_edge_ <= power::Q_ANSWER,
+              "cycle %llu: request sampled in cycle %llu not answered", at,
+              (unsigned long long)request_edge_);
+        if (edge - request_edge_ > power::Q_ANSWER) state_ = QState::Denied;
+      }
+      break;
+
+    case QState::Quiescent:
+      check(!sample.qacceptn && !sample.qdeny,
+            "cycle %llu: o_qacceptn %d o_qdeny %d while quiescent", at, sample.qacceptn,
+            sample.qdeny);
+      check(!sample.any_ready, "cycle %llu: a ready output high while quiescent", at);
+      if (sample.qreqn) {
+        state_ = QState::Exit;
+        exit_edge_ = edge;
+      }
+      break;
+
+    case QState::Exit:
+      if (sample.qacceptn) {
+        state_ = QState::Running;
+        break;
+      }
+      check(!sample.any_ready, "cycle %llu: a ready output high before o_qacceptn rose", at);
+      check(edge - exit_edge_ <= power::Q_EXIT,
+            "cycle %llu: o_qacceptn still low after i_qreqn rose in cycle %llu", at,
+            (unsigned long long)exit_edge_);
+      if (edge - exit_edge_ > power::Q_EXIT) state_ = QState::Running;
+      break;
+
+    case QState::Denied:
+      check(sample.qdeny && sample.qacceptn,
+            "cycle %llu: o_qdeny %d o_qacceptn %d before i_qreqn rose", at, sample.qdeny,
+            sample.qacceptn);
+      if (sample.qreqn) {
+        state_ = QState::DenyEnd;
+        deny_end_edge_ = edge;
+      }
+      break;
+
+    case QState::DenyEnd:
+      if (!sample.qdeny) {
+        state_ = QState::Running;
+        if (!sample.qreqn) {
+          state_ = QState::Request;
+          request_edge_ = edge;
+          ++requests_;
+        }
+        break;
+      }
+      check(edge - deny_end_edge_ <= power::Q_DENY_FALL,
+            "cycle %llu: o_qdeny still high after i_qreqn rose in cycle %llu", at,
+            (unsigned long long)deny_end_edge_);
+      if (edge - deny_end_edge_ > power::Q_DENY_FALL) state_ = QState::Running;
+      break;
+  }
+}
+
+}  // namespace bc

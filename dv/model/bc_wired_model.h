@@ -1,0 +1,150 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <vector>
+
+#include "bc_model.h"
+
+namespace bc {
+
+namespace wired {
+constexpr uint32_t DROP_COUNT = 0x03C;
+constexpr uint32_t CORE_SET_BASE = 0x3000;
+constexpr uint32_t ROUTE_BASE = 0x4000;
+constexpr uint32_t WINDOW_BYTES = 0x1000;
+constexpr unsigned CORE_SET_WORDS = 4;
+
+constexpr uint32_t ENABLE = 1u << 0;
+constexpr uint32_t LEVEL = 1u << 1;
+constexpr uint32_t INVERT = 1u << 2;
+constexpr uint32_t STEER = 1u << 3;
+constexpr unsigned IDENTITY_LSB = 4;
+constexpr unsigned FILE_LSB = 16;
+constexpr unsigned SET_LSB = 16;
+constexpr unsigned SLOT_LSB = 20;
+
+// bounds of the interface specification, in cycles
+constexpr unsigned EDGE_SPACING = 8;
+constexpr unsigned ENABLE_WINDOW = 4;
+constexpr unsigned QUEUE_BOUND = 12;
+constexpr unsigned FIXED_LINE_BOUND = 28;
+constexpr unsigned STEERED_LINE_BOUND = 32;
+constexpr unsigned STEER_INPUT_WINDOW = 4;
+constexpr unsigned FALL_BEFORE_COMPLETE = 8;
+}  // namespace wired
+
+struct Route {
+  bool enable = false;
+  bool level = false;
+  bool invert = false;
+  bool steer = false;
+  unsigned identity = 0;
+  unsigned file = 0;
+  unsigned core_set = 0;
+  unsigned slot = 0;
+
+  static Route decode(uint32_t value);
+  uint32_t encode() const;
+
+  static uint32_t fixed(unsigned file, unsigned identity, bool level = false, bool invert = false);
+  static uint32_t steered(unsigned core_set, unsigned slot, unsigned identity, bool level = false,
+                          bool invert = false);
+};
+
+// a message as the reference model resolves it when it is raised
+struct WiredMessage {
+  unsigned source = 0;
+  unsigned identity = 0;
+  bool steered = false;
+  unsigned core_set = 0;
+  unsigned core = 0;
+  unsigned slot = 0;
+  unsigned file = 0;
+  bool dropped = false;
+  uint64_t cycle = 0;
+};
+
+// the pick of a steered message is made when it is raised, from the steering
+// inputs as they stand then, so a test that checks a pick keeps them steady
+class WiredModel {
+ public:
+  explicit WiredModel(const Geometry& geometry = Geometry::full());
+
+  // a reset of the block, which leaves the device inputs as they are
+  void reset();
+  const Geometry& geometry() const { return geometry_; }
+
+  // cycle stamped on messages raised by a configuration write
+  uint64_t now = 0;
+
+  // landed messages set their pending bit in this model's files
+  void attach(Model* core) { core_ = core; }
+
+  // steering inputs, all cores awake and none waking when unset
+  std::function<bool(unsigned core)> awake;
+  std::function<bool(unsigned core)> waking;
+  std::function<unsigned(unsigned slot)> slot_file;
+
+  // configuration port, the wired part of its map
+  static bool owns(uint32_t addr);
+  uint32_t apb_read(uint32_t addr, bool& slverr) const;
+  bool apb_write(uint32_t addr, uint32_t data);
+  bool route_write(unsigned source, uint32_t value);
+  uint32_t route_read(unsigned source) const;
+  bool core_set_write(unsigned set, unsigned word, uint32_t value);
+  uint32_t core_set_read(unsigned set, unsigned word) const;
+  bool member(unsigned set, unsigned core) const;
+  unsigned pointer(unsigned set) const { return pointer_.at(set); }
+  uint32_t drop_count() const { return drop_count_; }
+  const Route& route(unsigned source) const { return routes_.at(source); }
+
+  // sources: the input as sampled at a clock edge, and a pulse that came and went
+  void input(unsigned source, bool value, uint64_t cycle = 0);
+  void pulse(unsigned source, uint64_t cycle = 0);
+  bool input_of(unsigned source) const { return inputs_.at(source); }
+  bool trigger(unsigned source) const;
+  bool outstanding(unsigned source) const { return sources_.at(source).outstanding; }
+  // the level source whose outstanding message a COMPLETE of this claim result would end
+  int outstanding_source(uint32_t claim_result) const;
+
+  // a COMPLETE write of the register port; returns how many messages it ended
+  unsigned complete(uint32_t data, uint64_t cycle = 0);
+
+  // messages raised and not yet taken by the test, oldest first
+  std::deque<WiredMessage> raised;
+  std::vector<WiredMessage> take();
+
+  // a raised message that reached its bank: sets its identity in the attached model
+  void land(const WiredMessage& message);
+
+  // steering pick without side effects, or -1 for an empty set
+  int preview_pick(unsigned set) const;
+
+ private:
+  struct Source {
+    bool outstanding = false;
+    bool dropped = false;
+    unsigned file = 0;
+    unsigned identity = 0;
+  };
+
+  void raise(unsigned source, uint64_t cycle);
+  int pick(unsigned set);
+  bool is_awake(unsigned core) const { return awake ? awake(core) : true; }
+  bool is_waking(unsigned core) const { return waking ? waking(core) : false; }
+  unsigned file_in(unsigned slot) const { return slot_file ? slot_file(slot) : slot; }
+  bool valid_route(const Route& route) const;
+
+  Geometry geometry_;
+  Model* core_ = nullptr;
+  std::vector<Route> routes_;
+  std::vector<Source> sources_;
+  std::vector<bool> inputs_;
+  std::vector<std::vector<bool>> members_;
+  std::vector<unsigned> pointer_;
+  uint32_t drop_count_ = 0;
+};
+
+}  // namespace bc

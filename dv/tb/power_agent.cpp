@@ -1,0 +1,176 @@
+#include "power_agent.h"
+
+#include <algorithm>
+
+namespace bc {
+
+WakeController::WakeController(Bench &bench, unsigned cores) : bench_(bench), cores_(cores) {
+  held_until_.assign(cores_, 0);
+  late_at_.assign(cores_, 0);
+  requested_at_.assign(cores_, 0);
+  ack_.assign(cores_, false);
+  reset();
+}
+
+void WakeController::reset() {
+  for (unsigned core = 0; core < cores_; ++core) {
+    if (!late_ack_after_reset || requested_at_[core] == 0 || ack_[core]) continue;
+    late_at_[core] = std::max(bench_.cycle + 2, requested_at_[core] + wake_latency);
+    held_until_[core] = late_at_[core] + 6;
+  }
+  awake_.assign(cores_, true);
+  ack_.assign(cores_, false);
+  requested_at_.assign(cores_, 0);
+  release_at_.assign(cores_, 0);
+  wakes.assign(cores_, 0);
+  for (unsigned core = 0; core < cores_; ++core)
+    ack_[core] = held_until_[core] > bench_.cycle && late_at_[core] == 0;
+  pins();
+}
+
+bool WakeController::requesting(unsigned core) const {
+  return (bench_.top->o_wake_req[core / 32] >> (core % 32)) & 1;
+}
+
+void WakeController::sleep(unsigned core) { awake_.at(core) = false; }
+
+void WakeController::wake(unsigned core) { awake_.at(core) = true; }
+
+void WakeController::set_all(bool awake) {
+  awake_.assign(cores_, awake);
+  pins();
+}
+
+void WakeController::hold_ack(unsigned core, uint64_t until) {
+  held_until_.at(core) = until;
+  late_at_.at(core) = 0;
+  ack_.at(core) = true;
+}
+
+void WakeController::pins() {
+  auto *top = bench_.top;
+  for (unsigned core = 0; core < cores_; ++core) {
+    uint32_t mask = 1u << (core % 32);
+    if (ack_[core])
+      top->i_wake_ack[core / 32] |= mask;
+    else
+      top->i_wake_ack[core / 32] &= ~mask;
+    if (awake_[core])
+      top->i_core_awake[core / 32] |= mask;
+    else
+      top->i_core_awake[core / 32] &= ~mask;
+  }
+}
+
+void WakeController::drive(uint64_t cycle) {
+  for (unsigned core = 0; core < cores_; ++core) {
+    bool request = requesting(core);
+
+    // an acknowledge left over from before a reset
+    if (held_until_[core] != 0) {
+      if (cycle < held_until_[core]) {
+        if (late_at_[core] != 0 && cycle >= late_at_[core]) ack_[core] = true;
+        continue;
+      }
+      held_until_[core] = 0;
+      late_at_[core] = 0;
+      ack_[core] = false;
+    }
+
+    if (request && !ack_[core]) {
+      if (requested_at_[core] == 0) requested_at_[core] = cycle;
+      if (cycle >= requested_at_[core] + wake_latency) {
+        ack_[core] = true;
+        awake_[core] = true;
+        ++wakes[core];
+        ++acknowledged;
+      }
+    }
+    if (!request && ack_[core]) {
+      if (release_at_[core] == 0) release_at_[core] = cycle + release_latency;
+      if (cycle >= release_at_[core]) {
+        ack_[core] = false;
+        requested_at_[core] = 0;
+        release_at_[core] = 0;
+      }
+    }
+
+    if (sleep_per_mille > 0 && awake_[core] && !request && !ack_[core] &&
+        (!may_sleep || may_sleep(core)) && bench_.rng() % 1000 < sleep_per_mille)
+      awake_[core] = false;
+  }
+  pins();
+}
+
+void QChannelController::reset() {
+  state_ = State::Idle;
+  want_ = false;
+  qreqn_ = true;
+  bench_.clock_stopped = false;
+  bench_.top->i_qreqn = 1;
+}
+
+void QChannelController::drive(uint64_t cycle) {
+  auto *top = bench_.top;
+  switch (state_) {
+    case State::Idle:
+      if (want_) {
+        want_ = false;
+        qreqn_ = false;
+        state_ = State::Request;
+        request_cycle = cycle;
+        ++requests;
+      }
+      break;
+
+    case State::Request:
+      if (!top->o_qacceptn) {
+        ++accepted;
+        accept_cycle = cycle;
+        since_ = cycle;
+        state_ = State::Quiescent;
+        if (stop_clock) bench_.clock_stopped = true;
+      } else if (top->o_qdeny) {
+        ++denied;
+        deny_cycle = cycle;
+        since_ = cycle;
+        state_ = State::Denied;
+      }
+      break;
+
+    case State::Quiescent: {
+      bool active = top->o_qactive;
+      bool expired = hold_cycles != 0 && cycle - since_ >= hold_cycles;
+      if (bench_.clock_stopped) ++stopped_cycles;
+      if (!active && !expired) break;
+      if (active) ++restarts_by_qactive;
+      if (bench_.clock_stopped) {
+        bench_.clock_stopped = false;
+        state_ = State::Restart;
+      } else {
+        qreqn_ = true;
+        exit_cycle = cycle;
+        state_ = State::Exit;
+      }
+      break;
+    }
+
+    case State::Restart:
+      qreqn_ = true;
+      exit_cycle = cycle;
+      state_ = State::Exit;
+      break;
+
+    case State::Exit:
+      if (top->o_qacceptn) state_ = State::Idle;
+      break;
+
+    case State::Denied:
+      if (cycle - since_ >= deny_hold) qreqn_ = true;
+      if (qreqn_ && !top->o_qdeny) state_ = State::Idle;
+      break;
+  }
+  top->i_qreqn = qreqn_;
+}
+
+}  // namespace bc

@@ -1,0 +1,160 @@
+#include "wired_agent.h"
+
+namespace bc {
+
+WiredAgent::WiredAgent(Bench &bench, WiredModel &model)
+    : bench_(bench),
+      model_(model),
+      level_(model.geometry().num_wired, false),
+      last_rise_(model.geometry().num_wired, 0) {}
+
+// the devices keep their inputs through a reset of the block
+void WiredAgent::reset() {}
+
+void WiredAgent::set(unsigned source, bool value) { next_[source] = value; }
+
+void WiredAgent::pulse(unsigned source, unsigned width) {
+  next_[source] = true;
+  falls_.emplace(bench_.cycle + width, source);
+}
+
+void WiredAgent::apply(unsigned source, bool value) {
+  uint32_t mask = 1u << (source % 32);
+  if (value)
+    bench_.top->i_wired[source / 32] |= mask;
+  else
+    bench_.top->i_wired[source / 32] &= ~mask;
+  if (value == level_[source]) return;
+  level_[source] = value;
+  if (value) {
+    last_rise_[source] = bench_.cycle;
+    ++edges;
+  }
+  model_.input(source, value, bench_.cycle);
+}
+
+void WiredAgent::short_pulse(unsigned source) {
+  uint32_t mask = 1u << (source % 32);
+  bench_.top->i_wired[source / 32] |= mask;
+  bench_.top->eval();
+  bench_.top->i_wired[source / 32] &= ~mask;
+  bench_.top->eval();
+  ++edges;
+  model_.pulse(source, bench_.cycle);
+}
+
+void WiredAgent::drive(uint64_t cycle) {
+  while (!falls_.empty() && falls_.begin()->first <= cycle) {
+    unsigned source = falls_.begin()->second;
+    falls_.erase(falls_.begin());
+    if (!next_.count(source)) next_[source] = false;
+  }
+  for (auto &change : next_) apply(change.first, change.second);
+  next_.clear();
+
+  if (edge_per_mille == 0) return;
+  for (unsigned source : edge_sources) {
+    if (level_[source]) {
+      if (cycle - last_rise_[source] >= 2 && bench_.rng() % 2) apply(source, false);
+      continue;
+    }
+    if (cycle - last_rise_[source] < min_spacing && last_rise_[source] != 0) continue;
+    if (bench_.rng() % 1000 < edge_per_mille) apply(source, true);
+  }
+}
+
+WiredCores::WiredCores(Bench &bench, WiredModel &model, WiredAgent &devices)
+    : bench_(bench), model_(model), devices_(devices) {}
+
+void WiredCores::reset() {
+  credit_ = 0;
+  busy_.clear();
+}
+
+int WiredCores::level_source_of(uint32_t result) const {
+  return model_.outstanding_source(result);
+}
+
+void WiredCores::drive(uint64_t cycle) {
+  if (slots.empty()) return;
+  credit_ += per_mille;
+  if (credit_ < 1000) return;
+  credit_ -= 1000;
+
+  unsigned start = unsigned(bench_.rng() % slots.size());
+  for (unsigned n = 0; n < slots.size(); ++n) {
+    unsigned slot = slots[(start + n) % slots.size()];
+    if (busy_.count(slot) || !bench_.irq(slot)) continue;
+    busy_.insert(slot);
+    ++claims;
+    TxnPtr claim = bench_.rg_read(slot, reg::CLAIM);
+    claim->on_done = [this, slot](AxiTxn &done) {
+      uint32_t result = done.rdata.empty() ? 0 : uint32_t(done.rdata[0]);
+      if (on_claim) on_claim(slot, result, bench_.cycle);
+      int source = (result & 0x3FF) ? level_source_of(result) : -1;
+      if (source < 0 || int(bench_.rng() % 100) >= complete_pct) {
+        busy_.erase(slot);
+        return;
+      }
+
+      // the handler quiets the device well before it completes the message
+      uint64_t not_before = bench_.cycle;
+      if (int(bench_.rng() % 100) >= keep_high_pct) {
+        devices_.set(unsigned(source), false);
+        not_before += wired::FALL_BEFORE_COMPLETE + 4;
+      }
+      TxnPtr complete = bench_.rg_write32(slot, reg::COMPLETE, result, not_before);
+      ++completes;
+      complete->on_done = [this, slot, result](AxiTxn &) {
+        model_.complete(result, bench_.cycle);
+        busy_.erase(slot);
+      };
+    };
+    return;
+  }
+}
+
+bool WiredCfgMonitor::apb(uint64_t cycle, bool write, uint32_t addr, uint32_t wdata,
+                          uint32_t rdata, bool slverr) {
+  if (!WiredModel::owns(addr)) return false;
+  model_.now = cycle;
+  if (write) {
+    ++writes;
+    bool accepted = model_.apb_write(addr, wdata);
+    if (!accepted) ++refused;
+    bench_.check(slverr == !accepted, "cycle %llu: write 0x%08x to 0x%04x answered %s, expected %s",
+                 (unsigned long long)cycle, wdata, addr, slverr ? "PSLVERR" : "OKAY",
+                 accepted ? "OKAY" : "PSLVERR");
+    return true;
+  }
+  ++reads;
+  bool expected_slverr = false;
+  uint32_t expected = model_.apb_read(addr, expected_slverr);
+  bench_.check(rdata == expected && slverr == expected_slverr,
+               "cycle %llu: read of 0x%04x gave 0x%08x%s, expected 0x%08x%s",
+               (unsigned long long)cycle, addr, rdata, slverr ? " PSLVERR" : "", expected,
+               expected_slverr ? " PSLVERR" : "");
+  return true;
+}
+
+void WiredScoring::cycle(uint64_t cycle) {
+  if (!bench_.top->i_rst_n) {
+    open_.clear();
+    model_.raised.clear();
+    return;
+  }
+  while (!model_.raised.empty()) {
+    WiredMessage message = model_.raised.front();
+    model_.raised.pop_front();
+    messages.push_back(message);
+    if (message.dropped) continue;
+    uint64_t uid = bench_.sb.wired_set(message.cycle, message.file, message.identity);
+    open_.push_back({message.cycle + settle_after, message.file, uid});
+  }
+  while (!open_.empty() && open_.front().due <= cycle) {
+    bench_.sb.wired_settled(open_.front().file, open_.front().uid, cycle);
+    open_.pop_front();
+  }
+}
+
+}  // namespace bc

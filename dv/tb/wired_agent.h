@@ -1,0 +1,115 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <set>
+#include <vector>
+
+#include "bc_wired_model.h"
+#include "bench.h"
+
+namespace bc {
+
+// input changes reach the model in the cycle whose closing edge samples them
+class WiredAgent : public Agent {
+ public:
+  WiredAgent(Bench &bench, WiredModel &model);
+  void drive(uint64_t cycle) override;
+  void reset() override;
+
+  // input changes, applied in the next cycle
+  void set(unsigned source, bool value);
+  void pulse(unsigned source, unsigned width);
+
+  // a pulse that comes and goes between two clock edges
+  void short_pulse(unsigned source);
+
+  bool input(unsigned source) const { return level_.at(source); }
+  uint64_t last_rise(unsigned source) const { return last_rise_.at(source); }
+
+  // random edge devices, rising edges at least min_spacing cycles apart
+  std::vector<unsigned> edge_sources;
+  unsigned edge_per_mille = 0;
+  unsigned min_spacing = wired::EDGE_SPACING;
+
+  uint64_t edges = 0;
+
+ private:
+  void apply(unsigned source, bool value);
+
+  Bench &bench_;
+  WiredModel &model_;
+  std::vector<bool> level_;
+  std::vector<uint64_t> last_rise_;
+  std::map<unsigned, bool> next_;
+  std::multimap<uint64_t, unsigned> falls_;
+};
+
+// a claim that returns a level message services its device, then writes COMPLETE
+class WiredCores : public Agent {
+ public:
+  WiredCores(Bench &bench, WiredModel &model, WiredAgent &devices);
+  void drive(uint64_t cycle) override;
+  void reset() override;
+
+  std::vector<unsigned> slots;
+  unsigned per_mille = 200;
+  // percentage of level services that leave the device input high
+  int keep_high_pct = 0;
+  int complete_pct = 100;
+
+  std::function<void(unsigned slot, uint32_t result, uint64_t cycle)> on_claim;
+
+  uint64_t claims = 0;
+  uint64_t completes = 0;
+
+ private:
+  int level_source_of(uint32_t result) const;
+
+  Bench &bench_;
+  WiredModel &model_;
+  WiredAgent &devices_;
+  unsigned credit_ = 0;
+  std::set<unsigned> busy_;
+};
+
+class WiredCfgMonitor : public CfgMonitor {
+ public:
+  WiredCfgMonitor(Bench &bench, WiredModel &model) : bench_(bench), model_(model) {}
+  bool apb(uint64_t cycle, bool write, uint32_t addr, uint32_t wdata, uint32_t rdata,
+           bool slverr) override;
+  void reset() override { model_.reset(); }
+
+  uint64_t reads = 0;
+  uint64_t writes = 0;
+  uint64_t refused = 0;
+
+ private:
+  Bench &bench_;
+  WiredModel &model_;
+};
+
+// a message is taken as ordered settle_after cycles after it was raised, which
+// each test keeps above the longest wait its traffic can cause
+class WiredScoring {
+ public:
+  WiredScoring(Bench &bench, WiredModel &model) : bench_(bench), model_(model) {}
+  void cycle(uint64_t cycle);
+
+  unsigned settle_after = 40;
+  std::deque<WiredMessage> messages;
+
+ private:
+  struct Open {
+    uint64_t due;
+    unsigned file;
+    uint64_t uid;
+  };
+  Bench &bench_;
+  WiredModel &model_;
+  std::deque<Open> open_;
+};
+
+}  // namespace bc
