@@ -1,4 +1,5 @@
 #include "common.h"
+#include "power_agent.h"
 
 namespace bc {
 
@@ -127,49 +128,49 @@ BC_TEST(random_ecc, 2000000) { random_traffic(bench, 30000, true); }
 
 BC_TEST(random_long, 4000000) { random_traffic(bench, 120000, true); }
 
-// ports of units that are not present keep their fixed values under traffic
-BC_TEST(unbuilt_ports, 400000) {
+// wake handshakes and Q-Channel requests under traffic, checked every cycle by the power checker
+BC_TEST(power_traffic, 400000) {
   start(bench, 70);
   enable_slots(bench, {8, 9, 10});
   MeshMaster mesh(bench);
   mesh.enabled = true;
   mesh.rate_pct = 30;
+  mesh.pick_file = [&] { return 8 + unsigned(bench.rng() % 3); };
   CoreClaimer cores(bench);
   cores.enabled = true;
+  cores.per_mille = 50;
   WiredDevices wired(bench);
-  wired.enabled = true;
-  PowerController power(bench);
-  power.sleep_per_mille = 5;
-  bench.agents = {&mesh, &cores, &wired, &power};
+  wired.toggle_per_mille = 1;
+  WakeController wake(bench, NUM_CORES);
+  wake.sleep_per_mille = 5;
+  QChannelController qchannel(bench);
+  qchannel.hold_cycles = 40;
+  bench.agents = {&mesh, &cores, &wired, &wake, &qchannel};
 
-  uint64_t wake_cycles = 0;
-  bench.monitors.push_back([&](uint64_t) {
-    for (unsigned word = 0; word < bench.top->o_wake_req.Words; ++word)
-      if (bench.top->o_wake_req[word]) ++wake_cycles;
-  });
+  // quiet stretches between bursts give the requests a chance to be accepted
   for (int round = 0; round < 40; ++round) {
-    power.q_request = true;
+    mesh.enabled = round % 4 != 3;
+    wired.enabled = round % 3 == 0;
+    qchannel.request();
     bench.step(20 + unsigned(bench.rng() % 60));
-    power.q_request = false;
-    bench.step(unsigned(bench.rng() % 40));
+    if (round % 4 == 3) bench.step(100);
   }
   mesh.enabled = false;
   cores.enabled = false;
   wired.enabled = false;
+  wake.sleep_per_mille = 0;
+  bench.run_until([&] { return !qchannel.busy(); }, 2000, "Q-Channel request not finished");
+  wake.set_all(true);
   bench.drain();
-  power.q_request = true;
-  bench.step(50);
-  power.q_request = false;
-  bench.step(10);
+  bench.step(100);
   bench.agents.clear();
-  bench.monitors.clear();
 
-  bench.check(wake_cycles == 0 && power.wake_requests == 0, "o_wake_req asserted in %llu cycles",
-              (unsigned long long)wake_cycles);
-  bench.check(power.q_accepted == 0 && power.q_denied > 0, "Q-Channel: %llu denied, %llu accepted",
-              (unsigned long long)power.q_denied, (unsigned long long)power.q_accepted);
-  bench.note("%llu wired edges ignored, %llu quiescence requests denied, no wake request",
-             (unsigned long long)wired.edges, (unsigned long long)power.q_denied);
+  bench.check(qchannel.denied > 0, "no request denied under traffic");
+  bench.note("%llu requests (%llu accepted, %llu denied, %llu stopped cycles), %llu wake "
+             "handshakes, %llu wired edges on disabled sources",
+             (unsigned long long)qchannel.requests, (unsigned long long)qchannel.accepted,
+             (unsigned long long)qchannel.denied, (unsigned long long)qchannel.stopped_cycles,
+             (unsigned long long)wake.acknowledged, (unsigned long long)wired.edges);
 }
 
 }  // namespace bc

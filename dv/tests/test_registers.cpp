@@ -192,12 +192,23 @@ BC_TEST(db_errors, 200000) {
 // every configuration register
 BC_TEST(apb_map, 50000) {
   start(bench, 100);
-  std::vector<uint16_t> mapped = {0x000, 0x004, 0x010, 0x014, 0x018, 0x01C, 0x020, 0x024,
-                                  0x030, 0x034, 0x038, 0x040, 0x044, 0x048, 0x04C};
+  std::vector<uint16_t> mapped = {0x000, 0x004, 0x010, 0x014, 0x018, 0x01C, 0x020, 0x024, 0x030,
+                                  0x034, 0x038, 0x03C, 0x040, 0x044, 0x048, 0x04C, 0x050};
+  const std::vector<uint16_t> unmapped = {0x008, 0x00C, 0x028, 0x02C, 0x054, 0x100,
+                                          0x1002, 0x1800, 0x2804, 0x3100, 0x4400, 0x7FFC,
+                                          0xFFFC, 0x002};
   for (uint16_t addr : mapped) bench.apb_read(addr);
-  for (uint16_t addr : {0x008, 0x00C, 0x028, 0x02C, 0x03C, 0x050, 0x100, 0x7FFC, 0xFFFC, 0x002})
+  for (uint16_t addr : unmapped) bench.apb_read(addr);
+  for (uint16_t addr : {0x008, 0x054, 0x1800, 0xFFFC}) bench.apb_write(addr, 0xFFFFFFFF);
+
+  // unit windows at both ends of their index range
+  for (uint16_t addr : {0x1000, 0x17FC}) {
+    bench.apb_write(addr, 0xFFFFFFFF);
     bench.apb_read(addr);
-  for (uint16_t addr : {0x008, 0x050, 0xFFFC}) bench.apb_write(addr, 0xFFFFFFFF);
+    bench.apb_write(addr, 0);
+    bench.apb_read(addr);
+  }
+  for (uint16_t addr : {0x2000, 0x27FC, 0x2800}) bench.apb_read(addr);
 
   // BANK_IDLE 0 is left to perf_idle, which sets it only while every bank runs
   for (uint16_t addr : mapped) {
@@ -214,7 +225,8 @@ BC_TEST(apb_map, 50000) {
   bench.apb_write(0x024, 0);
   bench.apb_write(0x040, 32);
   bench.apb_read(0x040);
-  bench.note("%zu mapped and 10 unmapped configuration addresses", mapped.size());
+  bench.note("%zu mapped, 7 window and %zu unmapped configuration addresses", mapped.size(),
+             unmapped.size());
 }
 
 // random bursts on the four arrays

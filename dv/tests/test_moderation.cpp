@@ -1,0 +1,621 @@
+#include <algorithm>
+#include <string>
+
+#include "bc_model.h"
+#include "common.h"
+
+namespace bc {
+
+namespace {
+
+// the test drives the design and the reference model with the same operations
+struct Moderated {
+  Bench &bench;
+  Model model;
+
+  explicit Moderated(Bench &bench_in) : bench(bench_in) {}
+
+  void moderate(unsigned file, unsigned urgency, unsigned count, unsigned timer) {
+    const uint32_t value = ModerationSettings{urgency, count, timer}.to_register();
+    bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * file), value),
+                "MODERATION[%u] write of 0x%08x refused", file, value);
+    model.apb_write(cfg::MODERATION + 4 * file, value);
+  }
+
+  uint64_t moderate_posted(unsigned file, unsigned urgency, unsigned count, unsigned timer) {
+    const uint32_t value = ModerationSettings{urgency, count, timer}.to_register();
+    ApbPtr txn = bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file), value);
+    bench.wait(txn);
+    bench.check(!txn->slverr, "MODERATION[%u] write refused", file);
+    model.apb_write(cfg::MODERATION + 4 * file, value);
+    return txn->done_cycle;
+  }
+
+  void prescale(uint32_t value) {
+    bench.check(bench.apb_write(uint16_t(cfg::MOD_PRESCALE), value), "MOD_PRESCALE refused");
+    model.apb_write(cfg::MOD_PRESCALE, value);
+  }
+
+  // returns the cycle in which both handshakes of the write have completed
+  uint64_t write(unsigned slot, uint32_t offset, uint64_t value) {
+    const bool wide = offset >= reg::PENDING;
+    TxnPtr txn = wide ? bench.rg_write(slot, offset, {value}, 3)
+                      : bench.rg_write32(slot, offset, uint32_t(value));
+    bench.run_until([&] { return txn->addr_done && txn->data_done; }, 500,
+                    "register write accepted");
+    model.register_write(AddrPhase{slot * PAGE_BYTES + offset, 0, wide ? 3u : 2u, 1},
+                         {WriteBeat{value, wide ? 0xFFu : 0x0Fu}});
+    const uint64_t accepted = std::max(txn->addr_cycle, txn->last_data_cycle);
+    bench.wait(txn);
+    return accepted;
+  }
+
+  uint64_t ring(unsigned file, uint32_t identity) {
+    TxnPtr set = bench.doorbell(file, identity);
+    bench.run_until([&] { return set->addr_done && set->data_done; }, 500, "doorbell accepted");
+    model.set(file, identity);
+    return std::max(set->addr_cycle, set->last_data_cycle);
+  }
+
+  uint32_t claim(unsigned slot) {
+    TxnPtr txn = bench.rg_read(slot, reg::CLAIM);
+    bench.wait(txn);
+    std::vector<uint64_t> expected;
+    model.register_read(AddrPhase{slot * PAGE_BYTES + reg::CLAIM, 0, 2, 1}, expected);
+    const uint32_t value = uint32_t(txn->rdata[0]);
+    bench.check(value == uint32_t(expected[0]), "slot %u: CLAIM 0x%08x, the model expects 0x%08x",
+                slot, value, uint32_t(expected[0]));
+    return value;
+  }
+
+  void empty(unsigned slot) {
+    for (int n = 0; n < 40 && claim(slot) != 0; ++n) {
+    }
+    bench.check(model.top(model.file_in_slot(slot)) == 0, "slot %u not emptied by claims", slot);
+  }
+
+  void prepare(unsigned file, bool enable = true, bool deliver = true) {
+    std::vector<uint64_t> ones(WORDS, enable ? ~0ull : 0ull);
+    TxnPtr txn = bench.rg_write(file, reg::ENABLE, ones, 3);
+    bench.wait(txn);
+    std::vector<WriteBeat> beats(WORDS, WriteBeat{enable ? ~0ull : 0ull, 0xFF});
+    model.register_write(AddrPhase{file * PAGE_BYTES + reg::ENABLE, WORDS - 1, 3, 1}, beats);
+    write(file, reg::DELIVER, deliver ? 1 : 0);
+    bench.drain();
+  }
+
+  // first cycle in which the line is seen high, or 0 within the limit
+  uint64_t rise(unsigned slot, uint64_t limit) {
+    for (uint64_t n = 0; n <= limit; ++n) {
+      if (bench.irq(slot)) return bench.cycle;
+      bench.step();
+    }
+    return 0;
+  }
+
+  uint64_t fall(unsigned slot, uint64_t limit) {
+    for (uint64_t n = 0; n <= limit; ++n) {
+      if (!bench.irq(slot)) return bench.cycle;
+      bench.step();
+    }
+    return 0;
+  }
+
+  bool stays(unsigned slot, bool level, uint64_t cycles) {
+    for (uint64_t n = 0; n < cycles; ++n) {
+      if (bench.irq(slot) != level) return false;
+      bench.step();
+    }
+    return bench.irq(slot) == level;
+  }
+};
+
+unsigned files_in_bank(unsigned bank, unsigned index) {
+  unsigned found = 0;
+  for (unsigned file = 0; file < NUM_FILES; ++file)
+    if (bank_of(file) == bank && found++ == index) return file;
+  return 0;
+}
+
+}  // namespace
+
+// count release, exact in a quiet bank and with merged sets in a backed-up one
+BC_TEST(mod_count, 2000000) {
+  start(bench, 100);
+  tight(bench);
+  Moderated test(bench);
+  unsigned exact = 0;
+
+  // quiet bank
+  for (unsigned count : {1u, 2u, 5u, 15u}) {
+    const unsigned file = 40 + count;
+    test.prepare(file);
+    test.moderate(file, 0, count, 0);
+    for (unsigned n = 1; n < count; ++n) {
+      test.ring(file, 200 + n);
+      bench.drain();
+    }
+    bench.check(!test.model.line(file), "model releases file %u early", file);
+    bench.check(test.stays(file, false, 300), "file %u released after %u of %u sets", file,
+                count - 1, count);
+    const uint64_t accepted = test.ring(file, 700);
+    bench.check(test.model.line(file), "model holds file %u at its count", file);
+    const uint64_t high = test.rise(file, 100);
+    bench.check(high != 0 && high <= accepted + LINE_BOUND_CYCLES,
+                "file %u: COUNT %u reached at cycle %llu, line high at %llu", file, count,
+                (unsigned long long)accepted, (unsigned long long)high);
+    ++exact;
+    test.empty(file);
+    bench.check(test.fall(file, 64) != 0, "file %u line stays high with nothing pending", file);
+  }
+
+  // a burst to one row behind a backlog in the same bank
+  MeshMaster mesh(bench);
+  mesh.rate_pct = 100;
+  mesh.backlog = 8;
+  const unsigned bank = 3;
+  const unsigned target = files_in_bank(bank, 20);
+  std::vector<unsigned> others;
+  for (unsigned n = 0; n < 8; ++n) others.push_back(files_in_bank(bank, 30 + n));
+  mesh.pick_file = [&] { return others[bench.rng() % others.size()]; };
+  bench.agents = {&mesh};
+  test.prepare(target);
+  for (unsigned count : {4u, 9u, 15u}) {
+    for (unsigned size : {count - 1, count}) {
+      test.moderate(target, 0, count, 0);
+      mesh.enabled = true;
+      bench.step(60);
+      std::vector<TxnPtr> burst;
+      for (unsigned n = 0; n < size; ++n) {
+        const uint32_t identity = 128 + unsigned(bench.rng() % 8);
+        burst.push_back(bench.doorbell(target, identity));
+        test.model.set(target, identity);
+      }
+      for (auto &txn : burst) bench.wait(txn);
+      bench.step(40);
+      mesh.enabled = false;
+      bench.drain();
+      const bool released = size >= count;
+      bench.check(test.model.line(target) == released, "model line of file %u after %u of %u sets",
+                  target, size, count);
+      if (released) {
+        bench.check(test.rise(target, 200) != 0,
+                    "file %u held after a merged burst of %u sets with COUNT %u", target, size,
+                    count);
+      } else {
+        bench.check(test.stays(target, false, 300),
+                    "file %u released after a merged burst of %u sets with COUNT %u", target, size,
+                    count);
+        const uint64_t accepted = test.ring(target, 150);
+        const uint64_t high = test.rise(target, 100);
+        bench.check(high != 0 && high <= accepted + LINE_BOUND_CYCLES,
+                    "file %u: set %u of %u at cycle %llu, line high at %llu", target, count,
+                    count, (unsigned long long)accepted, (unsigned long long)high);
+      }
+      ++exact;
+      test.empty(target);
+      bench.check(test.fall(target, 64) != 0, "file %u line stays high after its claims", target);
+    }
+  }
+  bench.agents.clear();
+  bench.drain();
+  bench.note("%u count releases at exactly COUNT sets, 6 of them after merged bursts behind a "
+             "backlog in bank %u",
+             exact, bank);
+}
+
+// timer release against both edges of the bound, at several prescaler settings
+BC_TEST(mod_timer, 3000000) {
+  start(bench, 100);
+  tight(bench);
+  Moderated test(bench);
+  struct Case {
+    uint32_t prescale;
+    unsigned timer;
+  };
+  const Case cases[] = {{0, 1}, {0, 7}, {3, 4}, {9, 3}, {15, 2}, {63, 2}, {1, 40}};
+  uint64_t earliest_margin = UINT64_MAX;
+  uint64_t latest_margin = UINT64_MAX;
+  unsigned rounds = 0;
+
+  for (const Case &each : cases) {
+    test.prescale(each.prescale);
+    for (unsigned round = 0; round < 6; ++round) {
+      const unsigned file = unsigned(bench.rng() % NUM_FILES);
+      test.prepare(file);
+      test.moderate(file, 0, 0, each.timer);
+      bench.step(40 + unsigned(bench.rng() % (2 * (each.prescale + 1))));
+      const uint64_t accepted = test.ring(file, 1 + unsigned(bench.rng() % 1023));
+      bench.check(!test.model.line(file), "model releases a timer file at once");
+      const ReleaseBounds bounds =
+          timer_release_bounds(accepted, each.timer, each.prescale, Geometry::full());
+      const uint64_t high = test.rise(file, bounds.high_by - bench.cycle + 200);
+      bench.check(high > bounds.low_through && high != 0 && high <= bounds.high_by,
+                  "file %u PRESCALE %u TIMER %u: doorbell at %llu, line high at %llu, allowed "
+                  "%llu to %llu",
+                  file, each.prescale, each.timer, (unsigned long long)accepted,
+                  (unsigned long long)high, (unsigned long long)(bounds.low_through + 1),
+                  (unsigned long long)bounds.high_by);
+      if (high != 0) {
+        earliest_margin = std::min(earliest_margin, high - bounds.low_through - 1);
+        latest_margin = std::min(latest_margin, bounds.high_by - std::min(high, bounds.high_by));
+      }
+      ++rounds;
+      test.empty(file);
+      bench.check(test.fall(file, 64) != 0, "file %u line stays high after its claims", file);
+      test.moderate(file, 0, 0, 0);
+    }
+  }
+  test.prescale(0);
+  bench.note("%u timer releases within their bounds, closest %llu cycles after the earliest "
+             "and %llu before the latest allowed cycle",
+             rounds, (unsigned long long)earliest_margin, (unsigned long long)latest_margin);
+}
+
+// a held file made deliverable by something other than a doorbell
+BC_TEST(mod_openers, 2000000) {
+  start(bench, 100);
+  tight(bench);
+  Moderated test(bench);
+  const uint32_t prescale = 7;
+  const unsigned timer = 4;
+  test.prescale(prescale);
+  const char *names[] = {"SET_EN", "THRESHOLD", "DELIVER", "RESTORE", "PENDING"};
+  unsigned checked = 0;
+
+  for (unsigned round = 0; round < 20; ++round) {
+    const unsigned kind = round % 5;
+    const unsigned file = 100 + 3 * round;
+    const uint32_t identity = 256 + 44;
+    test.prepare(file, kind != 0, kind != 2);
+    test.moderate(file, 0, 0, timer);
+
+    // make the identity pending without a deliverable state
+    switch (kind) {
+      case 0:
+      case 2:
+        test.ring(file, identity);
+        break;
+      case 1:
+        test.write(file, reg::THRESHOLD, 10);
+        test.ring(file, identity);
+        break;
+      default:
+        break;
+    }
+    bench.drain();
+    bench.check(test.stays(file, false, 100), "file %u line high before its %s write", file,
+                names[kind]);
+
+    uint64_t accepted = 0;
+    switch (kind) {
+      case 0:
+        accepted = test.write(file, reg::SET_EN, identity);
+        break;
+      case 1:
+        accepted = test.write(file, reg::THRESHOLD, 0);
+        break;
+      case 2:
+        accepted = test.write(file, reg::DELIVER, 1);
+        break;
+      case 3:
+        accepted = test.write(file, reg::RESTORE + 8 * 4, 1ull << 44);
+        break;
+      default:
+        accepted = test.write(file, reg::PENDING + 8 * 4, 1ull << 44);
+        break;
+    }
+    bench.check(test.model.moderation_state(file).window && !test.model.line(file),
+                "model: %s write leaves file %u without a held window", names[kind], file);
+    const ReleaseBounds bounds = timer_release_bounds(accepted, timer, prescale, Geometry::full());
+    const uint64_t high = test.rise(file, bounds.high_by - bench.cycle + 200);
+    bench.check(high > bounds.low_through && high != 0 && high <= bounds.high_by,
+                "file %u: %s write at %llu, line high at %llu, allowed %llu to %llu", file,
+                names[kind], (unsigned long long)accepted, (unsigned long long)high,
+                (unsigned long long)(bounds.low_through + 1), (unsigned long long)bounds.high_by);
+    ++checked;
+    test.empty(file);
+    test.fall(file, 64);
+  }
+
+  // a RESTORE beat counts as a set
+  for (unsigned round = 0; round < 4; ++round) {
+    const unsigned file = 200 + round;
+    test.prepare(file);
+    test.moderate(file, 0, 1, 0);
+    const uint64_t accepted = test.write(file, reg::RESTORE + 8 * round, 1ull << 9);
+    bench.check(test.model.line(file), "model: RESTORE does not reach COUNT 1");
+    const uint64_t high = test.rise(file, 100);
+    bench.check(high != 0 && high <= accepted + LINE_BOUND_CYCLES,
+                "file %u: RESTORE at %llu with COUNT 1, line high at %llu", file,
+                (unsigned long long)accepted, (unsigned long long)high);
+    ++checked;
+  }
+  test.prescale(0);
+  bench.note("%u windows opened without a doorbell (SET_EN, THRESHOLD, DELIVER, RESTORE and "
+             "PENDING writes) released within the timer bound, 4 RESTORE count releases",
+             checked - 4);
+}
+
+// count only, timer only, both limits, and a file that returns to held
+BC_TEST(mod_limits, 3000000) {
+  start(bench, 100);
+  tight(bench);
+  Moderated test(bench);
+  const uint32_t prescale = 15;
+  test.prescale(prescale);
+
+  // count only: no release by time
+  const unsigned count_file = 21;
+  test.prepare(count_file);
+  test.moderate(count_file, 0, 3, 0);
+  test.ring(count_file, 40);
+  test.ring(count_file, 41);
+  bench.check(test.stays(count_file, false, 3000), "count-only file released with 2 of 3 sets");
+  uint64_t accepted = test.ring(count_file, 42);
+  uint64_t high = test.rise(count_file, 100);
+  bench.check(high != 0 && high <= accepted + LINE_BOUND_CYCLES,
+              "count-only file: third set at %llu, line high at %llu", (unsigned long long)accepted,
+              (unsigned long long)high);
+
+  // returns to held and opens a new window
+  test.empty(count_file);
+  bench.check(test.fall(count_file, 64) != 0, "line stays high with the file empty");
+  test.ring(count_file, 43);
+  bench.check(!test.model.line(count_file), "model: new window released at once");
+  bench.check(test.stays(count_file, false, 500), "new window released with one set of three");
+  test.ring(count_file, 44);
+  accepted = test.ring(count_file, 45);
+  high = test.rise(count_file, 100);
+  bench.check(high != 0 && high <= accepted + LINE_BOUND_CYCLES,
+              "new window: third set at %llu, line high at %llu", (unsigned long long)accepted,
+              (unsigned long long)high);
+  test.empty(count_file);
+
+  // timer only: sets do not release it
+  const unsigned timer_file = 22;
+  const unsigned timer = 12;
+  test.prepare(timer_file);
+  test.moderate(timer_file, 0, 0, timer);
+  accepted = test.ring(timer_file, 50);
+  const ReleaseBounds bounds = timer_release_bounds(accepted, timer, prescale, Geometry::full());
+  for (unsigned n = 0; n < 20; ++n) test.ring(timer_file, 51 + n);
+  bench.check(bench.cycle < bounds.low_through, "timer-only sets took too long to send");
+  high = test.rise(timer_file, bounds.high_by - bench.cycle + 200);
+  bench.check(high > bounds.low_through && high != 0 && high <= bounds.high_by,
+              "timer-only file with 21 sets: line high at %llu, allowed %llu to %llu",
+              (unsigned long long)high, (unsigned long long)(bounds.low_through + 1),
+              (unsigned long long)bounds.high_by);
+  test.empty(timer_file);
+
+  // both limits, count first and then timer first
+  const unsigned both_file = 23;
+  test.prepare(both_file);
+  test.moderate(both_file, 0, 3, 200);
+  test.ring(both_file, 60);
+  test.ring(both_file, 61);
+  accepted = test.ring(both_file, 62);
+  high = test.rise(both_file, 100);
+  bench.check(high != 0 && high <= accepted + LINE_BOUND_CYCLES,
+              "both limits, count first: third set at %llu, line high at %llu",
+              (unsigned long long)accepted, (unsigned long long)high);
+  test.empty(both_file);
+  test.fall(both_file, 64);
+  test.moderate(both_file, 0, 15, 5);
+  accepted = test.ring(both_file, 63);
+  const ReleaseBounds both = timer_release_bounds(accepted, 5, prescale, Geometry::full());
+  high = test.rise(both_file, both.high_by - bench.cycle + 200);
+  bench.check(high > both.low_through && high != 0 && high <= both.high_by,
+              "both limits, timer first: line high at %llu, allowed %llu to %llu",
+              (unsigned long long)high, (unsigned long long)(both.low_through + 1),
+              (unsigned long long)both.high_by);
+  test.empty(both_file);
+  test.prescale(0);
+  bench.note("count-only file held 3,000 cycles with 2 of 3 sets, a second window after the "
+             "file returned to held, timer-only file held through 21 sets, both limits");
+}
+
+// identities below the urgency mark bypass a held file
+BC_TEST(mod_urgency, 1000000) {
+  start(bench, 100);
+  tight(bench);
+  Moderated test(bench);
+  const unsigned file = 77;
+  test.prepare(file);
+  test.moderate(file, 100, 15, 0);
+
+  test.ring(file, 500);
+  bench.check(test.stays(file, false, 200), "non-urgent identity released a held file");
+  uint64_t accepted = test.ring(file, 50);
+  uint64_t high = test.rise(file, 100);
+  bench.check(test.model.line(file) && high != 0 && high <= accepted + LINE_BOUND_CYCLES,
+              "urgent identity 50 at %llu, line high at %llu", (unsigned long long)accepted,
+              (unsigned long long)high);
+
+  // the claim leaves identity 500, which is held back again
+  TxnPtr claim = bench.rg_read(file, reg::CLAIM);
+  bench.wait(claim);
+  std::vector<uint64_t> expected;
+  test.model.register_read(AddrPhase{file * PAGE_BYTES, 0, 2, 1}, expected);
+  bench.check(claim->rdata[0] == expected[0], "CLAIM 0x%08llx, expected 0x%08llx",
+              (unsigned long long)claim->rdata[0], (unsigned long long)expected[0]);
+  uint64_t low = test.fall(file, 100);
+  bench.check(!test.model.line(file) && low != 0 && low <= claim->addr_cycle + LINE_BOUND_CYCLES,
+              "line after the urgent identity was claimed: claim at %llu, low at %llu",
+              (unsigned long long)claim->addr_cycle, (unsigned long long)low);
+
+  // URGENCY written above and below the held best
+  const uint64_t raised = test.moderate_posted(file, 501, 15, 0);
+  high = test.rise(file, 100);
+  bench.check(test.model.line(file) && high != 0 && high <= raised + LINE_BOUND_CYCLES,
+              "URGENCY 501 written at %llu, line high at %llu", (unsigned long long)raised,
+              (unsigned long long)high);
+  const uint64_t lowered = test.moderate_posted(file, 500, 15, 0);
+  low = test.fall(file, 100);
+  bench.check(!test.model.line(file) && low != 0 && low <= lowered + LINE_BOUND_CYCLES,
+              "URGENCY 500 written at %llu, line low at %llu", (unsigned long long)lowered,
+              (unsigned long long)low);
+
+  // urgent identities on many files, each within the unmoderated bound
+  unsigned worst = 0;
+  for (unsigned round = 0; round < 32; ++round) {
+    const unsigned other = unsigned(bench.rng() % NUM_FILES);
+    if (other == file) continue;
+    test.prepare(other);
+    test.moderate(other, 1023, 15, 4095);
+    bench.step(40);
+    accepted = test.ring(other, 1 + unsigned(bench.rng() % 1022));
+    high = test.rise(other, 100);
+    bench.check(high != 0, "urgent identity on file %u never asserted its line", other);
+    if (high != 0) worst = std::max(worst, unsigned(high - accepted));
+    test.empty(other);
+    test.fall(other, 64);
+    test.moderate(other, 0, 0, 0);
+  }
+  bench.measure("worst urgent doorbell-to-line cycles", worst, LINE_BOUND_CYCLES, true);
+}
+
+// MODERATION and MOD_PRESCALE written while a window is open
+BC_TEST(mod_apb_write, 2000000) {
+  start(bench, 100);
+  tight(bench);
+  Moderated test(bench);
+
+  // a lower count limit releases at once
+  const unsigned file = 300;
+  test.prepare(file);
+  test.moderate(file, 0, 4, 0);
+  test.ring(file, 9);
+  test.ring(file, 10);
+  bench.check(test.stays(file, false, 200), "two of four sets released the file");
+  uint64_t written = test.moderate_posted(file, 0, 2, 0);
+  uint64_t high = test.rise(file, 100);
+  bench.check(test.model.line(file) && high != 0 && high <= written + LINE_BOUND_CYCLES,
+              "COUNT 2 written at %llu over a count of 2, line high at %llu",
+              (unsigned long long)written, (unsigned long long)high);
+
+  // a released file stays released under stricter limits
+  test.moderate(file, 0, 15, 4095);
+  bench.check(test.model.line(file) && test.stays(file, true, 500),
+              "stricter limits held back a released file");
+  test.empty(file);
+  test.fall(file, 64);
+
+  // a lower timer limit compares the ticks so far
+  test.prescale(0);
+  test.moderate(file, 0, 0, 4095);
+  test.ring(file, 11);
+  bench.check(test.stays(file, false, 400), "file released before 4,095 ticks");
+  written = test.moderate_posted(file, 0, 0, 100);
+  high = test.rise(file, 200);
+  const uint64_t limit = written + LINE_BOUND_CYCLES + Geometry::full().files_per_bank();
+  bench.check(high != 0 && high <= limit,
+              "TIMER 100 written at %llu after 400 ticks, line high at %llu, allowed to %llu",
+              (unsigned long long)written, (unsigned long long)high, (unsigned long long)limit);
+  test.empty(file);
+  test.fall(file, 64);
+
+  // both limits written to 0 release a held file
+  test.moderate(file, 0, 15, 0);
+  test.ring(file, 12);
+  bench.check(test.stays(file, false, 200), "one of fifteen sets released the file");
+  written = test.moderate_posted(file, 0, 0, 0);
+  high = test.rise(file, 100);
+  bench.check(high != 0 && high <= written + LINE_BOUND_CYCLES,
+              "limits written to 0 at %llu, line high at %llu", (unsigned long long)written,
+              (unsigned long long)high);
+  test.empty(file);
+  test.fall(file, 64);
+
+  // a new prescaler value applies from the next tick
+  const uint32_t slow = 1000;
+  test.prescale(slow);
+  test.moderate(file, 0, 0, 2);
+  test.ring(file, 13);
+  ApbPtr fast = bench.apb_post(true, uint16_t(cfg::MOD_PRESCALE), 0);
+  bench.wait(fast);
+  test.model.apb_write(cfg::MOD_PRESCALE, 0);
+  high = test.rise(file, 2 * slow);
+  const uint64_t bound = fast->done_cycle + (slow + 1) + 2 + LINE_BOUND_CYCLES +
+                         Geometry::full().files_per_bank();
+  bench.check(high != 0 && high <= bound,
+              "PRESCALE 0 written at %llu over %u, line high at %llu, allowed to %llu",
+              (unsigned long long)fast->done_cycle, slow, (unsigned long long)high,
+              (unsigned long long)bound);
+  test.empty(file);
+
+  // read back
+  bool slverr = false;
+  const uint32_t value = bench.apb_read(uint16_t(cfg::MODERATION + 4 * file), &slverr);
+  bench.check(!slverr && value == test.model.moderation(file).to_register(),
+              "MODERATION[%u] read 0x%08x, expected 0x%08x", file, value,
+              test.model.moderation(file).to_register());
+  bench.check(bench.apb_read(uint16_t(cfg::MOD_PRESCALE)) == 0, "MOD_PRESCALE read back");
+  bench.note("lower COUNT, lower TIMER, both limits 0, stricter limits and a lower prescaler "
+             "written during open windows, APB wait states up to %u",
+             bench.apb.max_waits_seen);
+}
+
+// random settings under doorbells and claims, every value from the scoreboard
+BC_TEST(mod_random, 3000000) {
+  start(bench, 70);
+  const unsigned count = 24;
+  std::vector<unsigned> files;
+  while (files.size() < count) {
+    const unsigned file = unsigned(bench.rng() % NUM_FILES);
+    if (std::find(files.begin(), files.end(), file) == files.end()) files.push_back(file);
+  }
+  enable_slots(bench, files);
+  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 3);
+  auto random_settings = [&](unsigned file) {
+    const unsigned urgency = bench.rng() % 3 == 0 ? unsigned(bench.rng() % 300) : 0;
+    const unsigned limit = unsigned(bench.rng() % 16);
+    const unsigned timer = bench.rng() % 3 == 0 ? 0 : unsigned(1 + bench.rng() % 40);
+    bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file),
+                   ModerationSettings{urgency, limit, timer}.to_register());
+  };
+  for (unsigned file : files) random_settings(file);
+  bench.drain();
+
+  MeshMaster mesh(bench);
+  mesh.enabled = true;
+  mesh.rate_pct = 30;
+  mesh.pick_file = [&] { return files[bench.rng() % files.size()]; };
+  CoreClaimer cores(bench);
+  cores.enabled = true;
+  cores.per_mille = 60;
+  cores.max_per_slot = 2;
+  cores.slot_filter = [&](unsigned slot) {
+    return std::find(files.begin(), files.end(), slot) != files.end();
+  };
+  bench.agents = {&mesh, &cores};
+
+  unsigned writes = 0;
+  for (unsigned round = 0; round < 60; ++round) {
+    bench.step(300 + unsigned(bench.rng() % 300));
+    random_settings(files[bench.rng() % files.size()]);
+    if (round % 10 == 0) bench.apb_post(true, uint16_t(cfg::MOD_PRESCALE), unsigned(bench.rng() % 8));
+    if (round % 7 == 0)
+      for (unsigned file : files) bench.apb_post(false, uint16_t(cfg::MODERATION + 4 * file));
+    ++writes;
+  }
+  mesh.enabled = false;
+  cores.enabled = false;
+  bench.drain();
+
+  // with moderation off every line must settle on its file's state
+  for (unsigned file : files) bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file), 0);
+  bench.drain();
+  bench.step(400);
+  cores.enabled = true;
+  cores.per_mille = 500;
+  bench.step(4000);
+  cores.enabled = false;
+  bench.drain();
+  bench.step(200);
+  bench.agents.clear();
+  bench.note("%llu doorbells and %llu claims on %u moderated files, %u setting changes",
+             (unsigned long long)mesh.doorbells, (unsigned long long)cores.claims, count, writes);
+}
+
+}  // namespace bc

@@ -1,0 +1,642 @@
+#include <algorithm>
+#include <string>
+
+#include "bc_model.h"
+#include "common.h"
+
+namespace bc {
+
+namespace {
+
+struct SwapEnd {
+  uint64_t last_busy = 0;
+  uint64_t first_idle = 0;
+};
+
+bool guest(unsigned slot) { return slot % FILES_PER_CORE != 0; }
+
+unsigned guest_in_bank(unsigned bank, unsigned skip) {
+  for (unsigned slot = 0; slot < NUM_FILES; ++slot)
+    if (guest(slot) && bank_of(slot) == bank && skip-- == 0) return slot;
+  return 1;
+}
+
+// The register writes and the slot map go to the reference model as well, so
+// that every expected claim, line and register value comes from it.
+struct Swapper {
+  Bench &bench;
+  Model model;
+
+  explicit Swapper(Bench &bench_in) : bench(bench_in) {}
+
+  ApbPtr post(unsigned first, unsigned second) {
+    return bench.apb_post(true, uint16_t(cfg::SWAP), SwapRequest{first, second}.to_register());
+  }
+
+  // the model decides whether the design must accept the write
+  bool settle(const ApbPtr &txn) {
+    bench.wait(txn);
+    const bool accepted = model.apb_write(cfg::SWAP, txn->wdata);
+    const SwapRequest request = SwapRequest::from_register(txn->wdata);
+    bench.check(txn->slverr == !accepted, "SWAP of slots %u and %u at cycle %llu: PSLVERR %d, %s",
+                request.first, request.second, (unsigned long long)txn->done_cycle, txn->slverr,
+                accepted ? "the swap is legal" : "the swap must be refused");
+    return accepted && !txn->slverr;
+  }
+
+  bool swap(unsigned first, unsigned second) { return settle(post(first, second)); }
+
+  SwapEnd wait_end(uint64_t limit = 2000) {
+    SwapEnd end;
+    const uint64_t start = bench.cycle;
+    while (bench.cycle - start < limit) {
+      ApbPtr txn = bench.apb_post(false, uint16_t(cfg::STATUS));
+      bench.wait(txn);
+      if (txn->rdata & cfg::STATUS_SWAP_BUSY) {
+        end.last_busy = txn->done_cycle;
+        continue;
+      }
+      end.first_idle = txn->done_cycle;
+      break;
+    }
+    bench.check(end.first_idle != 0, "STATUS.SWAP_BUSY still 1 after %llu cycles",
+                (unsigned long long)limit);
+    model.swap_end();
+    return end;
+  }
+
+  void prepare(unsigned slot) {
+    const unsigned file = model.file_in_slot(slot);
+    std::vector<uint64_t> ones(WORDS, ~0ull);
+    bench.wait(bench.rg_write(slot, reg::ENABLE, ones, 3));
+    bench.wait(bench.rg_write32(slot, reg::DELIVER, 1));
+    for (unsigned word = 0; word < WORDS; ++word)
+      model.execute(file, FileOp{OpKind::WriteEn, word, ~0ull});
+    model.execute(file, FileOp{OpKind::WriteDeliver, 0, 1});
+  }
+
+  TxnPtr ring(unsigned file, uint32_t identity, uint64_t not_before = 0) {
+    model.set(file, identity);
+    return bench.doorbell(file, identity, not_before);
+  }
+
+  // claims until the file in the slot is empty, each result checked against the model
+  void empty(unsigned slot) {
+    for (int n = 0; n < 64; ++n) {
+      TxnPtr txn = bench.rg_read(slot, reg::CLAIM);
+      bench.wait(txn);
+      std::vector<uint64_t> expected;
+      model.register_read(AddrPhase{slot * PAGE_BYTES, 0, 2, 1}, expected);
+      bench.check(txn->rdata[0] == expected[0], "slot %u: CLAIM 0x%08llx, the model expects 0x%08llx",
+                  slot, (unsigned long long)txn->rdata[0], (unsigned long long)expected[0]);
+      if (expected[0] == 0) return;
+    }
+  }
+
+  void check_map(unsigned slot) {
+    bool slverr = false;
+    const uint32_t value = bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * slot), &slverr);
+    bench.check(!slverr && value == model.file_in_slot(slot),
+                "SLOT_FILE[%u] read %u (PSLVERR %d), expected %u", slot, value, slverr,
+                model.file_in_slot(slot));
+  }
+};
+
+// a register write whose data is held back keeps the swap from draining
+TxnPtr stalled_write(Bench &bench, unsigned slot, uint64_t release) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->write = true;
+  txn->id = uint8_t(bench.rng());
+  txn->addr = slot * PAGE_BYTES + reg::THRESHOLD;
+  txn->size = 2;
+  txn->data = {0};
+  txn->strb = {0x0F};
+  txn->data_not_before = release;
+  bench.rg.submit(txn, bench.cycle);
+  bench.run_until([&] { return txn->addr_done; }, 200, "stalled write address");
+  return txn;
+}
+
+}  // namespace
+
+// every refusal, STATUS.SWAP_BUSY and SWAP read back
+BC_TEST(swap_errors, 1000000) {
+  start(bench, 100);
+  tight(bench);
+  Swapper test(bench);
+  unsigned refused = 0;
+
+  // slots out of range cannot be named at full size, because the fields have 9 bits
+  const unsigned pairs[][2] = {{4, 5}, {5, 8}, {0, 1}, {508, 2}, {7, 7}, {511, 511}};
+  for (auto &pair : pairs) {
+    bench.check(!test.swap(pair[0], pair[1]), "SWAP of %u and %u accepted", pair[0], pair[1]);
+    ++refused;
+  }
+  bool slverr = false;
+  bench.check(bench.apb_read(uint16_t(cfg::SWAP), &slverr) == 0 && !slverr,
+              "SWAP reads non-zero after refused writes");
+
+  // bits outside the slot fields are ignored
+  ApbPtr wide = bench.apb_post(true, uint16_t(cfg::SWAP), 0x7E0B7E05u);
+  bench.check(test.settle(wide), "SWAP with extra bits set refused");
+  test.wait_end();
+  uint32_t value = bench.apb_read(uint16_t(cfg::SWAP), &slverr);
+  bench.check(value == SwapRequest{5, 11}.to_register(), "SWAP read 0x%08x after a swap of 5 and 11",
+              value);
+  test.check_map(5);
+  test.check_map(11);
+
+  // a swap held open by a write whose data is late
+  const uint64_t release = bench.cycle + 300;
+  TxnPtr stalled = stalled_write(bench, 20, release);
+  ApbPtr first = test.post(6, 9);
+  bench.check(test.settle(first), "SWAP of 6 and 9 refused");
+  value = bench.apb_read(uint16_t(cfg::STATUS));
+  bench.check(value == (cfg::STATUS_INIT_DONE | cfg::STATUS_SWAP_BUSY),
+              "STATUS 0x%08x during a swap", value);
+  value = bench.apb_read(uint16_t(cfg::SWAP));
+  bench.check(value == (cfg::SWAP_BUSY | SwapRequest{6, 9}.to_register()), "SWAP 0x%08x during a swap",
+              value);
+  TxnPtr blocked = bench.rg_read(30, reg::TOP);
+  for (auto &pair : {std::array<unsigned, 2>{1, 2}, std::array<unsigned, 2>{6, 9}}) {
+    bench.check(!test.settle(test.post(pair[0], pair[1])), "SWAP of %u and %u accepted while busy",
+                pair[0], pair[1]);
+    ++refused;
+  }
+  value = bench.apb_read(uint16_t(cfg::SWAP));
+  bench.check(value == (cfg::SWAP_BUSY | SwapRequest{6, 9}.to_register()),
+              "SWAP 0x%08x after a refused write", value);
+  bench.check(!blocked->addr_done, "register port accepted an address during the swap");
+  const SwapEnd end = test.wait_end();
+  bench.check(end.first_idle > release, "swap ended at %llu before the stalled data at %llu",
+              (unsigned long long)end.first_idle, (unsigned long long)release);
+  bench.wait(stalled);
+  bench.wait(blocked);
+  bench.check(blocked->addr_cycle > end.last_busy,
+              "register port address at %llu while STATUS.SWAP_BUSY read 1 at %llu",
+              (unsigned long long)blocked->addr_cycle, (unsigned long long)end.last_busy);
+  test.check_map(6);
+  test.check_map(9);
+  for (unsigned slot : {1u, 2u, 3u, 511u}) test.check_map(slot);
+  bench.check(bench.apb_write(uint16_t(cfg::SLOT_FILE + 4 * 6), 0), "SLOT_FILE write refused");
+  test.check_map(6);
+  bench.drain();
+  bench.note("%u refused swaps with PSLVERR, busy for %llu cycles behind late write data, "
+             "APB wait states up to %u",
+             refused, (unsigned long long)(end.first_idle - first->done_cycle),
+             bench.apb.max_waits_seen);
+}
+
+// lines of two files in different banks, with a doorbell raising one of them around the swap
+BC_TEST(swap_lines, 2000000) {
+  start(bench, 100);
+  tight(bench);
+  Swapper test(bench);
+  unsigned rounds = 0;
+  unsigned held = 0;
+
+  for (int offset = -4; offset <= 12; ++offset) {
+    for (unsigned variant = 0; variant < 2; ++variant) {
+      const unsigned bank_a = unsigned(bench.rng() % NUM_BANKS);
+      const unsigned bank_b = (bank_a + 1 + unsigned(bench.rng() % (NUM_BANKS - 1))) % NUM_BANKS;
+      const unsigned slot_a = guest_in_bank(bank_a, unsigned(bench.rng() % 20));
+      const unsigned slot_b = guest_in_bank(bank_b, unsigned(bench.rng() % 20));
+      const unsigned file_a = test.model.file_in_slot(slot_a);
+      const unsigned file_b = test.model.file_in_slot(slot_b);
+      test.prepare(slot_a);
+      test.prepare(slot_b);
+      if (variant == 1) bench.wait(test.ring(file_b, 900));
+      bench.drain();
+      bench.step(30);
+
+      // the doorbell raises the line of file a near the SWAP transfer
+      ApbPtr swap = test.post(slot_a, slot_b);
+      TxnPtr set = test.ring(file_a, 77, bench.cycle + 2 + offset);
+      bench.wait(swap);
+      const bool accepted = !swap->slverr;
+      bench.check(accepted, "SWAP of %u and %u refused", slot_a, slot_b);
+      test.model.apb_write(cfg::SWAP, swap->wdata);
+
+      // both lines keep their levels from the fourth cycle after the transfer
+      const uint64_t frozen = swap->done_cycle + 4;
+      bench.run_until([&] { return bench.cycle >= frozen; }, 10, "freeze");
+      const bool level_a = bench.irq(slot_a);
+      const bool level_b = bench.irq(slot_b);
+      uint64_t changed = 0;
+      auto watch = [&](uint64_t cycle) {
+        if (changed == 0 && (bench.irq(slot_a) != level_a || bench.irq(slot_b) != level_b))
+          changed = cycle;
+      };
+      bench.monitors.push_back(watch);
+      const SwapEnd end = test.wait_end();
+      bench.monitors.pop_back();
+      bench.check(changed == 0 || changed + 1 >= end.last_busy,
+                  "offset %d: a line changed at cycle %llu during the swap (busy at %llu)", offset,
+                  (unsigned long long)changed, (unsigned long long)end.last_busy);
+      if (end.last_busy >= frozen) ++held;
+
+      // then each slot shows its new file
+      bench.wait(set);
+      const uint64_t settled = std::max(end.first_idle, set->resp_cycle) + LINE_BOUND_CYCLES;
+      bench.run_until([&] { return bench.cycle > settled; }, 100, "line settle");
+      for (unsigned slot : {slot_a, slot_b})
+        bench.check(bench.irq(slot) == test.model.line(slot),
+                    "offset %d: o_irq[%u] is %d after the swap, the file in it (%u) expects %d",
+                    offset, slot, bench.irq(slot), test.model.file_in_slot(slot),
+                    test.model.line(slot));
+      test.empty(slot_a);
+      test.empty(slot_b);
+      bench.check(wait_line(bench, slot_a, false, 64) && wait_line(bench, slot_b, false, 64),
+                  "lines of slots %u and %u stay high after their files were emptied", slot_a,
+                  slot_b);
+      ++rounds;
+    }
+  }
+  bench.note("%u swaps of files in different banks with a doorbell at -4 to +12 cycles around "
+             "the transfer, %u of them still busy at the freeze",
+             rounds, held);
+}
+
+// a swap with sets queued in every bank and register operations in flight
+BC_TEST(swap_queued, 2000000) {
+  start(bench, 100);
+  tight(bench);
+  Swapper test(bench);
+  MeshMaster mesh(bench);
+  mesh.rate_pct = 100;
+  mesh.backlog = 16;
+  std::vector<unsigned> slots;
+  for (unsigned bank = 0; bank < NUM_BANKS; ++bank) slots.push_back(guest_in_bank(bank, 3));
+  for (unsigned slot : slots) test.prepare(slot);
+  mesh.pick_file = [&] { return test.model.file_in_slot(slots[bench.rng() % slots.size()]); };
+  mesh.pick_identity = [&](unsigned file) {
+    const uint32_t identity = uint32_t(1 + bench.rng() % 200);
+    test.model.set(file, identity);
+    return identity;
+  };
+  bench.agents = {&mesh};
+
+  unsigned swaps = 0;
+  for (unsigned round = 0; round < 24; ++round) {
+    mesh.enabled = true;
+    bench.step(80);
+    const size_t index = bench.rng() % slots.size();
+    const unsigned first = slots[index];
+    const unsigned second = slots[(index + 1 + bench.rng() % (slots.size() - 1)) % slots.size()];
+
+    // register operations on both slots just ahead of the swap
+    const unsigned file_first = test.model.file_in_slot(first);
+    bench.rg_write32(first, reg::SET_PEND, 300 + round);
+    test.model.set(file_first, 300 + round);
+    TxnPtr top = bench.rg_read(second, reg::TOP);
+    ApbPtr swap = test.post(first, second);
+    bench.check(test.settle(swap), "SWAP of %u and %u refused", first, second);
+    test.wait_end();
+    bench.wait(top);
+    ++swaps;
+    bench.step(40);
+    mesh.enabled = false;
+    bench.drain();
+    bench.step(80);
+    for (unsigned slot : {first, second}) test.check_map(slot);
+  }
+  bench.agents.clear();
+
+  // every set is still pending in the file that moved, claimed through its new slot
+  for (unsigned slot : slots) test.empty(slot);
+  bench.drain();
+  bench.note("%u swaps with the doorbell port backed up into every bank, %llu doorbells",
+             swaps, (unsigned long long)mesh.doorbells);
+}
+
+// claims in flight across a swap, and completions written through the new slot
+BC_TEST(swap_claims, 2000000) {
+  start(bench, 100);
+  tight(bench);
+  Swapper test(bench);
+  unsigned checked = 0;
+  unsigned before = 0;
+  unsigned after = 0;
+
+  for (unsigned round = 0; round < 40; ++round) {
+    const unsigned slot_a = 1 + 4 * unsigned(bench.rng() % NUM_CORES);
+    const unsigned slot_b = 2 + 4 * unsigned(bench.rng() % NUM_CORES);
+    test.prepare(slot_a);
+    test.prepare(slot_b);
+    const unsigned file_a = test.model.file_in_slot(slot_a);
+    const unsigned file_b = test.model.file_in_slot(slot_b);
+    for (unsigned n = 0; n < 6; ++n) {
+      bench.wait(test.ring(file_a, 10 + n));
+      bench.wait(test.ring(file_b, 20 + n));
+    }
+    bench.drain();
+
+    // claims to slot a posted on both sides of the SWAP transfer
+    const uint64_t at = bench.cycle + 2;
+    std::vector<TxnPtr> claims;
+    for (unsigned n = 0; n < 6; ++n)
+      claims.push_back(bench.rg_read(slot_a, reg::CLAIM, 0, 2, BURST_INCR, at + 2 * n));
+    ApbPtr swap = test.post(slot_a, slot_b);
+    bench.wait(swap);
+    bench.check(!swap->slverr, "SWAP of %u and %u refused", slot_a, slot_b);
+    for (auto &claim : claims) bench.wait(claim);
+
+    // the model replays the claims in address order around the swap
+    bool swapped = false;
+    std::vector<uint32_t> results;
+    for (auto &claim : claims) {
+      if (!swapped && claim->addr_cycle > swap->done_cycle) {
+        test.model.apb_write(cfg::SWAP, swap->wdata);
+        swapped = true;
+      }
+      std::vector<uint64_t> expected;
+      test.model.register_read(AddrPhase{slot_a * PAGE_BYTES, 0, 2, 1}, expected);
+      const uint32_t result = uint32_t(claim->rdata[0]);
+      bench.check(result == expected[0],
+                  "CLAIM of slot %u accepted at %llu (SWAP at %llu) returned 0x%08x, expected "
+                  "0x%08x",
+                  slot_a, (unsigned long long)claim->addr_cycle,
+                  (unsigned long long)swap->done_cycle, result, uint32_t(expected[0]));
+      ++(swapped ? after : before);
+      results.push_back(result);
+      ++checked;
+    }
+    if (!swapped) test.model.apb_write(cfg::SWAP, swap->wdata);
+    test.wait_end();
+
+    // the completion names the file, written through the slot that now holds it
+    for (uint32_t result : results) {
+      if ((result & 0x3FF) == 0) continue;
+      const unsigned file = (result >> CLAIM_FILE_LSB) & 0x1FF;
+      TxnPtr complete = bench.rg_write32(test.model.slot_of(file), reg::COMPLETE, result);
+      bench.wait(complete);
+      bench.check(complete->resp == RESP_OKAY, "COMPLETE 0x%08x answered %u", result,
+                  complete->resp);
+    }
+    bench.check(test.model.file_in_slot(slot_b) == file_a && test.model.file_in_slot(slot_a) == file_b,
+                "model map after the swap");
+    test.empty(slot_a);
+    test.empty(slot_b);
+    test.swap(slot_a, slot_b);
+    test.wait_end();
+  }
+  bench.drain();
+  bench.note("%u claims across 40 swaps, %u ordered before and %u after the swap, each "
+             "completion written through the file's new slot",
+             checked, before, after);
+}
+
+// the swap ends within its bound when nothing holds the register port back
+BC_TEST(swap_duration, 2000000) {
+  start(bench, 100);
+  tight(bench);
+  Swapper test(bench);
+  uint64_t worst = 0;
+  uint64_t longest = 0;
+
+  for (unsigned round = 0; round < 64; ++round) {
+    unsigned first = 0;
+    unsigned second = 0;
+    while (!guest(first) || !guest(second) || first == second) {
+      first = unsigned(bench.rng() % NUM_FILES);
+      second = unsigned(bench.rng() % NUM_FILES);
+    }
+
+    // register traffic in flight when the swap is written, array bursts in odd rounds;
+    // no claim or TOP, which may add 10 cycles each behind another operation of their file
+    std::vector<TxnPtr> traffic;
+    for (unsigned n = 0; n < 4; ++n) {
+      const unsigned slot = bench.rng() % 2 ? first : second;
+      const unsigned beats = round % 2 ? 2 + unsigned(bench.rng() % (WORDS - 1)) : 1;
+      if (n % 2)
+        traffic.push_back(beats > 1 ? bench.rg_read(slot, reg::PENDING, uint8_t(beats - 1), 3)
+                                    : bench.rg_read(slot, reg::THRESHOLD));
+      else if (beats > 1)
+        traffic.push_back(
+            bench.rg_write(slot, reg::RESTORE, std::vector<uint64_t>(beats, 0), 3));
+      else
+        traffic.push_back(bench.rg_write32(slot, reg::SET_EN, 1 + unsigned(bench.rng() % 1023)));
+    }
+    ApbPtr swap = test.post(first, second);
+    bench.check(test.settle(swap), "SWAP of %u and %u refused", first, second);
+    const SwapEnd end = test.wait_end();
+    const uint64_t busy = end.last_busy == 0 ? 0 : end.last_busy - swap->done_cycle;
+    uint64_t array_beats = 0;
+    for (auto &txn : traffic)
+      if (txn->addr_done && txn->addr_cycle <= swap->done_cycle && txn->size == 3 && txn->len > 0)
+        array_beats += txn->beats();
+    const uint64_t bound = SWAP_BOUND_CYCLES + 3 * array_beats;
+    bench.check(busy <= bound, "swap of %u and %u busy %llu cycles after its transfer, bound %llu",
+                first, second, (unsigned long long)busy, (unsigned long long)bound);
+    if (array_beats == 0) worst = std::max(worst, busy);
+    longest = std::max(longest, busy);
+    bench.drain();
+    bench.step(unsigned(bench.rng() % 40));
+  }
+  bench.drain();
+  bench.note("longest swap behind array bursts: busy %llu cycles after its transfer",
+             (unsigned long long)longest);
+  bench.measure("latest STATUS.SWAP_BUSY read 1 after the SWAP transfer", double(worst),
+                double(SWAP_BOUND_CYCLES), true);
+}
+
+// moderation settings and an open window move with the file
+BC_TEST(swap_moderation, 2000000) {
+  start(bench, 100);
+  tight(bench);
+  Swapper test(bench);
+  const uint32_t prescale = 3;
+  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), prescale);
+  test.model.apb_write(cfg::MOD_PRESCALE, prescale);
+  unsigned rounds = 0;
+
+  for (unsigned round = 0; round < 16; ++round) {
+    const unsigned bank_a = round % NUM_BANKS;
+    const unsigned slot_a = guest_in_bank(bank_a, 5 + round);
+    const unsigned slot_b = guest_in_bank((bank_a + 3) % NUM_BANKS, 7 + round);
+    const unsigned file_a = test.model.file_in_slot(slot_a);
+    const unsigned file_b = test.model.file_in_slot(slot_b);
+    test.prepare(slot_a);
+    test.prepare(slot_b);
+    const uint32_t count_value = ModerationSettings{0, 3, 0}.to_register();
+    const unsigned timer = 20;
+    const uint32_t timer_value = ModerationSettings{0, 0, timer}.to_register();
+    for (auto &entry : {std::make_pair(file_a, count_value), std::make_pair(file_b, timer_value)}) {
+      bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * entry.first), entry.second),
+                  "MODERATION[%u] write refused", entry.first);
+      test.model.apb_write(cfg::MODERATION + 4 * entry.first, entry.second);
+    }
+
+    // file a held with two of three sets, file b with its timer running
+    bench.wait(test.ring(file_a, 30));
+    bench.wait(test.ring(file_a, 31));
+    TxnPtr opener = test.ring(file_b, 40);
+    bench.wait(opener);
+    const ReleaseBounds bounds =
+        timer_release_bounds(std::max(opener->addr_cycle, opener->last_data_cycle), timer, prescale,
+                             Geometry::full());
+    bench.check(test.swap(slot_a, slot_b), "SWAP of %u and %u refused", slot_a, slot_b);
+    const SwapEnd end = test.wait_end();
+
+    // the timer release shows on the slot that now holds file b
+    const uint64_t latest = std::max(bounds.high_by, end.first_idle + LINE_BOUND_CYCLES);
+    uint64_t high = 0;
+    while (high == 0 && bench.cycle <= latest + 200) {
+      if (bench.irq(slot_a))
+        high = bench.cycle;
+      else
+        bench.step();
+    }
+    bench.check(high > bounds.low_through && high != 0 && high <= latest,
+                "file %u moved to slot %u: line high at %llu, allowed %llu to %llu", file_b, slot_a,
+                (unsigned long long)high, (unsigned long long)(bounds.low_through + 1),
+                (unsigned long long)latest);
+    bench.check(!bench.irq(slot_b), "slot %u high with file %u held at two of three sets", slot_b,
+                file_a);
+
+    // the third set of file a releases it in its new slot
+    TxnPtr third = test.ring(file_a, 32);
+    bench.run_until([&] { return third->addr_done && third->data_done; }, 200, "doorbell");
+    const uint64_t accepted = std::max(third->addr_cycle, third->last_data_cycle);
+    bench.check(test.model.line(slot_b), "model holds file %u after its third set", file_a);
+    bench.check(wait_line(bench, slot_b, true, LINE_BOUND_CYCLES + 1) &&
+                    bench.cycle <= accepted + LINE_BOUND_CYCLES,
+                "file %u in slot %u: third set at %llu, line still low at %llu", file_a, slot_b,
+                (unsigned long long)accepted, (unsigned long long)bench.cycle);
+    bool slverr = false;
+    const uint32_t value = bench.apb_read(uint16_t(cfg::MODERATION + 4 * file_a), &slverr);
+    bench.check(!slverr && value == count_value, "MODERATION[%u] read 0x%08x after the swap",
+                file_a, value);
+
+    test.empty(slot_a);
+    test.empty(slot_b);
+    for (unsigned file : {file_a, file_b}) {
+      bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * file), 0), "MODERATION refused");
+      test.model.apb_write(cfg::MODERATION + 4 * file, 0);
+    }
+    bench.check(test.swap(slot_a, slot_b), "swap back refused");
+    test.wait_end();
+    ++rounds;
+  }
+  bench.drain();
+  bench.note("%u swaps of a count-held file and a running timer, each released in its new slot",
+             rounds);
+}
+
+// a reset in the middle of a swap, and accesses from the first cycle after it
+BC_TEST(swap_reset, 2000000) {
+  start(bench, 100);
+  tight(bench);
+  unsigned resets = 0;
+
+  for (unsigned round = 0; round < 6; ++round) {
+    Swapper test(bench);
+    const unsigned slot_a = 1 + 4 * unsigned(bench.rng() % NUM_CORES);
+    const unsigned slot_b = 3 + 4 * unsigned(bench.rng() % NUM_CORES);
+    test.prepare(slot_a);
+    bench.wait(test.ring(test.model.file_in_slot(slot_a), 33));
+    bench.drain();
+    if (round % 2 == 0) {
+      bench.check(test.swap(slot_a, slot_b), "SWAP refused");
+      test.wait_end();
+    }
+
+    // held open by late write data, then reset
+    stalled_write(bench, slot_b, bench.cycle + 1000);
+    ApbPtr swap = test.post(slot_a, slot_b);
+    bench.check(test.settle(swap), "SWAP refused");
+    bench.step(5 + unsigned(bench.rng() % 20));
+    bench.reset(2 + unsigned(bench.rng() % 6));
+    ++resets;
+
+    // the first accesses see the reset map
+    TxnPtr top = bench.rg_read(slot_a, reg::TOP);
+    TxnPtr set = bench.doorbell(slot_b, 5);
+    bench.wait_init();
+    bench.wait(top);
+    bench.wait(set);
+    bench.check(top->rdata[0] == 0, "TOP of slot %u after reset read 0x%08llx", slot_a,
+                (unsigned long long)top->rdata[0]);
+    bench.check(top->addr_cycle <= bench.init_done_cycle(),
+                "first access accepted at %llu, INIT_DONE read at %llu",
+                (unsigned long long)top->addr_cycle, (unsigned long long)bench.init_done_cycle());
+    bool slverr = false;
+    for (unsigned slot : {slot_a, slot_b}) {
+      const uint32_t value = bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * slot), &slverr);
+      bench.check(value == slot, "SLOT_FILE[%u] read %u after reset", slot, value);
+    }
+    const uint32_t status = bench.apb_read(uint16_t(cfg::STATUS));
+    bench.check(status == cfg::STATUS_INIT_DONE, "STATUS 0x%08x after reset", status);
+    bench.check(bench.apb_read(uint16_t(cfg::SWAP)) == 0, "SWAP not 0 after reset");
+    bench.wait(bench.rg_write32(slot_b, reg::SET_EN, 5));
+    bench.wait(bench.rg_write32(slot_b, reg::DELIVER, 1));
+    const uint32_t claim = claim_now(bench, slot_b);
+    bench.check(claim == claim_value(slot_b, 5), "CLAIM of slot %u after reset 0x%08x, expected 0x%08x",
+                slot_b, claim, claim_value(slot_b, 5));
+    bench.drain();
+  }
+  bench.note("%u resets in mid-swap, each followed by accesses from the first cycle", resets);
+}
+
+// random swaps and moderation under doorbells and claims
+BC_TEST(swap_random, 4000000) {
+  start(bench, 70);
+  std::vector<unsigned> slots;
+  for (unsigned core = 0; core < 8; ++core)
+    for (unsigned slot = 1; slot < FILES_PER_CORE; ++slot) slots.push_back(16 * core + slot);
+  slots.push_back(0);
+  slots.push_back(64);
+  enable_slots(bench, slots);
+  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 1);
+
+  MeshMaster mesh(bench);
+  mesh.enabled = true;
+  mesh.rate_pct = 40;
+  mesh.pick_file = [&] { return slots[bench.rng() % slots.size()]; };
+  CoreClaimer cores(bench);
+  cores.enabled = true;
+  cores.per_mille = 80;
+  cores.max_per_slot = 2;
+  cores.complete_pct = 50;
+  bench.agents = {&mesh, &cores};
+
+  unsigned written = 0;
+  for (unsigned round = 0; round < 80; ++round) {
+    bench.step(150 + unsigned(bench.rng() % 300));
+    const unsigned first = slots[bench.rng() % slots.size()];
+    const unsigned second = slots[bench.rng() % slots.size()];
+    bench.apb_post(true, uint16_t(cfg::SWAP), SwapRequest{first, second}.to_register());
+    if (round % 3 == 0) {
+      const unsigned file = slots[bench.rng() % slots.size()];
+      const unsigned timer = bench.rng() % 2 ? unsigned(1 + bench.rng() % 30) : 0;
+      bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file),
+                     ModerationSettings{unsigned(bench.rng() % 64), unsigned(bench.rng() % 8), timer}
+                         .to_register());
+    }
+    for (unsigned n = 0; n < 4; ++n) {
+      bench.apb_post(false, uint16_t(cfg::STATUS));
+      bench.apb_post(false, uint16_t(cfg::SWAP));
+    }
+    if (round % 5 == 0) bench.apb_post(false, uint16_t(cfg::SLOT_FILE + 4 * first));
+    ++written;
+  }
+  mesh.enabled = false;
+  cores.enabled = false;
+  bench.drain();
+  for (unsigned n = 0; n < 20; ++n) bench.apb_post(false, uint16_t(cfg::STATUS));
+  for (unsigned slot : slots) bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * slot), 0);
+  bench.drain();
+  bench.step(400);
+  cores.enabled = true;
+  cores.per_mille = 500;
+  bench.step(5000);
+  cores.enabled = false;
+  bench.drain();
+  bench.step(200);
+  bench.agents.clear();
+  bench.note("%u swap writes, legal and not, under %llu doorbells and %llu claims on %zu slots",
+             written, (unsigned long long)mesh.doorbells, (unsigned long long)cores.claims,
+             slots.size());
+}
+
+}  // namespace bc

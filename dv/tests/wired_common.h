@@ -1,0 +1,144 @@
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "bc_model.h"
+#include "bc_wired_model.h"
+#include "common.h"
+#include "power_agent.h"
+#include "wired_agent.h"
+
+namespace bc {
+
+// expect is a sequential copy of the file state that directed tests use to
+// name the value they wait for, next to the scoreboard's own check
+struct WiredBench {
+  Bench &bench;
+  Model expect;
+  WiredModel model;
+  WiredAgent devices;
+  WakeController wake;
+  QChannelController qchannel;
+  WiredCfgMonitor cfg;
+  WiredScoring scoring;
+  size_t landed = 0;
+  std::vector<uint64_t> enabled_since;
+
+  explicit WiredBench(Bench &bench_in)
+      : bench(bench_in),
+        devices(bench_in, model),
+        wake(bench_in, NUM_CORES),
+        qchannel(bench_in),
+        cfg(bench_in, model),
+        scoring(bench_in, model) {
+    model.attach(&expect);
+    model.awake = [this](unsigned core) { return wake.awake(core); };
+    model.waking = [this](unsigned core) {
+      return wake.requesting(core) || bench.core_line(core);
+    };
+    model.slot_file = [this](unsigned slot) { return bench.sb.file_in_slot(slot); };
+    bench.sb.set_cfg_monitor(&cfg);
+    enabled_since.assign(NUM_WIRED, UINT64_MAX);
+    bench.monitors.push_back([this](uint64_t cycle) {
+      scoring.cycle(cycle);
+      watch(cycle);
+    });
+  }
+
+  // a source counts for o_qactive once its enabling write has surely taken effect
+  void watch(uint64_t cycle) {
+    bench.wired_watch.assign(NUM_WIRED / 32, 0);
+    for (unsigned source = 0; source < NUM_WIRED; ++source) {
+      if (!model.route(source).enable) {
+        enabled_since[source] = UINT64_MAX;
+        continue;
+      }
+      if (enabled_since[source] == UINT64_MAX) enabled_since[source] = cycle;
+      if (cycle >= enabled_since[source] + wired::ENABLE_WINDOW + 1)
+        bench.wired_watch[source / 32] |= 1u << (source % 32);
+    }
+  }
+
+  ~WiredBench() {
+    bench.sb.set_cfg_monitor(nullptr);
+    bench.wired_watch.clear();
+  }
+
+  void start() {
+    bench.agents = {&devices, &wake, &qchannel};
+    bc::start(bench, 100);
+    tight(bench);
+    expect.reset();
+  }
+
+  // configuration writes; the monitor checks the answer against the model
+  bool route(unsigned source, uint32_t value) {
+    return bench.apb_write(uint16_t(wired::ROUTE_BASE + 4 * source), value);
+  }
+
+  void core_set(unsigned set, const std::vector<unsigned> &cores) {
+    uint32_t words[wired::CORE_SET_WORDS] = {};
+    for (unsigned core : cores) words[core / 32] |= 1u << (core % 32);
+    for (unsigned word = 0; word < wired::CORE_SET_WORDS; ++word)
+      bench.apb_write(uint16_t(wired::CORE_SET_BASE + 16 * set + 4 * word), words[word]);
+  }
+
+  // posted, so callers drain before they rely on it
+  void enable(unsigned slot) {
+    std::vector<uint64_t> ones(WORDS, ~0ull);
+    bench.rg_write(slot, reg::ENABLE, ones, 3);
+    bench.rg_write32(slot, reg::DELIVER, 1);
+    std::vector<WriteBeat> beats(WORDS, WriteBeat{~0ull, 0xFF});
+    expect.register_write(AddrPhase{slot * PAGE_BYTES + reg::ENABLE, WORDS - 1, 3, BURST_INCR},
+                          beats);
+    expect.register_write(AddrPhase{slot * PAGE_BYTES + reg::DELIVER, 0, 2, BURST_INCR},
+                          {WriteBeat{1, 0x0F}});
+  }
+
+  // steps until every message raised so far must have landed, and lands them in expect
+  std::vector<WiredMessage> settle(unsigned cycles = 200) {
+    bench.step(cycles);
+    std::vector<WiredMessage> messages(scoring.messages.begin() + long(landed),
+                                       scoring.messages.end());
+    landed = scoring.messages.size();
+    for (const WiredMessage &message : messages)
+      if (!message.dropped) expect.wired_set(message.file, message.identity);
+    return messages;
+  }
+
+  uint32_t expected_claim(unsigned slot) {
+    std::vector<uint64_t> data;
+    expect.register_read(AddrPhase{slot * PAGE_BYTES + reg::CLAIM, 0, 2, BURST_INCR}, data);
+    return data.empty() ? 0 : uint32_t(data[0]);
+  }
+
+  uint32_t claim(unsigned slot) {
+    uint32_t seen = claim_now(bench, slot);
+    uint32_t expected = expected_claim(slot);
+    bench.check(seen == expected, "cycle %llu: CLAIM of slot %u returned 0x%08x, expected 0x%08x",
+                (unsigned long long)bench.cycle, slot, seen, expected);
+    return seen;
+  }
+
+  // COMPLETE on a slot's page; the model takes it at the response handshake
+  TxnPtr complete(unsigned slot, uint32_t result, bool wait = true) {
+    TxnPtr txn = bench.rg_write32(slot, reg::COMPLETE, result);
+    txn->on_done = [this, result](AxiTxn &done) { model.complete(result, done.resp_cycle); };
+    if (wait) bench.wait(txn);
+    return txn;
+  }
+
+  // claims a slot until it is empty, checking every result
+  std::vector<uint32_t> claim_all(unsigned slot, unsigned limit = NUM_IDS) {
+    std::vector<uint32_t> results;
+    for (unsigned n = 0; n < limit; ++n) {
+      uint32_t result = claim(slot);
+      if ((result & 0x3FF) == 0) break;
+      results.push_back(result);
+    }
+    return results;
+  }
+};
+
+}  // namespace bc
