@@ -30,7 +30,7 @@ Units
    * - ``bc_reg_port``
      - AXI4 slave for the slot pages, decodes every register into bank operations, reserves read-response space before it pushes a read, returns responses in order
    * - ``bc_remap``
-     - slot-to-file and file-to-slot maps
+     - slot map, ``SLOT_FILE`` and ``SWAP`` registers, and the guest file swap sequence
    * - ``bc_bank_router``
      - at most one push per bank per cycle, round robin among the sources that target the bank
    * - ``bc_coalescer``
@@ -47,8 +47,10 @@ Units
      - one flop per slot, driven by line events
    * - ``bc_apb_cfg``
      - configuration registers, error status, injection and counters
+   * - ``bc_steering``
+     - core sets, ``CORE_SET`` registers and the round-robin pick of a core for steered wired messages
    * - ``bc_power``
-     - Q-Channel and wake outputs
+     - per-core wake handshake, Q-Channel and the hold of the ready outputs
    * - ``bc_sram_1rw``, ``bc_clock_gate``, ``bc_sync``
      - wrappers of the SRAM macros, the clock gate cell and the synchronizer
 
@@ -179,25 +181,432 @@ with its best bit and multi flag, and a flag for an outstanding rescan.
 * The best is known when the summary is zero (the best is none) or the cache
   is valid and holds the lowest set summary word.
 * A file whose best is unknown and that has no rescan outstanding asks for a
-  rescan of its lowest set summary word. A priority encoder over the files
-  sends one request at a time to the bank, where it goes ahead of the queue
-  head.
+  rescan of its lowest set summary word. One request at a time is sent to
+  the bank, where it goes ahead of the queue head. The lowest-numbered asking
+  file is chosen, passing over a file whose row update lands in that cycle.
 * When a claim takes the best identity the cache is invalidated at once. If
   the word held only that bit, its summary bit is cleared too and a rescan of
   the next word is requested in the next cycle, without waiting for the
   claim's own update. Two claims to one file then stay within the claim
   budget.
 
+The asking flags are held in a register, and the two lowest asking files and
+their words are found from registers alone. The row update from S3 enters
+the choice only through one compare of its file number with the first of the
+two, which takes the second instead when they match. An update names one
+file, which makes the result equal to a search that leaves the updated file
+out. The write stage then reaches no 64-file search in its cycle.
+
 Delivery
 --------
 
-The delivery slice holds each file's threshold, delivery enable, line level
-and slot. A file's best identity is deliverable when it is known and not
-none, the delivery enable is set, and the threshold is 0 or above the
-identity. While the best is unknown the line keeps its level. A file whose
+The delivery slice holds each file's threshold, delivery enable, moderation
+settings, moderation state, line level and slot. A file's best identity is
+deliverable when it is known and not none, the delivery enable is set, and
+the threshold is 0 or above the identity. The file's level is high when the
+best is deliverable and either below the file's ``URGENCY`` or the file is
+released. While the best is unknown the line keeps its level. A file whose
 level changes is marked. One marked file per cycle is chosen, and in the
 next cycle its line event (slot, level) leaves for the line router. The
 choice and the slot select are split over two stages for timing.
+
+Moderation
+~~~~~~~~~~
+
+Each file is in one of three states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - window
+     - line
+   * - idle
+     - closed, the best is not deliverable
+     - low
+   * - open
+     - open, the file is held
+     - high only for an urgent best
+   * - released
+     - open
+     - follows the best
+
+The state changes in the cycle the selection slice presents a new best,
+which is the cycle after the row update that produced it. The row update is
+delayed by one register so that its set count meets that best. An idle file
+whose best becomes deliverable opens a window, and the sets of the update
+that opened it are the first ones counted. The count saturates at 15. The
+file goes straight to released when its ``COUNT`` and ``TIMER`` are both 0
+or when the opening sets already reach ``COUNT``. An open file is released
+when its count reaches ``COUNT``, when the timer scan finds ``TIMER`` ticks
+since the opening, or when a write sets both limits to 0. A released file
+stays released until its best is known and not deliverable, which returns
+it to idle and clears its count. A file with ``COUNT`` and ``TIMER`` both 0
+counts as released in every state, so the reset state gives unmoderated
+delivery with the latency of the budget table.
+
+The release is registered before the line rule sees it, so a count release
+reaches ``o_irq`` one cycle later than an unmoderated line (12 cycles after
+the doorbell on an idle bank). An urgent best takes the unmoderated path.
+
+``MODERATION`` accesses reach only the slice of the file's bank. The
+request is registered, a write is applied in the next cycle, and the done
+pulse follows one cycle later with the read data. The count limit is
+compared in every cycle, so a lower ``COUNT`` releases an open window at
+once. ``URGENCY`` is compared with the best in every cycle.
+
+Timer scan
+~~~~~~~~~~
+
+Each slice counts moderation ticks in a 13-bit counter. A window stores the
+counter value after its opening cycle as its stamp, so a tick in the opening
+cycle is not counted. The scanner steps through the files of the slice one
+a cycle, so every file is visited once in ``FILES_PER_BANK`` cycles. In the
+visit cycle the file's stamp, ``TIMER``, aged flag and state are selected
+and the elapsed tick count (counter minus stamp) is formed. In the next cycle
+an open window is released when ``TIMER`` is not 0 and the elapsed count has
+reached it or the aged flag is set. A window that closed in between is idle
+when the result arrives and ignores it, and a window that reopened has a new
+stamp. Only the visited file is compared, so the slice has one subtractor
+and one comparator for all its timers.
+
+The counter wraps at 8,192. Bit 12 of the elapsed count sets the aged flag,
+which then stands for any ``TIMER`` until the window closes. The counter
+gains at most one tick a cycle, so between two visits of a window its
+elapsed count grows by at most ``FILES_PER_BANK`` (64). The visit that
+first sees 4,096 or more therefore reads below 4,160 and sets the flag long
+before a wrap could make the count look small. A count-only window that
+stays open for any time keeps its elapsed count exact or aged, and a later
+``TIMER`` write is compared with it correctly. The argument holds for
+``FILES_PER_BANK`` up to 4,096.
+
+From the cycle in which the ``TIMER``-th tick after the opening is counted,
+the scan reaches the file within ``FILES_PER_BANK`` cycles, and ``o_irq``
+follows 6 cycles after that visit. On an idle bank the window opens 7 cycles
+after the doorbell, so ``o_irq`` rises at most ``13 + TIMER * (PRESCALE + 1)
++ FILES_PER_BANK`` cycles after the doorbell, and at least ``15 + (TIMER - 1)
+* (PRESCALE + 1)`` cycles after it.
+
+``o_timer_open`` is high while any file of the slice is open with ``TIMER``
+not 0, and it keeps the block from quiescing. A count-only window does not
+set it.
+
+Freeze for the guest file swap
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A file whose ``i_freeze`` bit is set is left out of the choice of marked
+files. Its marks stay, so level changes made while it is frozen are sent
+after the freeze lifts. ``o_freeze_quiet`` is high when neither stage after
+the choice holds an event of a frozen file. A slot write marks the file, so
+both files of a swap send their level to their new slots even when the level
+did not change. ``o_unsent`` is high while any file is marked or an event is
+in either stage, frozen files included.
+
+The per-file state of a slice is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+   * - ``URGENCY``, ``COUNT``, ``TIMER``
+     - 26
+   * - moderation state
+     - 2
+   * - set count
+     - 4
+   * - tick stamp and aged flag
+     - 14
+   * - threshold, delivery enable, level, mark
+     - 13
+   * - slot
+     - 9
+
+Synthesized alone at the slow corner, a delivery slice has about 21,400
+cells, 4,790 of them registers, against 6,700 cells before moderation. Its
+longest path is the timer scan read (scan index to the elapsed count), and
+the synthesis estimate meets the 2.22 ns period with about 0.6 ns to spare.
+
+Wired sources
+-------------
+
+The gateway (``bc_gateway``) turns the ``NUM_WIRED`` wired inputs into set
+operations. Each source has a route entry, an edge capture cell, two
+synchronizers and a few flops of request state. A two-level round-robin
+arbiter picks at most one waiting source a cycle. The message then reads its
+route entry, passes steering in order with every other message, and becomes a
+one-bit ``SET`` request to the bank router.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - function
+   * - ``bc_gateway``
+     - source state, completion matching, message and request stages
+   * - ``bc_gateway_route``
+     - the ``ROUTE`` table and its configuration window
+   * - ``bc_wired_arbiter``
+     - round robin within 16 groups of 16 sources, then among the groups
+   * - ``bc_edge_catch``
+     - wrapper of the capture cells (``DFFASRHQNx1_ASAP7_75t_R``)
+
+Sources
+~~~~~~~
+
+Every input passes a two-flop ``bc_sync``. The trigger is the input XOR
+``INVERT``, and a level source reads it from the synchronized input.
+
+An edge source catches its edges in a capture cell. The trigger drives the
+clock pin of the cell and its data pin is tied high, so a rising edge sets it
+whatever the width of the pulse and whether ``i_clk`` runs. A cell set by the
+level of the trigger would miss a short low gap inside a long high pulse. The
+cell output passes a two-flop ``bc_sync``. When it shows a held edge and the
+source's request flop is free, the edge is taken into that flop and the cell
+is cleared through its asynchronous reset, which comes straight from a flop
+(``arm_r``). The cell stays cleared until its synchronizer shows it empty, so
+one edge is never taken twice. An edge that arrives while the cell is
+cleared is lost, and one that arrives while the cell still holds an edge
+merges with it. The cell is armed again 6 cycles after the edge it held, or 7
+when the first synchronizer stage resolves late, so two edges at least 8
+cycles apart are both counted. A source holds at most one request and one
+caught edge, and further edges merge until its request is granted. A disabled
+source keeps its cell cleared.
+
+A level source requests while its synchronized trigger is high and it has no
+message on its way (``in_flight_r``) and none outstanding
+(``outstanding_r``). When the message is sent to the bank router, the source
+records the message's file and becomes outstanding. The identity is not stored because any accepted
+``ROUTE`` write ends the outstanding message, so the entry's identity is the
+message's. A message dropped by steering leaves the source outstanding with
+matching off, so only a ``ROUTE`` write ends it. A ``ROUTE`` write while the
+message is on its way marks it ended (``ended_r``), and it then does not
+become outstanding when it is sent.
+
+Each ``COMPLETE`` is compared with all 256 sources in the cycle in which the
+register port reports it, and the result is registered. The matching sources
+drop their outstanding state at the end of the next cycle, and a source that
+is still high requests again in the cycle after that.
+
+Arbiter, route stage and message queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The arbiter picks a source within each group of 16 by round robin from the
+group's last grant, and a group by round robin from the last group granted.
+Only the granted group moves its pointer, so a waiting source is served
+before more than ``NUM_WIRED - 1`` other messages go. The arbiter and its
+requests form one cycle, and the grant clears the source's request flop.
+
+The granted index is registered, and in the next cycle it selects the route
+entry (a 256-way multiplexer, one stage by itself). A message whose entry is
+now disabled is discarded there, and otherwise it enters a four-entry message
+queue that feeds steering. Grants are limited by credits. A count of
+messages in the route stage and the queue must be below 4 for a grant, so the
+queue never overflows and no ready signal reaches back into the arbiter.
+
+Bank request stage
+~~~~~~~~~~~~~~~~~~
+
+A message returning from steering is turned into a bank request in one
+cycle. For a steered message the slot ``core * FILES_PER_CORE + SLOT`` is
+looked up in the remap unit, whose combinational map read is fed from the
+steering output register. The file gives bank and local index by the same
+fold as a doorbell, and the identity gives word and one-hot mask. The
+request, with ``sets`` 1 and ``from_reg`` 0, enters a two-entry queue that
+drives ``o_req_valid``. The ready signal towards steering is that queue's
+registered not-full flag. A steered message whose set has no member is
+dropped there and ``o_drop`` pulses in the next cycle.
+
+Route table
+~~~~~~~~~~~
+
+A window access is registered, and in the next cycle the entry is read,
+checked and answered with ``o_cfg_done``. An accepted write updates the table
+at the end of that cycle and ends the source's outstanding message at the
+same time. The transfer completes in the cycle after. An edge that reaches
+the pin in the 4 cycles before the transfer of a disabling write can reach
+the route stage after the table has changed, and its message is then
+discarded.
+
+Status
+~~~~~~
+
+``o_idle`` takes only synchronized flops. It is high when no source
+requests, no synchronized cell output is high, no enabled edge source is
+waiting for its cell to clear, no level message is on its way, the route
+stage, the message queue and the request queue are empty and no completion
+match is pending.
+
+``o_active`` is high while ``o_idle`` is low, while a pin of an enabled source
+differs from its synchronized value, or while a capture cell holds an edge.
+It is combinational, so it works while the clock is stopped. A level change
+at a pin therefore keeps ``o_active`` high until its message has left the
+gateway, with no gap when the change leaves the synchronizer and raises its
+request in the same cycle, and also when the clock stops while the change is
+still in the synchronizer. Only ``o_active`` sees the pins and the cells, and
+the quiescence decision takes the gateway through ``o_idle``.
+
+Wired latency
+~~~~~~~~~~~~~
+
+With no other wired traffic, an edge source's message moves as follows.
+Cycle 0 is the cycle in which the rising edge reaches the pin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - 0
+     - capture cell set
+   * - 1
+     - first synchronizer stage
+   * - 2
+     - second synchronizer stage, edge taken
+   * - 3
+     - request flop, grant
+   * - 4
+     - route read
+   * - 5
+     - message queue head to steering
+   * - 6
+     - steering input stage
+   * - 7
+     - steering candidate stage
+   * - 8
+     - steering output, remap lookup, bank fold, request queue write
+   * - 9
+     - ``o_req_valid``, pushed into the bank queue at the end of the cycle
+
+A level source requests in cycle 2, one cycle earlier. The message enters
+the bank queue 9 cycles after the first clock edge that samples the edge,
+against the limit of 12. A steered message leaves the steering output for
+the request queue in one cycle, so that the pick and the push into the bank
+queue stay within the 4 cycles that the pick rules allow.
+
+Steering
+--------
+
+Every wired message passes ``bc_steering`` in order, one a cycle, through
+three registers: entry, candidate and output. A message without ``STEER``
+leaves unchanged three cycles after it entered. A steered message leaves with
+``core`` set, or with ``no_member`` set when its core set is empty, and the
+gateway then drops it.
+
+The unit holds the membership of the ``NUM_CORE_SETS`` sets (one
+``NUM_CORES``-bit row each) and a pointer per set, the core it picked last,
+which resets to ``NUM_CORES - 1``. A ``CORE_SET`` access is answered with
+``o_cfg_done`` one cycle after ``i_cfg_valid``. A write updates the row at
+the end of the ``i_cfg_valid`` cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - entry
+     - register the message and the membership row of its set
+   * - candidate
+     - AND the row with ``i_core_awake`` and with the waking vector, keep the first non-empty of awake members, waking members and all members, and register it with its lowest core and a flag for the last case
+   * - pick
+     - read the set's pointer, pick the lowest candidate above the pointer, or the lowest candidate when none is above it, and write the pick back to the pointer as the message moves to the output register
+   * - output
+     - message to the gateway
+
+In the last case (no member awake or waking) the pointer's own core is kept
+when it is a member. Steering therefore sends a burst to a sleeping set to
+one core during the cycles before that core's line rises and it starts to
+count as waking. The waking vector is ``o_wake_req | core_line |
+core_rising``, where the last two come from the line router's flops and their
+next state.
+
+Only the pick stage reads the pointer, and it writes it in the same cycle,
+so back-to-back messages of one set see each other's picks. That loop (a
+16-way pointer read, the mask of cores above the pointer, a 128-bit
+two-level priority encoder and the pointer write) is the longest path of the
+unit. Reading the row at entry and splitting the candidate classes into their
+own stage keeps the membership multiplexer and the awake reduction out of it.
+A dropped message moves no pointer.
+
+The awake and waking state is read in the cycle the message moves into the
+candidate register. With no back-pressure behind steering, the message
+enters its bank queue three cycles later. Under back-pressure it waits with
+the decision already made.
+
+Guest file remap
+----------------
+
+The remap unit (``bc_remap``) holds the slot map, one file number per slot,
+in flops that reset to file ``s`` in slot ``s``. The register port reads it
+in its decode stage and the gateway reads it for steered messages. Each read
+is an AND-OR selection over the decoded slot, with no state between slot and
+file. The other direction of the map is the slot field of each file in its
+delivery slice, so the unit keeps no second copy. Synthesized at the slow
+corner, a read takes about 0.45 ns from slot to file with ideal wires, and
+the register port's decode stage with the read in it meets the 2.22 ns
+period.
+
+A third read of the map serves ``SLOT_FILE`` reads and the two file lookups
+of a swap. The configuration request is registered before the map is read,
+and every window access is answered two cycles after its ``i_cfg_valid``
+pulse.
+
+Swap sequence
+~~~~~~~~~~~~~
+
+The table counts cycles from the ``i_cfg_valid`` pulse of an accepted
+``SWAP`` write (cycle 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - state
+     - action
+   * - 1
+     - idle
+     - the write is checked, both slots are stored and the first file is read
+   * - 2
+     - lookup
+     - ``o_cfg_done`` (with ``o_cfg_error`` for a refused write), the second
+       file is read
+   * - 3
+     - freeze
+     - the freeze bits of both files are loaded (``PREADY`` is high)
+   * - 4 and on
+     - drain
+     - ``o_busy``, ``o_reg_hold`` and both freeze bits are high, and the unit
+       waits for the drain
+   * - D
+     - write first
+     - both map entries are exchanged and the first file's slot field is
+       written
+   * - D + 1
+     - write second
+     - the second file's slot field is written, and busy, hold and freeze
+       fall at the end of the cycle
+
+The drain is complete when ``i_reg_drained`` is high and every slice reports
+``o_freeze_quiet``. Both are sampled from the second drain cycle on and
+registered once, so D is at least 7 and a swap with nothing to drain keeps
+the busy flag for 5 cycles. Once both are true they stay true, because the
+register port takes no new address and frozen files send no event. The slot
+fields are written one per cycle, because two swapped files can share a
+bank and a slice takes one slot write per cycle.
+
+``i_reg_drained`` is the register port's ``o_drained`` with no bank queue
+entry marked ``from_reg``. The port reports ``o_drained`` when its address
+queues are empty and neither engine holds a transaction that still has an
+operation to push. Accepted addresses that have not been decoded count as
+well, because they must still be looked up in the old map. A transaction
+that pushes nothing (an error response or a ``COMPLETE``) does not delay the
+swap. A merge in the coalescer keeps the mark of either entry. An operation
+that has left its queue needs no wait, because it already names its bank
+and local file.
+
+A reset in mid-swap returns the map, the slot fields, the hold and the
+freeze to their reset values in the same cycle, so no swap state survives
+it.
 
 Budgets
 -------
@@ -223,3 +632,119 @@ A bank whose queue and pipeline have been empty, with no rescan waiting, for
 ``BANK_IDLE`` cycles stops its pipeline clock and puts its SRAM into light
 sleep. A push to its queue or a waiting rescan opens the gate, and the
 light-sleep exit takes one cycle.
+
+Wake handshake
+~~~~~~~~~~~~~~
+
+``bc_power`` holds one request flop per core, loaded with
+``~i_wake_ack & (o_wake_req | core_line & ~i_core_awake)``. The request
+rises in the cycle after a line of a sleeping core is first seen with the
+acknowledge low, stays high until the acknowledge is seen, and falls in the
+cycle after. Because the acknowledge masks the whole term, a new request
+waits until the acknowledge of the last one has fallen, also after reset.
+Assertions check each phase, including the power controller's side. After a
+reset the controller may still acknowledge a request that the reset
+withdrew, so that check allows one acknowledge without a request until the
+core's next request.
+
+Q-Channel
+~~~~~~~~~
+
+The Q-Channel runs a five-state machine. Its outputs come from flops loaded
+from the next state, so they do not glitch towards the clock controller.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - ``o_hold``
+     - ``o_qacceptn``
+     - ``o_qdeny``
+     - next
+   * - run
+     - 0
+     - 1
+     - 0
+     - hold when ``i_qreqn`` is sampled low
+   * - hold
+     - 1
+     - 1
+     - 0
+     - decide
+   * - decide
+     - 1
+     - 1
+     - 0
+     - stopped when accepted, denied otherwise
+   * - stopped
+     - 1
+     - 0
+     - 0
+     - run when ``i_qreqn`` is sampled high
+   * - denied
+     - 0
+     - 1
+     - 1
+     - run when ``i_qreqn`` is sampled high
+
+``o_hold`` disables both AXI ports and holds ``o_apb_pready`` low, so no
+transfer is accepted in hold, decide or stopped. A transfer accepted at the
+edge that sampled the request is already counted as busy in hold. In hold
+the quiet state is registered, and in decide the request is accepted when
+that register is set and the block is still quiet. Quiet means the idle term,
+no AXI valid input or ``i_apb_psel``, no asserted line on a sleeping core and
+no wake request or acknowledge. All of these come from flops or from
+synchronous inputs. The wired pins and the capture cells are asynchronous, so
+they reach only ``o_qactive`` and never a flop of the state machine. A wired
+change that arrives during hold or decide is seen through its synchronizer
+after the decision, and ``o_qactive`` then asks for the exit. The answer
+appears in the third cycle after the sampling edge, and the exit takes one
+cycle.
+
+``i_qreqn`` is sampled without a synchronizer, because two synchronizer
+stages would not fit in the 4-cycle answer. The clock controller must drive
+it from ``i_clk``.
+
+Quiescence
+~~~~~~~~~~
+
+The top level gathers the acceptance conditions into two terms.
+``i_idle`` is the AND of every unit's quiet status, all of it held in flops.
+``i_active`` is combinational and feeds only ``o_qactive``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - signals
+   * - bank queues and pipelines empty, no rescan waiting, initialization ended
+     - coalescer ``o_empty``, bank ``o_busy``, selection ``o_busy``
+   * - no AXI transaction open
+     - ``o_busy`` of the doorbell and register ports
+   * - no APB transfer open
+     - ``i_apb_psel``
+   * - no running moderation timer
+     - delivery ``o_timer_open``
+   * - no wired message waiting, no edge held, gateway and steering empty
+     - gateway ``o_idle`` (its ``o_active`` goes to ``i_active``), steering ``o_idle``
+   * - no guest file swap, no line change unsent
+     - remap ``o_busy``, delivery ``o_unsent`` (both also in ``i_active``)
+   * - no wake request or acknowledge
+     - ``o_wake_req`` and ``i_wake_ack`` inside ``bc_power``
+
+``o_qactive`` is the OR of the AXI valid inputs and ``i_apb_psel``,
+``i_active``, any core whose line is asserted while its ``i_core_awake`` is
+low, and the inverse of ``i_idle``. It is combinational, so it works while
+the clock is stopped, and ``i_rst_n`` masks it directly, so it is low from
+the start of a reset and follows its terms again in the first cycle after.
+
+The ``i_idle`` term keeps ``o_qactive`` high for as long as any work is inside
+the block. While quiescent with the clock still running, the gateway can take
+a held edge or a level change, and its message is then covered by the idle
+term until it has reached its line, also if the clock controller stops the
+clock meanwhile. The gateway's terms cover a wired change from the pin
+through both synchronizer stages, so a change keeps ``o_qactive`` high until
+the idle term takes over. The clock controller therefore needs no rule beyond
+restarting the clock and ending the quiescence when ``o_qactive`` is high.
+The wake model checks that no work is hidden from ``o_qactive`` while the
+clock is stopped (see Protocol models, Wake and Q-Channel).

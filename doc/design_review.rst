@@ -6,7 +6,9 @@ in it. They worked concrete cases through the plan step by step: operations
 that meet on one file or row, full queues, memory errors, resets and mode
 changes in mid-operation, and the cycle and access budgets. Only faults that
 could be shown with a failing case were kept. A second review of the revised
-plan added five findings on the units that are built last.
+plan added five findings on the units that are built last. A third review
+took the detailed plan of those units (moderation, the guest file swap, wired
+sources, steering, the wake handshake and the Q-Channel) and added nine.
 
 Each finding below gives the failing case, its severity, the fix as the
 interface specification now states it, and the test that covers it. Test
@@ -50,14 +52,14 @@ Findings of the first review
      - serious
      - A window opens whenever a held file has a deliverable identity and none
        is open. An unknown best during a rescan changes nothing.
-     - still to come with moderation
+     - ``mod_openers``, ``mod_limits``
    * - Two guest slots swap files that sit in different banks. In the swap
        cycle the two banks send line events with old and new slot fields, and
        the last one wins, so a slot can stay high or low.
      - serious
      - The swap freezes the line events of both files, waits until none is in
        flight, swaps the slot fields and then releases them.
-     - still to come with the remap swap
+     - ``swap_lines``, ``swap_queued``
    * - A hypervisor reads pending word 4 as zero, a doorbell for identity 260
        is ordered after the read, and restoring another image overwrites the
        word, so 260 is lost.
@@ -69,10 +71,10 @@ Findings of the first review
        core, the clock stops, and the core then falls asleep. No wake request
        can be raised. An open wake handshake froze the same way.
      - serious
-     - A Q-Channel request is accepted only while ``o_qactive`` is low. The
-       present release denies every request.
-     - ``unbuilt_ports`` for the denial; the rest still to come with wake and
-       the Q-Channel
+     - A Q-Channel request is accepted only while ``o_qactive`` is low, which
+       is high while a core with an asserted line sleeps, so the clock runs
+       again and the core is woken after the exit.
+     - ``q_sleep_after_accept``, ``wake_handshake``, ``power_traffic``
    * - With a small ``BANK_IDLE`` a claim drains the bank pipeline, the bank
        stops its clock, and the rescan started a cycle later waits without a
        clock until unrelated traffic reaches the bank.
@@ -80,7 +82,8 @@ Findings of the first review
      - A waiting rescan counts as bank activity. A bank stops only after it has
        had no operation, queued or in flight, and no rescan waiting, for
        ``BANK_IDLE`` cycles.
-     - ``perf_idle`` (``BANK_IDLE`` 1 with claims that empty their words)
+     - ``perf_idle`` (``BANK_IDLE`` 1 with claims that empty their words),
+       ``idle_bank_min`` (the same with wired messages)
    * - A TOP, an array read or a rescan of a row with a double-bit error
        repairs nothing, so every later read logs the error again.
      - minor
@@ -92,7 +95,7 @@ Findings of the first review
        queue occupancy, which the model cannot predict.
      - minor
      - Each queue entry carries a saturating count of its merged sets.
-     - still to come with moderation
+     - ``mod_count``
    * - Claim 1 empties its word and claim 2, accepted one cycle later, waits for
        the rescan and answers 15 cycles after its address.
      - minor
@@ -112,7 +115,8 @@ Findings of the first review
        quiescence request.
      - minor
      - Only windows with a running timer deny quiescence.
-     - still to come with moderation and the Q-Channel
+     - ``mod_limits`` for the count-only window, ``q_count_window`` for the
+       quiescence request
    * - The plan claimed that host files of neighbouring cores fall in different
        banks, but cores 31 and 32 share bank 2.
      - minor
@@ -147,20 +151,22 @@ Findings of the second review
      - The claim result carries the file number in bits 24:16, and a level
        source stays outstanding until a ``COMPLETE`` write carries the file and
        identity of its message, wherever the file now sits.
-     - still to come with wired sources and the remap swap
+     - ``swap_claims`` for the file number and the completion through the new
+       slot, ``wired_swap_complete`` for the level source
    * - An edge pulse on a wired source arrives while the Q-Channel has stopped
        the clock and is never seen.
      - serious
      - An edge that arrives while the clock is stopped is held until the
        running controller takes it, and ``o_qactive`` is asserted while it is
        held.
-     - still to come with wired sources and the Q-Channel
+     - ``q_stopped_edge``
    * - Quiescence is accepted while a guest file swap is in progress, and the
        line change of the moved file is never sent.
      - serious
      - Quiescence is denied while a swap is in progress or a line change is
        not yet sent, and ``o_qactive`` is asserted during that time.
-     - still to come with the remap swap and the Q-Channel
+     - ``swap_errors`` and ``swap_reset`` for ``STATUS.SWAP_BUSY``,
+       ``q_swap_race`` for the quiescence request
    * - A burst of wired interrupts steered to a sleeping core set wakes a
        different core for each message.
      - minor
@@ -168,7 +174,150 @@ Findings of the second review
        picking it until a core of the set is awake, so a burst wakes one core.
        With no awake core it picks first a core that will be woken anyway,
        then the core it picked before.
-     - still to come with steering and wake
+     - ``steer_burst_wake``, ``steer_round_robin``
+
+Findings of the third review
+----------------------------
+
+Where the fix column reads "to be decided", the designers must still answer,
+and the text after it is the proposed fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - failing case
+     - severity
+     - fix
+     - test
+   * - The block has accepted a quiescence request and the clock still runs.
+       An enabled level source rises just before a clock edge, which loads the
+       first synchronizer stage, so ``o_qactive`` is high for less than a
+       cycle and the clock controller can miss it. The clock stops with the
+       change inside the synchronizer or the message inside the gateway, and
+       ``o_qactive`` covers neither, so the interrupt waits until the clock
+       runs again for another reason. A rise just before the edge that ends
+       hold passes both the registered idle term and the decide check the same
+       way, and that register takes the asynchronous pin compare without a
+       synchronizer.
+     - serious
+     - ``o_qactive`` is also high while the block is not idle by its own
+       flop-based state, and its wired term compares each enabled input with
+       the synchronized value, so a change keeps it high until the message
+       has reached its line, also while the clock is stopped. The hold and
+       decide registers take only synchronized terms. A wired change in the
+       last cycles before the answer may therefore be accepted, and it is
+       then seen through ``o_qactive`` after the acceptance. The
+       specification says so.
+     - ``q_level_race``: a level rise in each cycle from 4 before to 4 after
+       the acceptance, with a controller that samples ``o_qactive`` only at
+       clock edges. The Wake and Q-Channel model has a level source with
+       both synchronizer stages and a controller that can miss a short
+       ``o_qactive`` pulse.
+   * - Eight ``CLAIM`` reads and eight ``CLEAR_PEND`` writes on one slot are
+       accepted, alternating, just before a ``SWAP`` transfer, with no
+       back-pressure. Each claim empties its word, and the clear behind it
+       empties the next word while its rescan is out, so the next claim waits
+       for a second rescan, about 10 cycles a pair. The swap ends about 75
+       cycles after the transfer, against 64. Doorbells to the same bank add
+       their queue wait. The 16 cycles for the lines after the swap also fail
+       when the slice has a backlog of marked files, because timer releases
+       and row updates can mark two files a cycle while one is sent.
+     - minor
+     - The duration bound holds for banks with no other traffic, and the
+       specification adds 3 cycles for each array beat and 10 for each
+       ``CLAIM`` or ``TOP`` that follows another operation of its file, and
+       the queue time of a backlog. The line event choice stays lowest file
+       first, so the 16 cycles for the lines after the swap are not yet
+       qualified for a slice with a backlog of marked files.
+     - ``swap_duration`` checks the bound with no other traffic. The claim
+       pattern above and a marked-file backlog are not tested yet.
+   * - Identities 5 and 6 share word 0 of a held file, only 5 is enabled and
+       ``COUNT`` is 3. Doorbells of 6, 6 and 5 are answered one after the
+       other. In an idle bank the sets of 6 execute while the window is
+       closed, 5 opens it with a count of 1 and the line stays low. In a
+       backed-up bank the three sets merge into one entry, which opens the
+       window with a count of 3 and releases it at once, ahead of the count
+       row's lower bound. The outcome depends on queue occupancy.
+     - minor
+     - The sets merged into the entry that opens a window all count, and the
+       specification says so.
+     - ``mod_count`` checks exact releases in a quiet bank and after merged
+       bursts in a backed-up one. The masked identity of this case is not in
+       a test yet.
+   * - A held file with ``COUNT`` 3 has counted 2 sets. Identity 5, alone in
+       word 0, is deliverable and 900 is pending above the threshold. A
+       ``CLAIM`` takes 5 and a doorbell of 7 follows. If 7 executes before the
+       rescan of word 14 returns, nothing has changed while the best was
+       unknown, so the count reaches 3 and the line rises. If the rescan
+       returns first, the window closes and 7 opens a new one with a count
+       of 1. Rescans of other files of the bank decide which, so the model
+       cannot.
+     - minor
+     - A set that executes after a ``CLAIM`` which leaves nothing
+       deliverable may count in the old window or open a new one. The
+       specification allows both, and so does the scoreboard.
+     - ``mod_random_1``, ``mod_random_2`` with claims that empty words of
+       moderated files
+   * - ``MOD_PRESCALE`` is 1 and a window with ``TIMER`` 1 has just opened.
+       ``MOD_PRESCALE`` is written to 1000 while the prescale count is 0.
+       The new period should start with the next tick, which is due in one
+       cycle, but the prescaler compares its count with the live value, so
+       the next tick comes 1,001 cycles later and the line about 1,000 cycles
+       after its bound.
+     - minor
+     - The prescaler loads ``MOD_PRESCALE`` at each tick and compares its
+       count with that copy. A change in either direction then applies from
+       the next tick, and a lowered value never stalls the count.
+     - ``mod_apb_write`` and ``mod_timer`` change ``MOD_PRESCALE`` between
+       windows. A raise while a window waits for its first tick is not
+       tested yet.
+   * - ``o_wake_req[c]`` is high and the power controller, which takes some
+       cycles to wake the core, has not acknowledged when the block is reset.
+       The request falls in reset and the controller then raises
+       ``i_wake_ack[c]`` with the request low, which the specification
+       forbids, so the controller-side assertion fails in a reset under
+       traffic. The block itself recovers, because it waits for that
+       acknowledge to fall.
+     - minor
+     - After a reset of the block the power controller may still acknowledge
+       a request that the reset withdrew. The specification says so, and the
+       controller-side assertion is off from the reset until that
+       acknowledge has fallen.
+     - ``wake_handshake`` ends with a reset while a request is open and the
+       late acknowledge
+   * - The block is quiescent with ``i_qreqn`` and ``o_qacceptn`` low. With the
+       clock stopped, a pulse on ``i_rst_n`` is never sampled, and
+       ``o_qactive``, masked by the reset, does not ask for the clock, so the
+       block later resumes with its old state. With the clock running, reset
+       raises ``o_qacceptn`` while ``i_qreqn`` is low, a transition the
+       Q-Channel does not have.
+     - minor
+     - The block is reset on its own only with ``i_clk`` running and
+       ``i_qreqn`` high, and otherwise together with the clock controller.
+       The specification states this under Reset and initialization.
+     - none, because it is a rule of use
+   * - Interrupt lines says that every line equals its file's deliverable
+       state once no operation has been accepted for 64 cycles. A held file
+       keeps a deliverable identity with its line low until its count or
+       timer is reached, and a timer release can raise a line long after the
+       last operation. A model written from that sentence flags both.
+     - minor
+     - The rule compares each line with its moderated level (deliverable, and
+       urgent or released), and it applies 64 cycles after the later of the
+       last accepted operation and the latest cycle an open timer window may
+       be released.
+     - ``mod_random_1``, ``mod_random_2``
+   * - The specification lets only an edge caught in the 4 cycles before a
+       disabling ``ROUTE`` write go missing. A message that reads its route
+       entry after the write is discarded, and with other sources waiting the
+       arbiter can hold a request for up to 255 grants, so an edge caught long
+       before the write is lost as well.
+     - minor
+     - The rule also covers an edge or level message that is still waiting
+       for its grant when the write completes, as the 8-cycle edge rule
+       already does for sources with messages waiting.
+     - ``wired_route_traffic`` with other sources active
 
 Checked and held
 ----------------
@@ -180,3 +329,45 @@ draining the register port with claims in flight, single-bit errors under
 forwarding, the doorbell-to-line and claim budgets without a bank conflict,
 and the storm on eight aligned host files. Their timing figures were gate-level
 estimates, not synthesis results.
+
+The third review found no fault in these cases:
+
+* A timer release on an idle bank comes no earlier than ``A + 15 + (T - 1) *
+  (P + 1)`` and no later than ``A + 15 + T * (P + 1) + 64`` with a bank restart.
+* A count release reaches the line 12 cycles after its set and an urgent
+  identity 11, or 14 and 13 with a bank restart, against 16.
+* A count-only window stays open past 8,192 ticks and then gets a ``TIMER``
+  write, and the aged flag keeps the elapsed count right.
+* A timer scan result arrives for a window that has closed, or closed and
+  reopened, since the visit.
+* A frozen file is released by its count or timer during a swap, and the
+  line goes to its new slot after the freeze.
+* Two swapped files sit in one bank or in two, with line events in flight at
+  the freeze and both slot fields naming one slot for a cycle while frozen.
+* A register-port operation enters its bank queue in the cycle the drain is
+  sampled, and it still reaches the file it was decoded for.
+* A reset in mid-swap, and a swap with nothing to drain (busy for 5 cycles).
+* A steered message looks its slot up as a swap exchanges it, and a level
+  source is completed from the old core after the swap.
+* An edge message enters its bank queue 9 cycles after the sampling edge and
+  asserts the line of an idle file within 20, against 12 and 28 (32 steered).
+* The two-level arbiter serves a waiting source within 255 other grants.
+* A capture cell is armed again 6 or 7 cycles after its edge, and quiescence
+  cannot be accepted while a cell is held cleared.
+* An edge taken by the gateway while quiescent with the clock running keeps
+  ``o_qactive`` high for at least two cycles first.
+* A level source is completed and raises again, has its ``ROUTE`` written
+  while its message is on its way, is dropped by an empty core set, or falls
+  8 cycles before its ``COMPLETE``.
+* A burst reaches a sleeping set, an awake member falls asleep before its
+  line rises, a member wakes between two messages, or the pointer's core
+  leaves the set, and each burst wakes at most one core.
+* A wake request rises and falls one cycle after its condition, also with an
+  acknowledge still high after reset or a reset of the power controller alone.
+* A quiescence request is answered in the third cycle after its sampling edge,
+  and it is denied for a transfer, a ``SWAP``, ``ROUTE`` or ``MODERATION``
+  write completed at that edge, and for a line change that appears in decide.
+* A count-only window allows quiescence, a running timer denies it, and exit
+  and denial each end in one cycle.
+* The configuration windows answer within 8 cycles, also with a Q-Channel
+  hold during the access.

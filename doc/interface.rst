@@ -84,7 +84,9 @@ Ports
 
 There is one clock, ``i_clk``, and one synchronous active-low reset,
 ``i_rst_n``. Every input is sampled and every output changes on the rising
-edge of ``i_clk``.
+edge of ``i_clk``, with two exceptions. ``o_qactive`` follows its inputs
+combinationally, and a wired source catches an edge without the clock (see
+Wired sources and Q-Channel).
 
 .. list-table::
    :header-rows: 1
@@ -179,7 +181,14 @@ it stays low, every ready and valid output is low, ``o_irq``,
 ``o_qacceptn`` is high and ``o_apb_pready`` is low. Reset clears every pending
 bit, enable bit, threshold, delivery enable, counter and error record, and
 abandons every transaction in progress: no response is given after reset for
-a transaction accepted before it.
+a transaction accepted before it. Reset also clears the route table, the core
+sets and every outstanding wired message, but not the device inputs.
+
+The block may be reset on its own only while ``i_clk`` runs and ``i_qreqn``
+is high. A reset during quiescence must reset the clock controller with it,
+because a reset pulse is not sampled while the clock is stopped and the
+Q-Channel has no transition from quiescent back to running without a request
+falling.
 
 After ``i_rst_n`` rises the controller writes every SRAM row to zero. This
 takes ``ROWS_PER_BANK`` cycles (1,024 at full size) plus at most 16. The
@@ -410,6 +419,151 @@ A claim, with no other operation of its file in the bank, answers at most 10
 cycles after its address handshake when ``rready`` is high. This holds also
 for two claims to one file accepted in consecutive cycles.
 
+Moderation
+----------
+
+Moderation delays the line of a file until enough sets have arrived or
+enough time has passed, so that a burst of doorbells interrupts a core once.
+Each file has its own ``MODERATION`` register, which belongs to the file and
+moves with it when the file changes slot. A file has a count limit
+``COUNT`` (0 is off), a timer limit ``TIMER`` in moderation ticks (0 is off)
+and an urgency mark ``URGENCY``. All three are 0 after reset.
+
+The line of the slot that holds file ``f`` is asserted when ``f`` has a
+deliverable identity and either that identity is below ``URGENCY`` or the
+file is *released*. ``CLAIM`` and ``TOP`` ignore moderation. The bounds of
+Interrupt lines apply to a released file and to an urgent identity.
+
+A file is either *held* or *released*. A held file with a deliverable
+identity has an open *window*. The window opens in the operation that makes
+the best identity deliverable, whatever the operation is: a set, ``SET_EN``,
+a write of ``THRESHOLD``, ``DELIVER``, ``PENDING`` or ``ENABLE``, a
+``RESTORE`` beat, or the rescan that follows a claim. While the best identity
+is being found again after a claim, nothing changes. The window closes, and
+the file returns to held, when its best identity is known and is not
+deliverable (or there is none). The count and the tick count of the window
+are then cleared.
+
+While the window is open the file counts sets and ticks:
+
+* Count. Every set executed on the file while the window is open counts one,
+  including the set that opens it. Sets are doorbells, wired messages,
+  ``SET_PEND`` and ``RESTORE`` beats. A set counts whatever its identity, also
+  one that is masked, above the threshold or already pending. A ``RESTORE``
+  beat counts one, also when its data is 0. Sets that the bank queue merges
+  count one by one. A merged entry executes as one operation, so when it
+  opens the window every set it holds counts, also one that alone would not
+  have opened it. Where masked and deliverable identities of one row are set
+  close together, the count at the opening therefore depends on the queue.
+  A set executed while the best identity is being found again after a claim
+  may count in the window that was open before the claim or open a new one.
+  The file is released when the count reaches ``COUNT``.
+* Timer. The window counts the moderation ticks that occur after it opened.
+  A tick occurs every ``PRESCALE + 1`` cycles from a counter that runs from
+  reset, whatever the files do. The tick count of each file is compared with
+  ``TIMER`` once every ``FILES_PER_BANK`` cycles (``NUM_FILES / NUM_BANKS``,
+  64 at full size), and the file is released at the first comparison at
+  which ``TIMER`` ticks have occurred.
+
+With ``COUNT`` and ``TIMER`` both 0 a window is released in the cycle it
+opens, which is the behavior after reset. A released file stays released
+until its window closes, whatever is written to ``MODERATION`` meanwhile.
+
+The bounds below hold for a file whose window is opened by a doorbell to an
+idle file, with no other operation in the file's bank, where the doorbell's
+address and data handshakes have both completed in cycle ``A``. ``P`` is
+``PRESCALE`` and ``T`` is ``TIMER``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - release
+     - line low at least through cycle
+     - line asserted no later than cycle
+   * - timer (best identity not urgent)
+     - ``A + (T - 1) * (P + 1) + 1``
+     - ``A + 16 + T * (P + 1) + FILES_PER_BANK``
+   * - count
+     - the cycle in which the set that brings the count to ``COUNT`` is accepted
+     - 16 cycles after that set is accepted
+   * - urgent identity
+     -
+     - ``A + 16``
+
+A write of ``MODERATION`` takes effect within 4 cycles of its transfer. It
+applies to an open window, whose count and ticks so far are compared with the
+new limits, so a write can release a held file at once. ``URGENCY`` applies
+to the line at once. The line shows the effect of the write within 16 cycles
+of its transfer, or for a release by the timer within
+``16 + FILES_PER_BANK`` cycles. When ``MOD_PRESCALE`` is written, the tick
+period that is running ends at its old length, and the periods after it have
+the new length.
+
+The rule of Interrupt lines that every line equals its file's state once no
+operation has been accepted for 64 cycles compares with the level that
+moderation gives, so the line of a held file stays low. For a file with a
+running timer the rule applies from the latest cycle at which the timer can
+release it.
+
+An urgent identity asserts the line of a held file, and the window keeps
+counting. If a claim then leaves a deliverable identity that is not urgent,
+the line of a held file falls. A window with ``TIMER`` not 0 whose file is
+held is a *running timer*, and a Q-Channel request is denied while one is
+open. A window with ``TIMER`` 0 does not deny a request.
+
+Guest file swap
+---------------
+
+A write of ``SWAP`` exchanges the files of two guest slots while doorbells
+keep arriving. Doorbells name files and are never stopped. The register
+pages and the lines name slots, so after the swap each core reaches the file
+that has moved into its slot.
+
+The write is refused with ``PSLVERR`` and changes nothing when either slot
+is a host slot (``s % FILES_PER_CORE`` is 0), either slot is at or above
+``NUM_FILES``, both slots are the same, or a swap is in progress. An accepted
+write sets ``SWAP.BUSY`` and ``STATUS.SWAP_BUSY`` from the next cycle until
+the swap ends, and ``SWAP`` then reads the two slots of that write.
+
+The swap runs in this sequence:
+
+1. From the cycle after the ``SWAP`` transfer completes, the register port
+   accepts no read or write address. It still takes the write data of writes
+   whose addresses it has accepted.
+2. The line events of both files are held back in their delivery slices. An
+   event already on its way to the lines still lands, so from the fourth
+   cycle after the ``SWAP`` transfer until the swap ends both lines keep
+   their levels.
+3. Once every register port operation accepted before the swap has executed
+   in its bank, and no line event of either file is on its way to the lines,
+   both ``SLOT_FILE`` entries are exchanged.
+4. Both files send their line levels to their new slots, and the register
+   port accepts addresses again. The swap has ended.
+
+A register port access whose address handshake completed in or before the
+cycle in which the ``SWAP`` transfer completed reaches the file that was in
+the slot before the swap. An access accepted after the swap has ended reaches
+the file that is in the slot after it. The claim result carries the file
+number, so a ``COMPLETE`` written after the swap names the right file
+through either slot.
+
+When every master accepts responses at once and has already given the write
+data of its accepted writes, and the banks have no other traffic, a swap
+ends within 64 cycles of its ``SWAP`` transfer. Each beat of the array bursts
+that the register port accepted before the transfer adds 3 cycles, because
+it must still reach the old file. Each ``CLAIM`` or ``TOP`` accepted before
+the transfer that follows another operation of its file adds 10 cycles. With
+a backlog in a bank, the time that those operations wait in its queue is
+added as well. Within 16 cycles after it ends each of the two lines shows the
+state of its new file. A ``SLOT_FILE`` read whose transfer completes during
+the swap may return the entry before or after it, and a read that starts
+after ``STATUS.SWAP_BUSY`` has read 0 returns the entry after it.
+
+Moderation settings, the open window, its count and its ticks move with the
+file. A reset in mid-swap ends it like any reset: every slot holds its reset
+file (file ``f`` in slot ``f``), and the first access after the reset sees
+that map.
+
 Memory errors
 -------------
 
@@ -443,8 +597,13 @@ flips nothing.
 Configuration port
 ------------------
 
-The configuration port is an APB4 slave with 32-bit data. It has no wait
-states. ``PSTRB`` and ``PPROT`` are ignored, so every write replaces the whole
+The configuration port is an APB4 slave with 32-bit data. The registers
+below offset ``0x1000`` answer without wait states. The unit windows
+(``MODERATION``, ``SLOT_FILE``, ``SWAP``, ``CORE_SET`` and ``ROUTE``) are
+served by the unit that owns them, and ``o_apb_pready`` may stay low for up
+to 8 cycles of their access phase. A window address whose index is out of
+range, or that is not a multiple of 4, is answered in the first cycle of the
+access phase with ``PSLVERR`` and reads 0. ``PSTRB`` and ``PPROT`` are ignored, so every write replaces the whole
 register. A write to a read-only register is ignored. An access to an
 unmapped address is answered with ``PSLVERR`` and reads 0.
 
@@ -465,7 +624,7 @@ unmapped address is answered with ``PSLVERR`` and reads 0.
      - ``STATUS``
      - read
      - 0
-     - bit 0 ``INIT_DONE``
+     - bit 0 ``INIT_DONE``, bit 1 ``SWAP_BUSY`` (a guest file swap is in progress)
    * - ``0x010``
      - ``ERR_CTRL``
      - read and write
@@ -511,6 +670,12 @@ unmapped address is answered with ``PSLVERR`` and reads 0.
      - read, write clears
      - 0
      - error responses of the register port, saturating
+   * - ``0x03C``
+     - ``WIRED_DROP_COUNT``
+     - read, write clears
+     - 0
+     - steered wired messages dropped because their core set has no member,
+       saturating
    * - ``0x040``
      - ``BANK_IDLE``
      - read and write
@@ -531,6 +696,29 @@ unmapped address is answered with ``PSLVERR`` and reads 0.
      - read, write clears
      - 0
      - SRAM row writes of all banks after initialization, wrapping
+   * - ``0x050``
+     - ``MOD_PRESCALE``
+     - read and write
+     - 0
+     - bits 15:0 ``PRESCALE``, one moderation tick every ``PRESCALE + 1`` cycles
+   * - ``0x1000 + 4 * f``
+     - ``MODERATION[f]``
+     - read and write
+     - 0
+     - bits 9:0 ``URGENCY``, bits 15:12 ``COUNT`` and bits 27:16 ``TIMER``
+       of file ``f``, other bits read 0
+   * - ``0x2000 + 4 * s``
+     - ``SLOT_FILE[s]``
+     - read
+     - ``s``
+     - bits 8:0, the file in slot ``s``
+   * - ``0x2800``
+     - ``SWAP``
+     - read and write
+     - 0
+     - a write names the first slot in bits 8:0 and the second in bits 24:16.
+       A read returns the slots of the last accepted swap in the same fields
+       and bit 31 ``BUSY``
 
 A counter or status bit shows an event at most 4 cycles after the response
 handshake of the transfer that caused it, or after the SRAM read that found a
@@ -550,45 +738,319 @@ cycles. Writing 0 does not restart a bank that has already stopped. The
 next operation restarts it within two cycles, and the
 doorbell-to-line and claim bounds above include that restart.
 
-Sources and power not yet present
----------------------------------
+Wired sources
+-------------
 
-Wired sources, steering, moderation, the guest file swap, the wake handshake
-and the quiescence of the Q-Channel are not present in this release. Their
-ports keep these values:
+Each bit of ``i_wired`` is a wired source from an on-die device. The route
+entry of source ``i``, ``ROUTE[i]``, enables it, makes it an edge or a level
+source and names the target of its messages. A message is one set of the
+entry's identity in the target file. It is ordered in the file's bank like a
+doorbell, and no message is lost when the bank queue is full. The sources
+share one path into the banks, which takes at most one message a cycle and
+serves waiting sources in round-robin order. A source with a message waiting
+sends it before more than ``NUM_WIRED - 1`` messages of other sources have
+gone.
+
+Every input is synchronized to ``i_clk``. The *trigger* of a source is its
+input XOR its ``INVERT`` bit.
+
+Route table
+~~~~~~~~~~~
+
+``ROUTE[i]`` sits at ``0x4000 + 4 * i`` in the configuration port, one word
+per source, and resets to 0. It is a window register, with the wait states
+and the index check of the configuration port's windows.
 
 .. list-table::
    :header-rows: 1
 
-   * - port
-     - behavior
-   * - ``i_wired``
-     - ignored
-   * - ``o_wake_req``
+   * - bits
+     - field
+     - meaning
+   * - 0
+     - ``ENABLE``
+     - the source raises messages
+   * - 1
+     - ``LEVEL``
+     - 0 for a rising edge of the trigger, 1 for a high trigger
+   * - 2
+     - ``INVERT``
+     - the trigger is the inverted input
+   * - 3
+     - ``STEER``
+     - 0 for a fixed file, 1 for a core set
+   * - 13:4
+     - ``IDENTITY``
+     - identity set by each message
+   * - 24:16
+     - ``FILE``
+     - target file, with ``STEER`` 0
+   * - 19:16
+     - ``CORE_SET``
+     - core set that picks the core, with ``STEER`` 1
+   * - 21:20
+     - ``SLOT``
+     - slot within the picked core, with ``STEER`` 1
+
+Other bits read 0. With ``STEER`` 1, bits 24:22 also read 0.
+
+A write is refused with ``PSLVERR`` and changes nothing when ``ENABLE`` is 1
+and ``IDENTITY`` is 0 or at or above ``NUM_IDS``. It is also refused, whatever
+``ENABLE`` is, when its target is out of range: ``FILE`` at or above
+``NUM_FILES`` with ``STEER`` 0, or ``CORE_SET`` at or above ``NUM_CORE_SETS``
+or ``SLOT`` at or above ``FILES_PER_CORE`` with ``STEER`` 1. At full size the
+fields cannot exceed these limits, so only an enabled entry with identity 0
+is refused.
+
+``LEVEL`` and ``INVERT`` may be changed only by a write that finds the source
+disabled. An edge that the source sees in the 4 cycles after the transfer of
+the write that enables it may or may not raise a message. An edge source that
+is enabled while its trigger is already high raises no message until the next
+rising edge.
+
+A message uses either the old or the new entry of its source as a whole,
+never a mix of the two. A message whose trigger changes at least one cycle
+after the transfer of a ``ROUTE`` write has completed uses the new entry.
+
+Edge sources
+~~~~~~~~~~~~
+
+Each rising edge of the trigger raises one message. A source holds one
+message waiting for the path into the banks and one caught edge, and further
+edges merge with them until the waiting message is sent. Two rising edges at
+least 8 cycles apart therefore raise two messages when no other source has a
+message waiting. Closer edges raise at least one. A pulse of any width is
+caught, also one shorter than a clock period and one that comes and goes
+while ``i_clk`` is stopped. The edge is held in the source until the
+running gateway takes it, and ``o_qactive`` is high while it is held. A
+disabled source ignores its edges and holds none. When a write disables a
+source, an edge caught in the 4 cycles before its transfer, and a message of
+the source still waiting for the path into the banks when the transfer
+completes, may or may not reach the bank. The same holds for the waiting
+message of a level source.
+
+Level sources
+~~~~~~~~~~~~~
+
+While its trigger is high and it has no outstanding message, a level source
+raises a message. The message stays outstanding until a ``COMPLETE`` write on
+the register port carries its file in bits 24:16 and its identity in bits 9:0,
+which is the claim result that returned it. The slot whose page takes the
+``COMPLETE`` does not matter, so the completion matches even after the file
+has moved to another slot. A ``COMPLETE`` that matches no outstanding message
+changes nothing, and one that matches several ends them all. An accepted write
+of the source's ``ROUTE`` register also ends its outstanding message, and so
+does disabling the source.
+
+A level source whose trigger is still high when its message ends raises the
+next message as if its trigger had risen in the cycle of the ``COMPLETE``'s
+response handshake. A source whose input fell at least 8 cycles before the
+address handshake of the ``COMPLETE`` raises no further message.
+
+An identity that a level source is routed to must not also be a doorbell
+target or the identity of another source in the same file. Otherwise a
+completion can end a message whose identity was claimed for another reason.
+
+Latency
+~~~~~~~
+
+The latency of a message counts from the first clock edge that samples its
+trigger's rise, or for a pulse shorter than a cycle, from the first clock edge
+after the pulse began. With no other wired traffic and no back-pressure from
+the bank, the message of a fixed-file source enters the bank queue within 12
+cycles. The line of an idle, unmoderated file is then asserted within 28
+cycles for a fixed-file message and within 32 cycles for a steered one.
+
+Steering
+--------
+
+A steered message goes to one core of its core set. There are
+``NUM_CORE_SETS`` sets, and their members are written in ``CORE_SET``. These
+are window registers of the configuration port and reset to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - ``0x3000 + 16 * k + 4 * j``
+     - ``CORE_SET[k][j]``
+     - read and write
+     - bit ``i`` is 1 when core ``32 * j + i`` is a member of set ``k``
+
+``j`` runs from 0 to 3. Bits of cores at or above ``NUM_CORES`` read 0 and
+are ignored on write.
+
+Each set has a pointer, the core it picked last, which resets to
+``NUM_CORES - 1``. A message of set ``k`` looks at the members in order of core
+number, starting after the pointer and wrapping, with the pointer's own core
+last. It picks:
+
+#. the first member whose ``i_core_awake`` is high,
+#. with no awake member, the first member that will be woken anyway, because
+   its ``o_wake_req`` is high or a line of one of its slots is asserted or
+   about to rise,
+#. with neither, the pointer's core if it is a member, and otherwise the first
+   member.
+
+The pointer then becomes the picked core. A burst of messages to a set with
+no awake member therefore wakes exactly one core, without waiting for its wake
+request. A dropped message leaves the pointer unchanged.
+
+The message goes to slot ``core * FILES_PER_CORE + SLOT`` and sets its
+identity in the file that sits in that slot when the message looks the slot
+up. When a guest file swap moves that file, the order of the lookup and the
+swap is free, so either file of the slot may receive the message.
+
+A steered message whose core set has no member is dropped and counted in
+``WIRED_DROP_COUNT``. A level source whose message was dropped stays
+outstanding, and raises no further message, until its ``ROUTE`` register is
+written or it is disabled.
+
+With no back-pressure from the bank queue, the pick uses ``i_core_awake``
+and the wake state as they stood at some cycle at most 4 cycles before the
+message enters its bank queue. Under back-pressure they can be older. The
+pick uses membership written at least one cycle before the trigger changed.
+A test that expects a given core keeps ``i_core_awake``, ``o_wake_req`` and
+the lines of the set's cores steady from the trigger's rise until the line is
+asserted.
+
+Wake handshake
+--------------
+
+Each core has a four-phase handshake with the power controller, made of
+``o_wake_req[c]`` and ``i_wake_ack[c]``. ``i_core_awake[c]`` is high while
+the core runs. The power controller raises it when the core has woken and
+lowers it when the core goes to sleep, independently of the handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - condition
+     - ``o_wake_req[c]``
+   * - request
+     - a line of core ``c`` is asserted, ``i_core_awake[c]`` is low and
+       ``i_wake_ack[c]`` is low
+     - rises within 2 cycles
+   * - wait
+     - ``o_wake_req[c]`` is high and ``i_wake_ack[c]`` is low
+     - stays high, also when the line falls or the core wakes
+   * - release
+     - ``i_wake_ack[c]`` is high
+     - falls within 2 cycles
+   * - end
+     - ``i_wake_ack[c]`` is still high
+     - stays low until ``i_wake_ack[c]`` is low
+
+A condition that holds for less than 2 cycles may or may not raise a request.
+The power controller raises ``i_wake_ack[c]`` only while ``o_wake_req[c]`` is
+high and lowers it after ``o_wake_req[c]`` has fallen.
+
+``o_wake_req`` is low during reset. A request that a reset withdrew may still
+be acknowledged after the reset, with ``o_wake_req[c]`` low, and this is not
+an error of the power controller. After reset a core whose ``i_wake_ack`` is
+high gets no request until its acknowledge falls.
+
+Q-Channel
+---------
+
+The Q-Channel lets the clock controller stop ``i_clk`` while the block is
+quiescent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - ``i_qreqn``
+     - ``o_qacceptn``
+     - ``o_qdeny``
+   * - running
+     - 1
+     - 1
      - 0
-   * - ``i_wake_ack``, ``i_core_awake``
-     - ignored
-   * - ``o_qacceptn``, ``o_qdeny``
-     - every request is denied: ``o_qdeny`` rises the cycle after ``i_qreqn`` falls while ``o_qacceptn`` stays high, and falls the cycle after ``i_qreqn`` rises
-   * - ``o_qactive``
-     - 1 in the cycle after any AXI or APB valid or select input is high, 0 otherwise
-   * - ``COMPLETE``
-     - accepted and answered OKAY with no effect
+   * - request
+     - 0
+     - 1
+     - 0
+   * - quiescent
+     - 0
+     - 0
+     - 0
+   * - exit
+     - 1
+     - 0
+     - 0
+   * - denied
+     - 0
+     - 1
+     - 1
+   * - end of denial
+     - 1
+     - 1
+     - 1
 
-These rules are fixed for the units that will drive these ports:
+A request is answered within 4 cycles of the first clock edge that samples
+``i_qreqn`` low. It is accepted by lowering ``o_qacceptn`` or denied by
+raising ``o_qdeny``. From the cycle after that edge until the request is
+denied or the block has exited, every ready output is low (``awready``,
+``wready`` and ``arready`` of both AXI ports and ``o_apb_pready``) and no
+transfer is accepted. The acceptance and the last accepted transfer therefore
+never fall in one cycle.
 
-* A level source stays outstanding until a ``COMPLETE`` write carries the file
-  and identity of its message, taken from the claim result.
-* Quiescence is denied while a guest file swap is in progress or a line change
-  is not yet sent, and ``o_qactive`` is asserted during that time.
-* An edge that arrives on a wired source while the clock is stopped is held
-  until the running controller takes it, and ``o_qactive`` is asserted while
-  it is held.
-* Steering that has to wake a core of a set picks one core and keeps picking
-  it for that set until a core of the set is awake, so a burst wakes one core.
-  With no awake core it picks first a core that will be woken anyway (its wake
-  is requested, or one of its lines is asserted or rising), then the core it
-  picked before.
-* A Q-Channel request is accepted only while ``o_qactive`` is low.
-* An identity that a level source is routed to must not also be a doorbell
-  target, so that every completion of it matches the outstanding message.
+A request is accepted only when all of these hold, and ``o_qactive`` has been
+low in at least one of the two cycles before the acceptance unless an enabled
+wired input changed in the 4 cycles before it:
+
+* initialization has ended,
+* every bank queue and pipeline is empty and no rescan waits,
+* no AXI transaction is open on either port and no APB transfer is open,
+* no moderation window with a running timer is open,
+* no wired message waits, no edge is held, and the gateway and steering are
+  empty,
+* no ``o_wake_req`` and no ``i_wake_ack`` is high,
+* no guest file swap is in progress and no line change is unsent.
+
+Otherwise it is denied. A denied request keeps ``o_qdeny`` high until
+``i_qreqn`` rises, and ``o_qdeny`` falls within 2 cycles after that. The
+ports accept transfers again once ``o_qdeny`` has risen.
+
+While ``o_qacceptn`` is low the clock controller may stop ``i_clk``, and it
+must run the clock again before it raises ``i_qreqn``. ``i_qreqn`` rising
+raises ``o_qacceptn`` within 2 cycles, and the ports accept transfers again
+no later than the cycle after ``o_qacceptn`` rises. An edge caught while the clock was
+stopped meets the latency bounds of its message counted from the first clock
+edge after the clock restarts.
+
+``o_qactive`` is high, also while the clock is stopped, whenever
+
+* an AXI valid input (``awvalid``, ``wvalid`` or ``arvalid`` of either port)
+  or ``i_apb_psel`` is high,
+* a wired input of an enabled source differs from its synchronized value, an
+  edge is held, or a wired message is on its way in the gateway or steering,
+* a core with an asserted line has ``i_core_awake`` low,
+* the block is not idle by its own state: initialization has not ended, a
+  bank queue, bank pipeline or rescan holds work, an AXI transaction is open,
+  a moderation window with a running timer is open, a guest file swap is in
+  progress, or a line change is unsent.
+
+It follows these conditions without a clock, is low otherwise, and is low
+during reset. A wired change therefore keeps ``o_qactive`` high from the input until
+its message has reached its line, and the clock controller ends the
+quiescence when it sees ``o_qactive`` high. A wired input that changes in the
+last cycles before the answer need not deny the request. It is then seen
+after the acceptance, through ``o_qactive``. An ``i_qreqn`` that is low when
+reset ends is a new request.
+
+Idle
+----
+
+The block is idle once every transaction has ended, the wired inputs are
+steady, every wake handshake is closed, no line of a sleeping core is
+asserted, no moderation timer runs and no swap is in progress. After 128
+idle cycles with ``BANK_IDLE`` at its reset value, no SRAM is enabled, every
+bank clock is stopped, ``o_wake_req`` and ``o_qactive`` are low, and the
+gateway and steering hold no message. A quiescence request made then is
+accepted.

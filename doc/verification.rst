@@ -84,6 +84,26 @@ single-beat operations that meet no other operation of their bank within 64
 cycles and no earlier open transaction of their port. Counters and status bits are checked against a window of 4 cycles
 around the events that they count.
 
+The register port's pages are mapped to files with the slot map in force at
+each address handshake. An accepted ``SWAP`` changes the map for handshakes
+after the cycle of its transfer, and a register port address accepted while
+``STATUS.SWAP_BUSY`` or ``SWAP.BUSY`` reads 1 is flagged. The two lines of a
+swap are not checked until 16 cycles after the last read of the busy bit as
+1, or the 64-cycle swap bound, and are then checked against their new files.
+
+Moderation is checked by bounds rather than cycles. The scoreboard follows
+each file's possible window: it opens no earlier than the first cycle in which
+the file may be deliverable, and the sets that may count in it are those
+accepted from 64 cycles before that. A held line may rise only within 64
+cycles of a state in which the file may be released (limits off, an urgent
+best identity, enough sets, or enough ticks since the earliest opening). A
+line that stays low is flagged once the window has surely been open for its
+timer bound, or for 128 cycles after the set that surely brings the count to
+``COUNT``, with 128 cycles of slack for the bank queue. The settled-line
+check accepts a low line on a file that is still held, and the 16-cycle
+rising bound applies only to unmoderated files. The exact release edges are
+checked by the moderation tests against the model's bounds.
+
 Bus-functional models
 ---------------------
 
@@ -110,13 +130,56 @@ Bus-functional models
        restores it with ``ENABLE``, ``THRESHOLD``, ``DELIVER`` and
        ``RESTORE``
    * - APB master
-     - setup and access phases with random gaps, checks that no wait state is
-       inserted
+     - setup and access phases with random gaps. Checks that the registers
+       below ``0x1000`` and the erroneous window addresses answer without wait
+       states, and that the unit windows insert at most 8
    * - wired devices
-     - level and edge toggles on ``i_wired``
+     - edge devices that pulse for whole cycles or for less than a cycle
+       (between two clock edges), with rising edges at least 8 cycles apart
+       when they fire at random, and level devices that hold their input high
+       until serviced. Every input change is passed to the wired model as the
+       clock edge samples it
+   * - wired cores
+     - claim at the lines of their slots. A claim that returns the message of
+       a level source services the device (its input falls, or stays high on
+       request) and writes ``COMPLETE`` with the claim result at least 12
+       cycles later
    * - power controller
-     - answers ``o_wake_req`` with ``i_wake_ack`` after a wake latency, lets
-       cores fall asleep, and runs four-phase Q-Channel requests
+     - answers ``o_wake_req`` with ``i_wake_ack`` after a wake latency, wakes
+       the core with the acknowledge, drops the acknowledge once the request
+       has fallen, lets cores fall asleep at random or on command, and can
+       hold an acknowledge through a reset
+   * - Q-Channel controller
+     - lowers ``i_qreqn`` on request and raises it once denied. Once accepted
+       it stops ``i_clk``, and restarts it and ends the quiescence when
+       ``o_qactive`` rises or a set time has passed. With the clock stopped
+       the bus masters and devices keep driving, and the outputs are settled
+       without a clock edge
+
+The wired model takes the route and core set writes from the configuration
+port, raises the messages of the sources from the device inputs and the
+completions, and makes the steering pick when a message is raised, from
+``i_core_awake``, ``o_wake_req`` and the lines as they stand then. Each message
+is handed to the scoreboard as a set that may be ordered from the cycle it is
+raised, and is taken as ordered 40 cycles later (600 cycles in the tests with
+many sources at once). A test that checks a pick keeps the steering inputs
+steady for that time.
+
+The power checker runs in every test. In every cycle it checks that
+``o_qactive`` is high while a valid input or ``PSEL`` is high, a watched
+wired input (one of an enabled source) differs from its last sample, or a
+line of a sleeping core is asserted, also with the clock stopped. It follows
+each Q-Channel request through its states: an answer within 4 cycles, no
+ready output high from the cycle after the request is sampled until it is
+denied or ended, no acceptance with a transaction open, a wake handshake open
+or ``o_qactive`` high in both of the two cycles before (unless a watched wired
+input changed in the 4 cycles before), ``o_qdeny`` held until ``i_qreqn``
+rises and dropped within 2 cycles, and ``o_qacceptn`` raised within 2 cycles
+of the exit. For
+each core it checks that ``o_wake_req`` rises only after an asserted line on
+the sleeping core with no acknowledge, within 2 cycles once that has held for
+2 cycles, never falls before the acknowledge, and is low once the acknowledge
+has been high for 2 cycles.
 
 Reset checks run in the harness for every test. From the second cycle of a
 reset every ready and valid output, ``o_irq``, ``o_wake_req``, ``o_err_irq``,
@@ -235,11 +298,11 @@ R channels of both ports are held off at random.
    * - ``random_init_1``, ``random_init_2``
      - the random test from random initial state
      - seeds 201 and 202
-   * - ``unbuilt_ports``
-     - wired toggles, cores falling asleep and Q-Channel requests under
-       traffic. Every request is denied, ``o_wake_req`` stays low, and the
-       scoreboard checks ``o_qactive`` and ``o_qdeny`` each cycle
-     - 40 requests
+   * - ``power_traffic``
+     - toggles of disabled wired sources, cores falling asleep and 40
+       Q-Channel requests under doorbells and claims, with quiet stretches in
+       which a request can be accepted and the clock stopped
+     - at least one request denied
    * - ``take_behind_set``
      - ``TAKE[0]`` whose address follows a doorbell's response by 1 to 7
        cycles must hold the set, and a doorbell racing ``TAKE[0]`` is either
@@ -259,9 +322,228 @@ R channels of both ports are held off at random.
      - the file number in bits 24:16 of the claim result on 20 slots, and
        ``COMPLETE`` answered OKAY with no effect
      - host and guest slots at both ends of the slot range
+   * - ``err_irq_enable``
+     - ``ERR_CTRL`` read after reset, and a double-bit error with
+       ``ERR_CTRL.UE_IRQ`` clear and then set, which ``o_err_irq`` must follow
+     - both values of ``UE_IRQ``
+   * - ``err_loc_word``
+     - single-bit errors injected into the enable word and the pending word of
+       random rows, each read out of the SRAM, then ``ERR_STATUS``, ``ERR_LOC``
+       and ``ERR_CE_COUNT`` read and cleared
+     - four errors in each word
+   * - ``bank_idle_writes``
+     - ``BANK_IDLE`` read back after its own write and after writes to other
+       registers, then a doorbell, an idle time and ``BANK_STATUS``
+     - six values, among them 0 and one above 8 bits
+   * - ``claim_pair_latency``
+     - two claims to one file in consecutive cycles, each emptying the best
+       word, must answer within 10 cycles
+     - from a running and from a stopped bank, best words with one and two
+       identities
+   * - ``mod_count``
+     - count release with ``COUNT`` 1, 2, 5 and 15 in a quiet bank, and bursts
+       of ``COUNT - 1`` and ``COUNT`` sets to one row behind a backlog in the
+       same bank, so that the queue merges them. The line stays low for 300
+       cycles one set short and rises within 16 cycles of the last set
+     - merged sets counted one by one
+   * - ``mod_timer``
+     - timer release at seven ``PRESCALE`` and ``TIMER`` pairs, six rounds
+       each at random tick phases. The line must rise after
+       ``A + (T - 1) * (P + 1) + 1`` and by ``A + 16 + T * (P + 1) + 64``
+     - both edges of the bound
+   * - ``mod_openers``
+     - a held file made deliverable with no doorbell, by ``SET_EN``, a
+       ``THRESHOLD`` drop, a ``DELIVER`` write, ``RESTORE`` and a ``PENDING``
+       write, released by its timer within the bound. ``RESTORE`` with
+       ``COUNT`` 1 releases at once
+     - five kinds of opening write
+   * - ``mod_limits``
+     - a count-only file held for 3,000 cycles one set short, a file that
+       returns to held and opens a new window, a timer-only file held through
+       21 sets, and both limits with the count first and then the timer first
+     - count only, timer only, both
+   * - ``mod_urgency``
+     - an urgent identity asserts a held line, its claim drops the line again
+       with a non-urgent identity left, ``URGENCY`` written above and below the
+       held best, and 32 urgent doorbells measured against the 16-cycle bound
+     - urgency bypass and its end
+   * - ``mod_apb_write``
+     - ``MODERATION`` written during an open window: a lower ``COUNT``, a
+       lower ``TIMER`` after 400 ticks, both limits to 0, stricter limits on a
+       released file, and ``MOD_PRESCALE`` changed from 1,000 to 0
+     - each kind of write
+   * - ``mod_random_1``, ``mod_random_2``
+     - 24 files with random urgency, count and timer, rewritten every 300 to
+       600 cycles, under doorbells and claims that follow the lines; at the
+       end moderation is turned off and every line must settle
+     - seeds 67 and 68
+   * - ``swap_errors``
+     - every refusal of ``SWAP`` (host slot first or second, same slot, a
+       swap in progress) with ``PSLVERR``, bits outside the slot fields
+       ignored, ``STATUS.SWAP_BUSY`` and ``SWAP`` read during a swap held open
+       by late write data, and no register port address accepted meanwhile
+     - every refusal but a slot at or above ``NUM_FILES``, which 9-bit fields
+       cannot name at full size
+   * - ``swap_lines``
+     - 34 swaps of two guest files in different banks with a doorbell raising
+       one line at -4 to +12 cycles around the ``SWAP`` transfer. Both lines
+       keep their levels during the swap and show their new files within 16
+       cycles after it
+     - doorbell in the swap cycle
+   * - ``swap_queued``
+     - 24 swaps with the doorbell port backed up into every bank and a
+       ``SET_PEND`` and ``TOP`` of the two slots just ahead of each. Every set
+       is claimed through the file's new slot at the end
+     - sets queued in every bank
+   * - ``swap_claims``
+     - six claims posted around each of 40 swaps, each result checked against
+       the model replayed in address order, and each ``COMPLETE`` written with
+       the claim result through the slot that holds the file afterwards
+     - claims before and after the swap
+   * - ``swap_duration``
+     - 64 swaps with register writes and reads in flight (no ``CLAIM`` or
+       ``TOP``), no other traffic and no back-pressure, array bursts of 2 to
+       16 beats in every other one. The last read of
+       ``STATUS.SWAP_BUSY`` as 1 must come within 64 cycles of the ``SWAP``
+       transfer, plus 3 cycles for each array beat accepted before it
+     - measured against the bound
+   * - ``swap_reset``
+     - six resets in the middle of a swap held open by late write data, then
+       a ``TOP`` and a doorbell shown from the first cycle after reset,
+       ``SLOT_FILE``, ``STATUS`` and ``SWAP`` read back, and a claim through
+       the reset map
+     - reset in mid-swap
+   * - ``swap_moderation``
+     - 16 swaps of a file held at two of three sets and a file with a running
+       timer. The timer releases on the new slot within its bound, or 16
+       cycles after the swap ends, and the third set releases the other file
+       on its new slot within 16 cycles. ``MODERATION`` reads back by file
+     - settings and open windows moving with the file
+   * - ``swap_random_1``, ``swap_random_2``
+     - legal and illegal swaps among 26 slots every 150 to 450 cycles with
+       random moderation, doorbells, claims and completions. Every value comes
+       from the scoreboard
+     - seeds 77 and 78
+   * - ``wired_route_map``
+     - 600 random ``ROUTE`` writes, refused ones among them, 200 ``CORE_SET``
+       writes, every entry read back, indices out of range and misaligned
+       addresses of both windows, ``WIRED_DROP_COUNT`` cleared
+     - ``PSLVERR`` on an enabled identity 0
+   * - ``wired_edge_all``
+     - all 256 edge sources rise in one cycle, each to its own file, and each
+       identity is claimed exactly once with no line rising again afterwards.
+       Then 16 single edges, half of them shorter than a cycle, measured
+       against the 28-cycle bound
+     - 256 messages through the arbiter at once
+   * - ``wired_level_rearm``
+     - a level source claimed and completed six times while its input stays
+       high (half the completions written to another slot's page), three
+       completions that match nothing, two sources with one identity ended by
+       one ``COMPLETE``, a ``ROUTE`` write and a disable that end a message
+     - re-arm after ``COMPLETE``
+   * - ``wired_disabled_inverted``
+     - toggles and sub-cycle pulses on 32 disabled sources, an inverted edge
+       source enabled with its input high, an inverted level source
+     - disabled, inverted edge and inverted level
+   * - ``wired_route_traffic``
+     - ``ROUTE`` of one source rewritten every 60 cycles on average among
+       three files and a core set while the source and four others fire, with
+       refused entries. No claim may mix two entries, and every edge with no
+       write from 1 cycle before to 40 cycles after it must be claimed from
+       its own target
+     - old or new entry, never a mix
+   * - ``wired_drop``
+     - edge and level messages steered to an empty core set, counted in
+       ``WIRED_DROP_COUNT``, and the dropped level source raised again only by
+       its ``ROUTE`` write
+     - dropped messages
+   * - ``wired_swap_complete``
+     - a level message claimed from a guest slot, the files swapped, and the
+       completion written on the old slot's page with the claim result. The
+       source, still high, raises its next message into the moved file
+     - completion after a swap
+   * - ``wired_mixed_random``
+     - 48 edge, level and steered sources with doorbells and claims on 24
+       slots for 30,000 cycles with back-pressure, one steered source per
+       core set. Besides the scoreboard, a ledger flags every set made after
+       the last claim of its identity that is not pending at the end
+     - seed 69
+   * - ``steer_burst_wake``
+     - eight steered edges in one cycle to a set of four sleeping cores. All
+       reach one core and exactly one wake handshake runs
+     - burst to a sleeping set
+   * - ``steer_round_robin``
+     - 19 messages of one steered source: round robin over four awake and
+       over two awake members, the picked core kept with none awake, and two
+       waking cores served in turn from the pointer
+     - each step of the pick
+   * - ``steer_sleep_race``
+     - the protocol models' case: every member falls asleep as the line of
+       the first message stands, before its wake request, and the next
+       message of the same source follows at once. It must go to the sleeping
+       core with the line, and only that core is woken
+     - four rounds, each starting from a different pointer
+   * - ``wake_handshake``
+     - four wake handshakes, one with the line falling and one with the core
+       waking before the acknowledge, measured against the 2-cycle bounds.
+       Then a reset with the acknowledge high, accesses in the first cycle
+       after it, and no request until the old acknowledge falls, and a
+       request withdrawn by a reset that the power controller acknowledges
+       after it
+     - reset in mid-handshake
+   * - ``q_race_doorbell``
+     - a quiescence request with a doorbell shown from 4 cycles before to 4
+       cycles after the acceptance seen in a quiet system. The doorbell is
+       accepted once and claimed, before or after the quiescence
+     - every offset around the acceptance
+   * - ``q_sleep_after_accept``
+     - quiescence accepted with an asserted line on an awake core, which then
+       falls asleep with the clock stopped. ``o_qactive`` restarts the clock,
+       and the wake request follows the exit
+     - sleep while quiescent
+   * - ``q_line_race``
+     - the protocol models' case: a quiescence request sampled from 3 cycles
+       before to 3 cycles after the line of a sleeping core rises. Every
+       request must be denied, and the core is woken
+     - request in the cycle of the line's rise
+   * - ``q_level_race``
+     - an enabled level source rising in each cycle from 4 before to 4 after
+       the acceptance, with a clock controller that samples ``o_qactive`` only
+       after clock edges. The line must rise within 60 cycles of the input
+     - the rise that the controller misses
+   * - ``q_swap_race``
+     - a quiescence request 0 to 7 cycles after a ``SWAP`` transfer. The
+       request right after the transfer must be denied, and the lines must
+       show the swap
+     - swap before request
+   * - ``q_count_window``
+     - quiescence accepted with a count-only window open and denied with a
+       running timer, then the count release
+     - both kinds of window
+   * - ``q_stopped_edge``
+     - edge pulses of one cycle and of less than a cycle while the clock is
+       stopped. Each raises ``o_qactive`` and is delivered after the restart
+       within the 28-cycle bound
+     - edge caught without a clock
+   * - ``idle_bank_min``
+     - ``BANK_IDLE`` 1 with wired messages and claims that empty their words
+       in a quiet system, so each rescan starts in a stopped bank
+     - rescan after a stop
+   * - ``idle_all_units``
+     - traffic of every kind (doorbells, claims, edge, level and steered
+       messages, a moderated file, a swap and sleeping cores), then the idle
+       measurement and a quiescence request that must be accepted
+     - idle with every unit present
+   * - ``wired_model_selftest``
+     - the wired model and the power checker on their own: route decoding and
+       refusals at both sizes, edge and level sources, completion, every step
+       of the pick, drops, and scripted port sequences the checker must pass
+       or flag
+     - one allowed and one forbidden case of each rule
    * - ``model_selftest``
      - the reference model and the scoreboard on their own, without the
-       design: decoding, claims, memory errors, and scripted handshake
+       design: decoding, claims, memory errors, moderation windows, the slot
+       map and the swap, and scripted handshake
        sequences that the scoreboard must accept or flag, among them reads
        racing the beats of a write burst and writes answered between the
        address and data of another write
@@ -328,6 +610,53 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
        stopped
      - at most 10
      - 6
+   * - ``wired_edge_all``
+     - worst cycles from the clock edge that samples a wired edge to the line
+       of its idle, unmoderated file, 16 edges, 8 of them shorter than a
+       cycle
+     - at most 28
+     - 19
+   * - ``wired_level_rearm``
+     - worst cycles from the response of a ``COMPLETE`` to the line of the
+       re-armed level source, 6 completions
+     - at most 28
+     - 17
+   * - ``q_stopped_edge``
+     - worst cycles from the clock restart to the line, for 4 edges caught
+       with the clock stopped
+     - at most 28
+     - 20
+   * - ``wake_handshake``
+     - cycles from an asserted line on a sleeping core to ``o_wake_req``, and
+       from ``i_wake_ack`` to ``o_wake_req`` falling
+     - at most 2
+     - 1 and 1
+   * - ``idle_all_units``
+     - after traffic through every unit and 128 idle cycles: SRAM reads and
+       writes in 500 cycles, banks running, cycles with ``o_qactive`` high
+       and cycles with a wake request
+     - 0
+     - 0, 0, 0 and 0
+   * - ``mod_urgency``
+     - worst cycles from an urgent doorbell to the line of a held file, 32
+       files with ``URGENCY`` 1,023
+     - at most 16
+     - 10
+   * - ``mod_timer``
+     - 42 timer releases, closest margin to the earliest and to the latest
+       allowed cycle of the specification's bound
+     - inside the bound
+     - 12 and 4 cycles
+   * - ``swap_duration``
+     - latest read of ``STATUS.SWAP_BUSY`` as 1 after the ``SWAP`` transfer,
+       32 swaps behind single-beat register accesses
+     - at most 64
+     - 12
+   * - ``swap_duration``
+     - the same for 32 swaps behind array bursts, against 64 plus 3 cycles a
+       beat
+     - inside the bound
+     - longest 60
 
 Results
 -------
@@ -360,37 +689,31 @@ Verilator build only.
    * - not run here
      - ``unit_bank``, which belongs to the bank's own testbench
 
-Tests to come
--------------
+The moderation and swap tests were run one at a time from a Verilator build
+of the design with moderation, the remap and the register port hold in place.
+Every ``mod_`` and ``swap_`` test of the list passed, and so did
+``model_selftest``. From the same design, ``smoke``, ``reg_map``,
+``reg_errors``, ``db_errors``, ``apb_map``, ``array_bursts``,
+``outstanding``, ``bank_full``, ``same_cycle``, ``same_word``, the three
+``claim_`` tests, ``save_restore``, ``ecc_single``, ``ecc_double``,
+``ecc_double_twice``, ``ecc_forward``, ``init_access``, ``reset_traffic``,
+``random_1`` to ``random_3``, ``random_ecc_1``, ``random_init_1``,
+``take_behind_set``, ``read_behind_rescan``, ``rescan_superseded``,
+``claim_file_number`` and the five ``perf_`` tests passed with the
+scoreboard that checks moderation and the slot map. ``random_ecc_2``,
+``random_long`` and ``random_init_2`` were not rerun with it.
 
-The units below are not yet present, and their tests will be added with them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - part
-     - tests
-   * - wired sources
-     - level and edge sources through the route table, a level source held
-       until ``COMPLETE`` names its file and identity, an edge while the clock
-       is stopped
-   * - steering
-     - round robin within a core set, awake cores preferred, a burst to a
-       sleeping set wakes one core, and the protocol models' case of a core
-       that falls asleep after its line rose while a second message of the
-       same source arrives before its wake request
-   * - moderation
-     - count and timer release, urgent identities bypassing, a window opened
-       by ``SET_EN``, a threshold drop, a delivery enable and a restore with
-       no doorbell, merged sets counted one by one
-   * - remap swap
-     - a swap with sets queued in every bank and a doorbell raising a line in
-       the swap cycle, a completion written after the swap
-   * - wake
-     - wake request and acknowledge, a core that falls asleep with its line
-       asserted and is woken after the Q-Channel exits
-   * - Q-Channel
-     - acceptance when idle, denial during a swap, an open wake handshake or a
-       running moderation timer, a request racing an arriving doorbell, and
-       the protocol models' case of a request in the cycle in which a
-       sleeping core's line rises
+The wired, steering, wake and Q-Channel tests came with the gateway, steering
+and the power unit. One Verilator build of the design with every unit in
+place, and with the power checker in every test, ran every test of the list
+one at a time, and all of them passed, among them ``random_ecc_2``,
+``random_long`` and ``random_init_2``. Not run from it were ``unit_bank``,
+``model_selftest`` and ``swap_moderation``, which came after that build.
+``power_traffic`` takes the place of ``unbuilt_ports``, whose fixed port
+values no longer hold. After that run ``wake_handshake`` and
+``wired_route_traffic`` were extended, ``q_level_race`` was added, and the
+power checker came to accept an acceptance that follows a wired change. From
+a build with those changes, these three, the other ``q_`` tests,
+``steer_burst_wake``, ``steer_sleep_race``, ``wired_level_rearm``,
+``wired_model_selftest``, ``idle_all_units``, ``power_traffic`` and ``smoke``
+passed again. The rest of the list was not rerun from it.
