@@ -95,10 +95,6 @@ module bc_bitmap_bank #(
     op_info_t op;
     logic [DATA_W-1:0] pend;
     logic [DATA_W-1:0] en;
-    logic [DATA_W-1:0] pend_keep;
-    logic [DATA_W-1:0] pend_set;
-    logic [DATA_W-1:0] en_keep;
-    logic [DATA_W-1:0] en_set;
     ecc_kind_e pend_err;
     ecc_kind_e en_err;
   } modify_stage_t;
@@ -479,59 +475,34 @@ module bc_bitmap_bank #(
     else modify_valid_r <= read_valid_r;
   end
 
-  // The operation is turned into keep and set masks a stage early, so the
-  // modify stage is one AND-OR ahead of the word scan and no kind decode fans
-  // out to 128 bits there.
-  logic [DATA_W-1:0] pend_keep;
-  logic [DATA_W-1:0] pend_set;
-  logic [DATA_W-1:0] en_keep;
-  logic [DATA_W-1:0] en_set;
-
-  always_comb begin
-    pend_keep = '1;
-    pend_set  = '0;
-    en_keep   = '1;
-    en_set    = '0;
-    unique case (read_r.op.modify)
-      MOD_OR_PEND:    pend_set = read_r.op.mask;
-      MOD_CLEAR_PEND: pend_keep = ~read_r.op.mask;
-      MOD_OR_EN:      en_set = read_r.op.mask;
-      MOD_CLEAR_EN:   en_keep = ~read_r.op.mask;
-      MOD_WRITE_PEND: begin
-        pend_keep = '0;
-        pend_set  = read_r.op.mask;
-      end
-      MOD_WRITE_EN: begin
-        en_keep = '0;
-        en_set  = read_r.op.mask;
-      end
-      default: ;
-    endcase
-    if (read_r.op.word == '0) begin
-      pend_keep[0] = 1'b0;
-      pend_set[0]  = 1'b0;
-      en_keep[0]   = 1'b0;
-      en_set[0]    = 1'b0;
-    end
-  end
-
   always_ff @(posedge gclk) begin
     if (read_valid_r) begin
-      modify_r.op        <= read_r.op;
-      modify_r.pend      <= source_pend;
-      modify_r.en        <= source_en;
-      modify_r.pend_keep <= pend_keep;
-      modify_r.pend_set  <= pend_set;
-      modify_r.en_keep   <= en_keep;
-      modify_r.en_set    <= en_set;
-      modify_r.pend_err  <= sram_pend_kind;
-      modify_r.en_err    <= sram_en_kind;
+      modify_r.op       <= read_r.op;
+      modify_r.pend     <= source_pend;
+      modify_r.en       <= source_en;
+      modify_r.pend_err <= sram_pend_kind;
+      modify_r.en_err   <= sram_en_kind;
     end
   end
 
   // modify stage
-  assign new_pend = (modify_r.pend & modify_r.pend_keep) | modify_r.pend_set;
-  assign new_en   = (modify_r.en & modify_r.en_keep) | modify_r.en_set;
+  always_comb begin
+    new_pend = modify_r.pend;
+    new_en   = modify_r.en;
+    unique case (modify_r.op.modify)
+      MOD_OR_PEND:    new_pend = modify_r.pend | modify_r.op.mask;
+      MOD_CLEAR_PEND: new_pend = modify_r.pend & ~modify_r.op.mask;
+      MOD_OR_EN:      new_en = modify_r.en | modify_r.op.mask;
+      MOD_CLEAR_EN:   new_en = modify_r.en & ~modify_r.op.mask;
+      MOD_WRITE_PEND: new_pend = modify_r.op.mask;
+      MOD_WRITE_EN:   new_en = modify_r.op.mask;
+      default:        ;
+    endcase
+    if (modify_r.op.word == '0) begin
+      new_pend[0] = 1'b0;
+      new_en[0]   = 1'b0;
+    end
+  end
 
   bc_word_scan scan (
       .i_bits   (new_pend & new_en),
