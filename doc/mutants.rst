@@ -1,12 +1,12 @@
 Mutation testing
 ================
 
-The mutant table was drawn with 30 deliberate one-line faults in the RTL. Each one is
-a bug planted on purpose to test the tests: it is applied to a copy of
-``rtl/`` under ``build/mutants/<id>/``, never to the shipped sources and never
-through a switch in the product, and the test named in its row must then
-fail. A mutant that makes its test fail is killed. One that leaves the test
-passing has survived and shows a gap in the tests.
+The mutant table lists one-line faults in the RTL. Each one is a bug planted
+on purpose to test the tests. It is applied to a copy of ``rtl/`` under
+``build/mutants/<id>/``, never to the shipped sources and never through a
+switch in the product, and the test named in its row must then fail. A mutant
+that makes its test fail is killed. One that leaves the test passing has
+survived and shows a gap in the tests.
 
 Table
 -----
@@ -20,11 +20,11 @@ header line.
    * - Column
      - Content
    * - ``id``
-     - ``M01`` to ``M30``, in the order of the draw
+     - ``M01`` upwards, in the order of the draws
    * - ``unit``
      - the RTL file that is changed
    * - ``line``
-     - the line number at the time of the draw
+     - the line number of the text at the draw, or after a later move
    * - ``class``
      - ``control`` or ``data``
    * - ``old``
@@ -36,25 +36,25 @@ header line.
 
 The table was committed before any mutant was run. A row is removed only if
 its mutant does not build or its line is gone from the RTL, and the reason is
-then given below. A later draw only adds rows.
+then given below. A later draw only adds rows, and an id is never reused.
+When an edit above a row moves its line, the row's line number is updated.
 
 Draw
 ----
 
 ``dv/mutants/draw.py`` draws the rows. The units are the files of
-``rtl/bc_top.f`` other than the package and the three wrappers
-(``bc_sram_1rw``, ``bc_clock_gate``, ``bc_sync``). A line of logic is a
+``rtl/bc_top.f`` other than the package and the wrappers (``bc_sram_1rw``,
+``bc_clock_gate``, ``bc_sync``, ``bc_edge_catch``). A line of logic is a
 statement line of a module body. Port lists, declarations, type definitions,
 instance connections, ``begin`` and ``end`` lines, loop headers, comments and
-assertions are not counted. Each unit gets a share of the 30 rows in
+assertions are not counted. Each unit gets a share of the rows in
 proportion to its lines of logic, rounded by largest remainder.
 
 A line is control if it holds a condition (``if``, ``case``, a case item or a
 ``?:`` select) or assigns a signal whose name ends in a control word (valid,
 ready, state, pop, push, count, hit, done, pointer, write enable and the like).
 Every other line is data. Each share is split evenly between the two classes,
-and an odd share gives its extra row to control and data in turn, so the table
-holds 15 of each.
+and an odd share gives its extra row to control and data in turn.
 
 All lines of logic are shuffled once by ``shuf``, with a random source made
 by SHA-256 in counter mode from the seed ``bushchat-mutants-1``. The draw walks
@@ -90,24 +90,70 @@ The fault comes from a fixed list of operators:
 The n-th row starts at operator n modulo 10 and takes the first one that
 changes its line, acting on the right-hand side of an assignment or on the
 condition of an ``if``. A drawn line that no operator changes is skipped, and
-the draw goes on to the next line. Rows already in the table count against
-their unit's share, so a second run of the script adds nothing.
+the draw goes on to the next line.
+
+The first draw placed 30 rows over the 943 lines of logic of the units then
+built, 15 of each class. Run without options, the script fills the shares of
+30 rows that the rows already in the table leave open. A later draw for units
+that were added or rewritten is made on their new lines only:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --since COMMIT --rows N --test UNIT=TEST ... FILE...
+
+It counts only the lines of the named files that were added or changed after
+``COMMIT``, shares ``N`` rows among those files, and writes ``TEST`` into the
+rows of ``UNIT``. ``N`` is chosen so that the new lines get rows at the
+density of the first draw, one row for about 31 lines of logic.
 
 Tests
 -----
 
 A row in a file that the bank's unit bench compiles (``bc_bitmap_bank``,
-``bc_bank_window``, ``bc_word_scan``, ``bc_ecc_enc``, ``bc_ecc_dec``) is
-tested by ``unit_bank``. Every other row is tested at the top level by
-``random_1``, because random traffic reaches every built unit.
+``bc_bank_window``, ``bc_word_scan``, ``bc_ecc_enc``, ``bc_ecc_dec``) was drawn
+with ``unit_bank`` as its test. Every other row was drawn with ``random_1``,
+because random traffic reaches every built unit. A row that survives its test
+gets a new test aimed at it, and its ``test`` column then names that test.
+The new tests are in ``dv/tests/test_mutants_kill.cpp``. They are written
+from the interface specification, and the scoreboard checks every value they
+read against the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Rows
+     - Checks
+   * - ``err_irq_enable``
+     - M05
+     - ``ERR_CTRL`` after reset, and ``o_err_irq`` over a double-bit error
+       with ``UE_IRQ`` clear and then set
+   * - ``err_loc_word``
+     - M15, M24
+     - single-bit errors injected alternately into the enable word and the
+       pending word of random rows, with ``ERR_STATUS``, ``ERR_LOC`` and
+       ``ERR_CE_COUNT`` read after each
+   * - ``bank_idle_writes``
+     - M18
+     - ``BANK_IDLE`` read back after its own writes and after writes to other
+       registers, and ``BANK_STATUS`` after each idle time
+   * - ``claim_pair_latency``
+     - M21
+     - the 10-cycle claim bound for two claims to one file in consecutive
+       cycles, each claim emptying the best word, from a running and from a
+       stopped bank
+
+Running
+-------
 
 ``dv/mutants/run.sh ID`` copies ``rtl/``, ``dv/`` and ``tools/`` to
-``build/mutants/<id>/``, applies the row to the copy of ``rtl/`` and runs the
-test of the copied ``dv/`` against it. The mutant and its test therefore stay
-as they were when the run started, even while the sources are edited. ``run.sh base TEST`` runs a test on an unchanged
-copy. The row's text is looked for at its line and then anywhere in the file,
-because edits above it move it. The outcome is the first word of
-``build/mutants/<id>/result``:
+``build/mutants/<id>/``, applies the row to the copy of ``rtl/``, builds the
+harness of the copied ``dv/`` and runs the row's test against it. The mutant
+and its test therefore stay as they were when the run started, even while the
+sources are edited. ``run.sh base TEST...`` builds one unchanged copy and runs
+every listed test on it. The row's text is looked for at its line, and then
+anywhere in the file if it occurs there exactly once. The outcome is the first
+word of ``build/mutants/<id>/result``:
 
 .. list-table::
    :header-rows: 1
@@ -123,89 +169,65 @@ because edits above it move it. The outcome is the first word of
    * - ``timeout``
      - the test ran past 600 s of wall-clock time, which is no kill
    * - ``gone``
-     - the line is no longer in the file
+     - the text is not in the file, or occurs several times and not at the
+       row's line
 
 A cycle watchdog of a testbench that fires is a failing check, so it kills.
-The bank bench is built for a mutant with Verilator's warnings not fatal,
-because a mutant often leaves a signal unused and the bench's ``-Wall`` would
-otherwise refuse a legal design.
+The first failing check already fails a test, so a run is stopped there.
+
+The bank bench is built by the team simulator's Verilator front end
+(``SIM=team``, see ``tools/README.rst``), with warnings not fatal, because a
+mutant often leaves a signal unused and the bench's ``-Wall`` would otherwise
+refuse a legal design. The top-level harness is built by Verilator. The team
+simulator built it in 25 s, but since the wired sources were added its runs
+are slow (``random_1`` took 330 s, against 78 s with Verilator), and the
+watchdog kill of M23 at cycle 81,567 would pass the 600 s limit. The cost of a Verilator mutant is
+its build, so the build is shared through ``ccache``. ``make mutants`` first
+builds one unchanged copy (the warm build) with all cores. Every mutant build
+then translates its own RTL but compiles only the C++ files that its change
+touches, because each generated file is compiled on its own and the rest come
+from the cache. Each build has its own folder and two compiler jobs. Without
+``ccache`` every mutant compiles its whole harness, which still works.
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` of the
-top ``Makefile``, four at a time, together with each of their tests on an
-unchanged copy. A killed row counts as passed, and every row counts as failed
-if its test fails on the unchanged copy. It prints ``N passed, N failed``. CI
-runs it after the tests.
+top ``Makefile``, and one base run of all their tests, ``MUTANT_JOBS`` at a
+time (half the cores by default). ``MUTANT_SIM=team`` builds the harness with
+the team simulator instead. A killed row counts as passed, and a row
+counts as failed if its test fails on the unchanged copy. It prints
+``N passed, N failed``. CI runs it after the tests.
 
-Status
-------
-
-Only the bank's share is in CI. The rows of the other units are in the table
-but are not yet run or in CI, and their unit joins ``MUTANT_UNITS`` once its
-tests pass and its rows have been run.
+Removed rows
+------------
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Rows
-     - Test
-     - Run
-   * - ``bc_bitmap_bank``
-     - M08, M10, M12, M14, M17, M25
-     - ``unit_bank``
-     - yes, in CI
-   * - ``bc_bank_window``
-     - M19
-     - ``unit_bank``
-     - yes, in CI
-   * - ``bc_word_scan``
-     - M30
-     - ``unit_bank``
-     - yes, in CI
-   * - ``bc_reg_port``
-     - M01, M04, M06, M22, M26, M29
-     - ``random_1``
-     - no
-   * - ``bc_apb_cfg``
-     - M02, M05, M15, M18, M24
-     - ``random_1``
-     - no
-   * - ``bc_doorbell_port``
-     - M03, M07, M27, M28
-     - ``random_1``
-     - no
-   * - ``bc_select``
-     - M13, M20, M21
-     - ``random_1``
-     - no
-   * - ``bc_deliver``
-     - M09
-     - ``random_1``
-     - no
-   * - ``bc_reg_read_buffer``
-     - M11
-     - ``random_1``
-     - no
-   * - ``bc_bank_router``
-     - M16
-     - ``random_1``
-     - no
-   * - ``bc_coalescer``
-     - M23
-     - ``random_1``
-     - no
-
-The other units (``bc_ecc_enc``, ``bc_ecc_dec``, ``bc_remap``,
-``bc_line_router``, ``bc_power``, ``bc_reg_fifo``, ``bc_top``) have fewer
-lines of logic than a share of one row.
+   * - Row
+     - Unit
+     - Reason
+   * - M13
+     - ``bc_select``
+     - the line was rewritten when the claim path was restructured for timing
+   * - M09
+     - ``bc_deliver``
+     - the line was rewritten when the line event choice and the slot select
+       were split over two stages
+   * - M06
+     - ``bc_reg_port``
+     - the hold of the guest file swap was added to the line's ``o_awready``
+       term
 
 Results
 -------
 
-The bank's rows were run by ``make mutants`` on 8 cores. It printed
-``8 passed, 0 failed`` in 77 seconds, seven rows killed and one survivor
-waived. ``unit_bank`` passed on the unchanged copy. The evidence is the first failing check, and every
-mutant failed first in the small configuration of the bench.
+Every row of the table was run by ``make mutants`` on the design as it stood
+once the ports of the new units were added, before the wired sources were
+built. Every harness was then built by the team simulator, with
+``MUTANT_JOBS=2`` on 8 cores shared with other builds, at load averages
+between 12 and 22. It printed ``27 passed, 0 failed`` in 24.5 minutes, with
+26 rows killed and one survivor waived. The six tests passed on the unchanged copy. The evidence is
+the first failing check. Every bank mutant failed first in the small
+configuration of the bank bench.
 
 .. list-table::
    :header-rows: 1
@@ -213,50 +235,199 @@ mutant failed first in the small configuration of the bench.
    * - Row
      - Unit
      - Class
+     - Test
      - Outcome
      - First failing check
+   * - M01
+     - ``bc_reg_port``
+     - control
+     - ``random_1``
+     - killed
+     - register port write to ``0x000ff040`` answered SLVERR, expected OKAY
+   * - M02
+     - ``bc_apb_cfg``
+     - control
+     - ``random_1``
+     - killed
+     - ``REG_ERR_COUNT`` read 3, expected 18
+   * - M03
+     - ``bc_doorbell_port``
+     - control
+     - ``random_1``
+     - killed
+     - doorbell port B id 0x0, expected 0xb9
+   * - M04
+     - ``bc_reg_port``
+     - control
+     - ``random_1``
+     - killed
+     - watchdog, transactions still open at cycle 21031
+   * - M05
+     - ``bc_apb_cfg``
+     - data
+     - ``err_irq_enable``
+     - killed
+     - ``ERR_CTRL`` read 1, expected 0
+   * - M07
+     - ``bc_doorbell_port``
+     - control
+     - ``random_1``
+     - killed
+     - doorbell port B id 0x9, expected 0x9a
    * - M08
      - ``bc_bitmap_bank``
      - control
+     - ``unit_bank``
      - killed
-     - cycle 39, row update ``file 1 word 0 nz 1 multi 1 bit 1``, expected
-       ``nz 0``
+     - cycle 39, response data ``fffffffffffffffe``, expected ``0000000000000006``
    * - M10
      - ``bc_bitmap_bank``
      - control
+     - ``unit_bank``
      - killed
      - cycle 39, injection taken while not armed
+   * - M11
+     - ``bc_reg_read_buffer``
+     - data
+     - ``random_1``
+     - killed
+     - register port R id 0x0, expected 0xc9
    * - M12
      - ``bc_bitmap_bank``
      - control
+     - ``unit_bank``
      - survived, waived
-     - none (see below)
+     - none (waived, see below)
    * - M14
      - ``bc_bitmap_bank``
      - data
+     - ``unit_bank``
      - killed
      - cycle 36, SRAM read strobe 0, expected 1
+   * - M15
+     - ``bc_apb_cfg``
+     - data
+     - ``err_loc_word``
+     - killed
+     - ``ERR_LOC`` names a pending word, and the injection was in an enable word
+   * - M16
+     - ``bc_bank_router``
+     - control
+     - ``random_1``
+     - killed
+     - assertion in ``bc_bank_router``, bank 0 granted twice
    * - M17
      - ``bc_bitmap_bank``
      - data
+     - ``unit_bank``
      - killed
-     - cycle 61, response tag 7 data ``fffffffffffffffe``, expected
-       ``0000000000000016``
+     - cycle 61, response data ``fffffffffffffffe``, expected ``0000000000000016``
+   * - M18
+     - ``bc_apb_cfg``
+     - control
+     - ``bank_idle_writes``
+     - killed
+     - ``BANK_IDLE`` read 0xbc, expected 0x20
    * - M19
      - ``bc_bank_window``
      - data
+     - ``unit_bank``
      - killed
      - cycle 72, SRAM read strobe 1, expected 0
+   * - M20
+     - ``bc_select``
+     - control
+     - ``random_1``
+     - killed
+     - ``o_irq[197]`` low 64 cycles after the last accepted operation
+   * - M21
+     - ``bc_select``
+     - control
+     - ``claim_pair_latency``
+     - killed
+     - claim pair answered after 11 cycles, bound 10
+   * - M22
+     - ``bc_reg_port``
+     - data
+     - ``random_1``
+     - killed
+     - register port B with no write waiting for one
+   * - M23
+     - ``bc_coalescer``
+     - data
+     - ``random_1``
+     - killed
+     - watchdog, transactions still open at cycle 81567
+   * - M24
+     - ``bc_apb_cfg``
+     - control
+     - ``err_loc_word``
+     - killed
+     - ``ERR_CE_COUNT`` read 12, expected 1
    * - M25
      - ``bc_bitmap_bank``
      - data
+     - ``unit_bank``
      - killed
      - cycle 39, missing file register write
+   * - M26
+     - ``bc_reg_port``
+     - data
+     - ``random_1``
+     - killed
+     - register port R id 0x6, expected 0x13
+   * - M27
+     - ``bc_doorbell_port``
+     - data
+     - ``random_1``
+     - killed
+     - doorbell port R id 0x0, expected 0xa7
+   * - M28
+     - ``bc_doorbell_port``
+     - data
+     - ``random_1``
+     - killed
+     - ``CLAIM`` of file 464 read ``0x1d003f9``, allowed ``0x1d0031a``
+   * - M29
+     - ``bc_reg_port``
+     - data
+     - ``random_1``
+     - killed
+     - register port R id 0xe8, expected 0x24
    * - M30
      - ``bc_word_scan``
      - control
+     - ``unit_bank``
      - killed
      - cycle 75, row update ``multi 1 bit 5``, expected ``multi 1 bit 4``
+
+The table was run a second time by ``make mutants`` on a copy of the design
+with the swap, moderation, the gateway, steering and power in place, with
+the top-level harness built by Verilator through the compiler cache as
+described above, ``MUTANT_JOBS=2`` and ``JOBS=2``, at load averages between 5
+and 26. It printed ``27 passed, 0 failed`` in 47 minutes. The six tests
+passed on the unchanged copy, and every row had the same outcome as in the
+table. M16 and M22 then failed first on an assertion
+(``bc_bank_router`` and ``bc_reg_port``) and M20 on the same settled line.
+The warm build took 9 minutes with a cold cache. Each top-level mutant then
+took 2 to 3 minutes, nearly all of it in Verilator's translation (139 s for
+M01 at a load average near 20, against 11 s for compiling and linking and
+6 s for its test up to the first failing check).
+
+The first run of the 21 rows outside the bank, all against ``random_1``,
+killed 15. M09 was gone, and M05, M15, M18, M21 and M24 survived. Random
+traffic reads the error and idle registers only after writing ``ERR_CTRL``
+and injects no memory error, and a missing early rescan (M21) costs one cycle
+that stays within the claim bound in ``random_1``. Each survivor got the new
+test named in its row, and each of them passed on the unchanged copy and
+failed on its mutant. Of the older tests, ``apb_map`` also fails on M05 and
+M18, and ``ecc_single`` on M15. M21 passed ``perf_claim_latency``,
+``claim_pipeline`` and ``claim_races``, because their claim pairs never
+start from a stopped bank. With no survivor left beyond M12, no equivalence
+check (eqy or mcy) was needed.
+
+Waivers
+-------
 
 M12 sets the reset value of ``awake_r`` to 1. It was first killed by the
 RAM wrapper's ``no_access_in_sleep`` assertion. Since then the bank masks the
@@ -265,22 +436,138 @@ falls inside the reset, and the mutant survives. Its only effect is that
 initialization ends one cycle earlier, which the interface specification
 allows. It is waived in ``dv/mutants/waivers.tsv`` with that reason, and
 ``make mutants`` counts a waived survivor as passed. No equivalence proof was
-run for it, because it is not equivalent.
+run for it, because it is not equivalent. At most two survivors may be
+waived, and ``make mutants`` fails with more.
 
-M13 left the table because its line in ``bc_select`` was rewritten when the
-claim path was restructured for timing. M14's line moved in the same change,
-and its row now gives the new line. The table holds 29 rows, and a later draw
-adds rows only.
-
-Open points
+Second draw
 -----------
 
-The 21 rows of the other units have not been run. ``random_1`` passed on the
-unchanged RTL in a build without C++ optimization, but the top-level builds of
-the mutants did not finish in the time available. Their cost is the build
-rather than the run. Each top-level mutant needs its own build of the
-full-size harness, which took 6 minutes without C++ optimization (and over
-25 minutes, unfinished, with the default optimization) on 8 cores shared with
-other builds, while ``random_1`` itself ran in 15 seconds. The 22 rows will
-therefore not fit the 10 minute aim of ``make mutants`` with one full build
-each, and a cheaper build of the harness is needed before they join CI.
+The rows M31 to M43 were drawn after moderation, the swap, the gateway,
+steering and power had landed, with
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --since 1ce3529 --rows 13 rtl/bc_moderation.sv \
+     rtl/bc_deliver.sv rtl/bc_remap.sv rtl/bc_reg_port.sv rtl/bc_gateway.sv \
+     rtl/bc_gateway_route.sv rtl/bc_wired_arbiter.sv rtl/bc_steering.sv \
+     rtl/bc_power.sv --test bc_moderation=mod_random_1 ...
+
+Commit ``1ce3529`` is the last one before the ports of these units were
+added. Their files then held about 420 new lines of logic, which gives 13
+rows at the density of the first draw. Each unit's rows name its random test
+(``mod_random_1``, ``swap_random_1``, ``wired_mixed_random``) or, for
+steering, ``steer_round_robin``. The ``bc_deliver``, ``bc_reg_port`` and
+``bc_power`` shares rounded to no row.
+
+The rows were run from the table as drawn, by ``run.sh`` with the top-level
+harness built by Verilator through the compiler cache, four at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Class
+     - Test
+     - Outcome
+     - First failing check
+   * - M31
+     - ``bc_gateway``
+     - control
+     - ``wired_mixed_random``
+     - killed
+     - ``CLAIM`` of file 160 read ``0xa0038d``, allowed ``0xa003eb``
+   * - M32
+     - ``bc_remap``
+     - data
+     - ``swap_random_1``
+     - killed
+     - a ``SWAP`` naming host slot 0 was accepted
+   * - M34
+     - ``bc_moderation``
+     - control
+     - ``mod_random_1``
+     - killed
+     - assertion in ``bc_moderation``
+   * - M35
+     - ``bc_moderation``
+     - data
+     - ``mod_random_1``
+     - killed
+     - ``o_irq[131]`` still low, its window open since cycle 1771
+   * - M36
+     - ``bc_moderation``
+     - control
+     - ``mod_random_1``
+     - killed
+     - assertion in ``bc_moderation``
+   * - M37
+     - ``bc_steering``
+     - data
+     - ``steer_round_robin``
+     - survived, waived
+     - none (see below)
+   * - M38
+     - ``bc_wired_arbiter``
+     - control
+     - ``wired_mixed_random``
+     - survived
+     - none
+   * - M39
+     - ``bc_gateway``
+     - data
+     - ``wired_mixed_random``
+     - killed
+     - ``CLAIM`` of file 160 read ``0xa003f8``, allowed ``0xa0038d``
+   * - M40
+     - ``bc_steering``
+     - control
+     - ``steer_round_robin``
+     - killed
+     - ``o_irq[37]`` rose with nothing deliverable
+   * - M41
+     - ``bc_gateway_route``
+     - data
+     - ``wired_mixed_random``
+     - killed
+     - ``CLAIM`` of file 87 read ``0x5703eb``, allowed ``0x570248``
+   * - M42
+     - ``bc_gateway``
+     - control
+     - ``wired_mixed_random``
+     - killed
+     - assertion in ``bc_gateway``, outstanding set by a message that was
+       not sent
+   * - M43
+     - ``bc_steering``
+     - data
+     - ``steer_round_robin``
+     - survived
+     - none
+
+M33 inverted the parameter check of ``bc_remap`` (``FILES_PER_CORE`` must be
+a power of two), so its ``$error`` fires at elaboration. slang refuses to
+elaborate the mutant, and Verilator ignored the elaboration-time ``$error``
+and built it. The row left the table because it does not build.
+
+M37 sets the default of ``entry_row`` in ``bc_steering`` to all ones. The
+default is overwritten in every cycle, because ``core_set`` has
+``CORE_SET_W`` bits and the full size has ``2 ** CORE_SET_W`` core sets, and
+at smaller sizes the route table refuses a core set that does not exist. It
+is waived with that reason, which makes two waivers. No equivalence check
+was run for it.
+
+M38 holds the group pointer of the wired arbiter, so the groups are no longer
+served in round robin. It survived ``wired_mixed_random`` and has neither a
+new test nor a proof, so ``bc_wired_arbiter`` stays out of ``MUTANT_UNITS``.
+A test that keeps several groups busy and checks the order or the wait of
+each group is needed. M43 holds the candidate row register of steering and
+survived ``steer_round_robin``. It too has no test yet, so ``bc_steering``
+stays out of ``MUTANT_UNITS``. ``bc_moderation``, ``bc_remap``, ``bc_gateway``
+and ``bc_gateway_route`` joined ``MUTANT_UNITS``, because all their rows were
+killed. The four tests passed on an unchanged copy. ``make mutants``
+was not run with them.
+
+The time of ``make mutants`` in CI was not measured. From the runs above, the
+translation by Verilator (60 to 140 s for each mutant, by load) is most of a
+mutant's cost, and a killed mutant's test stops within seconds.

@@ -16,7 +16,7 @@ COLUMNS = ["id", "unit", "line", "class", "old", "new", "test"]
 
 TOTAL = 30
 SEED = "bushchat-mutants-1"
-NOT_UNITS = {"bc_pkg", "bc_sram_1rw", "bc_clock_gate", "bc_sync"}
+NOT_UNITS = {"bc_pkg", "bc_sram_1rw", "bc_clock_gate", "bc_sync", "bc_edge_catch"}
 
 # files compiled by the bank bench
 BANK_FILES = {"bc_bitmap_bank", "bc_bank_window", "bc_ecc_enc", "bc_ecc_dec", "bc_word_scan"}
@@ -302,31 +302,65 @@ def read_table():
     return [dict(zip(COLUMNS, row)) for row in rows[1:]]
 
 
+def changed_lines(path, since):
+    """Line numbers of a file that were added or changed after the commit since."""
+    known = subprocess.run(["git", "-C", ROOT, "cat-file", "-e", f"{since}:{os.path.relpath(path, ROOT)}"],
+                           capture_output=True).returncode == 0
+    if not known:
+        return None
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", since, "--", path],
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for found in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(found.group(1)), int(found.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dry-run", action="store_true", help="print new rows only")
+    parser.add_argument("--since", metavar="COMMIT",
+                        help="draw only on lines added or changed after this commit")
+    parser.add_argument("--rows", type=int, help="rows this draw adds, with --since")
+    parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST",
+                        help="test named by the new rows of a unit")
+    parser.add_argument("files", nargs="*", help="units to draw from, with --since")
     args = parser.parse_args()
+    if bool(args.since) != bool(args.rows) or (args.files and not args.since):
+        parser.error("--since, --rows and the units go together")
+    tests = dict(item.split("=", 1) for item in args.test)
 
     with open(FILE_LIST) as handle:
         files = [line.strip() for line in handle if line.strip()]
+    if args.since:
+        files = [name for name in files if os.path.normpath(name) in
+                 {os.path.normpath(os.path.relpath(os.path.abspath(f), ROOT)) for f in args.files}]
     units = {}
     for name in files:
         unit = os.path.splitext(os.path.basename(name))[0]
-        if unit not in NOT_UNITS:
-            units[unit] = list(logic_lines(os.path.join(ROOT, name)))
+        if unit in NOT_UNITS:
+            continue
+        lines = list(logic_lines(os.path.join(ROOT, name)))
+        if args.since:
+            numbers = changed_lines(os.path.join(ROOT, name), args.since)
+            if numbers is not None:
+                lines = [line for line in lines if line[0] in numbers]
+        units[unit] = lines
 
     counts = {u: len(lines) for u, lines in units.items()}
-    quotas = class_quotas(shares(counts, TOTAL))
+    quotas = class_quotas(shares(counts, args.rows or TOTAL))
 
     # Rows already in the table are kept and count against their unit's share, so
     # a later draw only adds rows, and never on a line the table already holds.
+    # A draw on changed lines has shares of its own.
     existing = read_table()
     taken = set()
     for row in existing:
         unit = os.path.splitext(os.path.basename(row["unit"]))[0]
         taken.add((unit, row["old"].strip()))
         quota = quotas.get(unit)
-        if quota and quota[row["class"]] > 0:
+        if quota and quota[row["class"]] > 0 and not args.since:
             quota[row["class"]] -= 1
 
     candidates = [f"{u}:{n}" for u, lines in units.items() for n, _, _ in lines]
@@ -350,7 +384,7 @@ def main():
             continue
         quotas[unit][kind] -= 1
         taken.add((unit, text.strip()))
-        test = "unit_bank" if unit in BANK_FILES else DEFAULT_TEST
+        test = tests.get(unit, "unit_bank" if unit in BANK_FILES else DEFAULT_TEST)
         added.append([f"M{next_id:02d}", f"rtl/{unit}.sv", number, kind, text.strip(), new.strip(),
                       test])
         next_id += 1

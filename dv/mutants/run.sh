@@ -1,8 +1,11 @@
 #!/usr/bin/env bash
-# usage: run.sh ID        apply one row of the mutant table to a copy of rtl/ and run its test
-#        run.sh base TEST run TEST on an unchanged copy
+# usage: run.sh ID             apply one row of the mutant table to a copy of rtl/ and run its test
+#        run.sh base TEST...   run the tests on one unchanged copy
+#        run.sh warm           build one unchanged copy to fill the compiler cache
 # The outcome is the first word of build/mutants/<id>/result: killed, survived,
-# passed, failed, unbuilt, gone or timeout. A killed mutant exits 0.
+# unbuilt, gone or timeout. For the base run every line of the result names a
+# test and then passed or failed. Exit status 0 means killed, or every base test
+# passed.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -10,15 +13,22 @@ table=$root/dv/mutants/mutants.tsv
 build=${BUILD:-build}
 [[ $build = /* ]] || build=$root/$build
 timeout_s=${MUTANT_TIMEOUT:-600}
+sim=${SIM:-verilator}
+bank_sim=${BANK_SIM:-team}
+jobs=${BUILD_JOBS:-2}
 
-id=${1:?usage: run.sh ID | run.sh base TEST}
+id=${1:?usage: run.sh ID | run.sh base TEST... | run.sh warm}
 if [ "$id" = base ]; then
-  test=${2:?usage: run.sh base TEST}
-  id=base_$test
+  shift
+  tests=("$@")
+  [ ${#tests[@]} -gt 0 ] || { echo "usage: run.sh base TEST..."; exit 2; }
+elif [ "$id" = warm ]; then
+  tests=(random_1)
 else
   row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
   [ -n "$row" ] || { echo "no row $id in $table"; exit 2; }
   IFS=$'\t' read -r _ unit line _ old new test <<< "$row"
+  tests=("$test")
 fi
 
 # The copy also holds the testbench and its makefiles, so that the mutant and
@@ -30,10 +40,17 @@ mkdir -p "$dir"
 cp -r "$root/rtl" "$root/dv" "$dir/"
 [ -d "$root/tools" ] && cp -r "$root/tools" "$dir/"
 
+# A full-size build takes about 400 MB, so it is deleted after its run unless
+# MUTANT_KEEP is set.
+tidy() {
+  [ -n "${MUTANT_KEEP:-}" ] || rm -rf "$dir/build"
+}
+
 finish() {
   echo "$1" > "$result"
   echo "$id $1"
-  [ "${1%% *}" = killed ] || [ "${1%% *}" = passed ]
+  tidy
+  [ "${1%% *}" = killed ]
   exit $?
 }
 
@@ -41,7 +58,7 @@ finish() {
 # The row's text is looked for at its line first and then anywhere in the file,
 # because edits above it move it. Text found nowhere, or more than once away
 # from its line, counts as a line that is gone.
-if [ "$id" != "base_$test" ]; then
+if [ "$id" != base ] && [ "$id" != warm ]; then
   target=$dir/$unit
   [ -f "$target" ] || finish "gone: $unit is not in rtl/"
   at=$(line=$line old=$old awk '
@@ -55,34 +72,94 @@ if [ "$id" != "base_$test" ]; then
   echo "$unit:$at: $new" > "$dir/applied"
 fi
 
-# build and run
-if [ "$test" = unit_bank ]; then
-  # A mutant often leaves a signal unused, and the bench's lint must not stop it.
-  bank=(BUILD="$dir/build" VERILATE="verilator -Wno-fatal")
-  build_cmd=(make -C "$dir/dv/unit/bank" build "${bank[@]}")
-  run_cmd=(make -C "$dir/dv/unit/bank" run "${bank[@]}")
-else
-  # The model's C++ is compiled without optimization, which makes the build
-  # several times faster, and a mutant's test is short.
-  top=(BUILD_DIR="$dir/build" VERILATE_EXTRA='-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"')
-  build_cmd=(make -C "$dir/dv" build "${top[@]}")
-  run_cmd=(make -C "$dir/dv" run T="$test" "${top[@]}")
+# build commands
+# Each run has its own build folder, so that several can build at once. Make
+# expands the quoted $(SIM_VERILATE) from the tool settings.
+verilate_for() {
+  if [ "$1" = team ]; then echo '$(SIM_VERILATE) -Wno-fatal'; else echo 'verilator -Wno-fatal'; fi
+}
+# A mutant often leaves a signal unused, and the bank bench's lint must not stop it.
+bank=(BUILD="$dir/build/bank" SIM="$bank_sim" VERILATE="$(verilate_for "$bank_sim")")
+top=(BUILD_DIR="$dir/build" SIM="$sim" JOBS="$jobs")
+if [ "$sim" = team ]; then
+  # The harness's C++ is compiled without optimization, which halves the build.
+  top+=(VERILATE_EXTRA='-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"')
+elif command -v ccache > /dev/null; then
+  # A mutant changes few of the generated C++ files, and the compiler cache
+  # takes the others from the warm build. The files are compiled one by one,
+  # because Verilator otherwise joins them into one per compiler job and any
+  # change misses the cache for a whole group. Paths below the mutant folders
+  # are hashed relative to each build folder, so that every copy hits.
+  top+=(VERILATE_EXTRA='--output-groups 100000 -MAKEFLAGS "OBJCACHE=ccache"')
+  export CCACHE_DIR=$build/ccache CCACHE_BASEDIR=$build/mutants
 fi
 
-if ! "${build_cmd[@]}" > "$dir/build.log" 2>&1; then
-  finish "unbuilt: see $dir/build.log"
+build_for() {
+  if [ "$1" = unit_bank ]; then
+    make -C "$dir/dv/unit/bank" build "${bank[@]}"
+  else
+    make -C "$dir/dv" build "${top[@]}"
+  fi
+}
+
+# The run stops at the first failing check, which already fails the test.
+first_failure='^(scoreboard: [^:]+: |FAIL )|%Error|error at cycle'
+
+run_test() {
+  local log=$1 test=$2 pid
+  if [ "$test" = unit_bank ]; then
+    timeout "$timeout_s" make -C "$dir/dv/unit/bank" run "${bank[@]}" > "$log" 2>&1 &
+  else
+    timeout "$timeout_s" make -C "$dir/dv" run T="$test" "${top[@]}" > "$log" 2>&1 &
+  fi
+  pid=$!
+  while kill -0 "$pid" 2> /dev/null; do
+    if grep -qsE "$first_failure" "$log"; then
+      kill "$pid"
+      wait "$pid"
+      return 1
+    fi
+    sleep 1
+  done
+  wait "$pid"
+}
+
+evidence() {
+  grep -m1 -E "$first_failure" "$1" | cut -c1-200
+}
+
+# warm build
+if [ "$id" = warm ]; then
+  build_for random_1 > "$dir/build.log" 2>&1 && echo "warm built" || echo "warm unbuilt: see $dir/build.log"
+  tidy
+  exit 0
 fi
 
-timeout "$timeout_s" "${run_cmd[@]}" > "$dir/run.log" 2>&1
+# base run
+if [ "$id" = base ]; then
+  status=0
+  : > "$result"
+  for test in "${tests[@]}"; do
+    log=$dir/$test.log
+    if ! build_for "$test" > "$dir/build_$test.log" 2>&1; then
+      echo "$test failed: unbuilt, see $dir/build_$test.log" >> "$result"
+      status=1
+    elif run_test "$log" "$test"; then
+      echo "$test passed" >> "$result"
+    else
+      echo "$test failed: $(evidence "$log")" >> "$result"
+      status=1
+    fi
+  done
+  sed "s/^/base /" "$result"
+  tidy
+  exit $status
+fi
+
+# mutant run
+build_for "$test" > "$dir/build.log" 2>&1 || finish "unbuilt: see $dir/build.log"
+run_test "$dir/run.log" "$test"
 status=$?
 [ $status -eq 124 ] && finish "timeout: $test ran past $timeout_s s"
-
-evidence=$(grep -m1 -E 'error at cycle|scoreboard: |FAIL |%Error|watchdog' "$dir/run.log" \
-  | cut -c1-200)
-if [ "$id" = "base_$test" ]; then
-  [ $status -eq 0 ] && finish "passed: $test" || finish "failed: $test ${evidence:-exit $status}"
-fi
-if [ $status -ne 0 ]; then
-  finish "killed: $test ${evidence:-exit $status}"
-fi
+[ $status -ne 0 ] && finish "killed: $test $(evidence "$dir/run.log" || echo "exit $status")"
 finish "survived: $test"
