@@ -34,7 +34,8 @@ header line.
    * - ``test``
      - the test that must fail on the mutant
 
-The table was committed before any mutant was run. A row is removed only if
+The rows of the first draw were committed before any of them was run. A row
+is removed only if
 its mutant does not build or its line is gone from the RTL, and the reason is
 then given below. A later draw only adds rows, and an id is never reused.
 When an edit above a row moves its line, the row's line number is updated.
@@ -460,7 +461,9 @@ steering, ``steer_round_robin``. The ``bc_deliver``, ``bc_reg_port`` and
 ``bc_power`` shares rounded to no row.
 
 The rows were run from the table as drawn, by ``run.sh`` with the top-level
-harness built by Verilator through the compiler cache, four at a time.
+harness built by Verilator through the compiler cache, four at a time. Note
+that these rows were run before the table that holds them was committed, so
+for this draw the rule that the table is committed first was not kept.
 
 .. list-table::
    :header-rows: 1

@@ -661,59 +661,14 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
 Results
 -------
 
-The figures above and the table below come from one Verilator build of the
-design as it stood when this plan was last run, with assertions on, and every
-test of the list run from that build. The same list, built once with the
-team simulator (``SIM=team``) and run by hand, passed as well. CI runs the
-Verilator build only.
+The figures above come from the last run of ``.ci/run`` on a fresh clone of
+the repository, which builds the design once with Verilator, with assertions
+on, and runs every test of the list from that build. In that run every test
+of the list passed, ``unit_bank`` and both model self-tests included,
+and ``dv/known_issues.txt`` is empty. The tests took 419 s on 8 cores, and
+the whole run, with lint, elaboration and 35 mutant rows, 2,040 s.
 
-.. list-table::
-   :header-rows: 1
-
-   * - result
-     - tests
-   * - passed
-     - every test of the list but ``unit_bank``: ``smoke``, ``reg_map``,
-       ``reg_errors``, ``db_errors``, ``apb_map``, ``array_bursts``,
-       ``outstanding``, ``bank_full``, ``same_cycle``, ``same_word``,
-       ``claim_pipeline``, ``claim_races``, ``claim_empty_word``,
-       ``save_restore``, ``ecc_single``, ``ecc_double``,
-       ``ecc_double_twice``, ``ecc_forward``, ``init_access``,
-       ``reset_traffic``, ``random_1`` to ``random_3``, ``random_ecc_1``,
-       ``random_ecc_2``, ``random_long``, ``random_init_1``,
-       ``random_init_2``, ``unbuilt_ports``, the five ``perf_`` tests,
-       ``model_selftest``, ``take_behind_set``, ``read_behind_rescan``,
-       ``rescan_superseded`` and ``claim_file_number``
-   * - failed
-     - none, and ``dv/known_issues.txt`` is empty
-   * - not run here
-     - ``unit_bank``, which belongs to the bank's own testbench
-
-The moderation and swap tests were run one at a time from a Verilator build
-of the design with moderation, the remap and the register port hold in place.
-Every ``mod_`` and ``swap_`` test of the list passed, and so did
-``model_selftest``. From the same design, ``smoke``, ``reg_map``,
-``reg_errors``, ``db_errors``, ``apb_map``, ``array_bursts``,
-``outstanding``, ``bank_full``, ``same_cycle``, ``same_word``, the three
-``claim_`` tests, ``save_restore``, ``ecc_single``, ``ecc_double``,
-``ecc_double_twice``, ``ecc_forward``, ``init_access``, ``reset_traffic``,
-``random_1`` to ``random_3``, ``random_ecc_1``, ``random_init_1``,
-``take_behind_set``, ``read_behind_rescan``, ``rescan_superseded``,
-``claim_file_number`` and the five ``perf_`` tests passed with the
-scoreboard that checks moderation and the slot map. ``random_ecc_2``,
-``random_long`` and ``random_init_2`` were not rerun with it.
-
-The wired, steering, wake and Q-Channel tests came with the gateway, steering
-and the power unit. One Verilator build of the design with every unit in
-place, and with the power checker in every test, ran every test of the list
-one at a time, and all of them passed, among them ``random_ecc_2``,
-``random_long`` and ``random_init_2``. Not run from it were ``unit_bank``,
-``model_selftest`` and ``swap_moderation``, which came after that build.
-``power_traffic`` takes the place of ``unbuilt_ports``, whose fixed port
-values no longer hold. After that run ``wake_handshake`` and
-``wired_route_traffic`` were extended, ``q_level_race`` was added, and the
-power checker came to accept an acceptance that follows a wired change. From
-a build with those changes, these three, the other ``q_`` tests,
-``steer_burst_wake``, ``steer_sleep_race``, ``wired_level_rearm``,
-``wired_model_selftest``, ``idle_all_units``, ``power_traffic`` and ``smoke``
-passed again. The rest of the list was not rerun from it.
+The team simulator (``SIM=team``) was not run on the whole list after the
+wired gateway came in, because its harness became 16 to 27 times slower. Line
+and branch coverage (``COVERAGE=1``) was not measured, and the formal proofs
+are not written yet.
