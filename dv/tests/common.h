@@ -62,6 +62,14 @@ inline uint32_t claim_now(Bench &bench, unsigned slot) {
   return uint32_t(bench.rg_read_now(slot, 0x000));
 }
 
+// the file that is number index among the files of a bank
+inline unsigned files_in_bank(unsigned bank, unsigned index) {
+  unsigned found = 0;
+  for (unsigned file = 0; file < NUM_FILES; ++file)
+    if (bank_of(file) == bank && found++ == index) return file;
+  return 0;
+}
+
 inline std::vector<unsigned> all_slots() {
   std::vector<unsigned> slots(NUM_FILES);
   for (unsigned slot = 0; slot < NUM_FILES; ++slot) slots[slot] = slot;

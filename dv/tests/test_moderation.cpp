@@ -110,13 +110,6 @@ struct Moderated {
   }
 };
 
-unsigned files_in_bank(unsigned bank, unsigned index) {
-  unsigned found = 0;
-  for (unsigned file = 0; file < NUM_FILES; ++file)
-    if (bank_of(file) == bank && found++ == index) return file;
-  return 0;
-}
-
 }  // namespace
 
 // count release, exact in a quiet bank and with merged sets in a backed-up one

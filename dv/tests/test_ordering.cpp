@@ -11,13 +11,6 @@ void claim_after(Bench &bench, const TxnPtr &first, unsigned slot, TxnPtr &claim
   first->on_done = [&bench, slot, &claim](AxiTxn &) { claim = bench.rg_read(slot, 0x000); };
 }
 
-unsigned files_in_bank(unsigned bank, unsigned index) {
-  unsigned found = 0;
-  for (unsigned file = 0; file < NUM_FILES; ++file)
-    if (bank_of(file) == bank && found++ == index) return file;
-  return 0;
-}
-
 }  // namespace
 
 BC_TEST(outstanding, 100000) {
