@@ -19,6 +19,7 @@ module bc_wired_arbiter
 );
 
   localparam int PADDED = NUM_GROUPS * GROUP_SIZE;
+  localparam int SCAN_W = (GROUP_SIZE > NUM_GROUPS) ? GROUP_SIZE : NUM_GROUPS;
 
   logic [PADDED-1:0] request;
   logic [GROUP_SIZE-1:0] member_request[NUM_GROUPS];
@@ -29,36 +30,17 @@ module bc_wired_arbiter
   logic [GROUP_W-1:0] group_ptr_r;
 
   // first request after the last grant, the last grant itself last
-  function automatic logic [MEMBER_W-1:0] member_after(input logic [GROUP_SIZE-1:0] requests,
-                                                       input logic [MEMBER_W-1:0] last);
-    logic [MEMBER_W-1:0] wrapped;
-    logic [MEMBER_W-1:0] ahead;
+  function automatic int first_after(input logic [SCAN_W-1:0] requests, input int last);
+    int   wrapped;
+    int   ahead;
     logic found;
-    wrapped = '0;
-    ahead   = '0;
+    wrapped = 0;
+    ahead   = 0;
     found   = 1'b0;
-    for (int i = GROUP_SIZE - 1; i >= 0; i--) begin
-      if (requests[i]) wrapped = MEMBER_W'(i);
-      if (requests[i] && i > int'(last)) begin
-        ahead = MEMBER_W'(i);
-        found = 1'b1;
-      end
-    end
-    return found ? ahead : wrapped;
-  endfunction
-
-  function automatic logic [GROUP_W-1:0] group_after(input logic [NUM_GROUPS-1:0] requests,
-                                                     input logic [GROUP_W-1:0] last);
-    logic [GROUP_W-1:0] wrapped;
-    logic [GROUP_W-1:0] ahead;
-    logic found;
-    wrapped = '0;
-    ahead   = '0;
-    found   = 1'b0;
-    for (int i = NUM_GROUPS - 1; i >= 0; i--) begin
-      if (requests[i]) wrapped = GROUP_W'(i);
-      if (requests[i] && i > int'(last)) begin
-        ahead = GROUP_W'(i);
+    for (int i = SCAN_W - 1; i >= 0; i--) begin
+      if (requests[i]) wrapped = i;
+      if (requests[i] && i > last) begin
+        ahead = i;
         found = 1'b1;
       end
     end
@@ -72,9 +54,9 @@ module bc_wired_arbiter
     for (int g = 0; g < NUM_GROUPS; g++) begin
       member_request[g] = request[g*GROUP_SIZE+:GROUP_SIZE];
       group_request[g] = |member_request[g];
-      member_pick[g] = member_after(member_request[g], member_ptr_r[g]);
+      member_pick[g] = MEMBER_W'(first_after(SCAN_W'(member_request[g]), int'(member_ptr_r[g])));
     end
-    group_pick = group_after(group_request, group_ptr_r);
+    group_pick = GROUP_W'(first_after(SCAN_W'(group_request), int'(group_ptr_r)));
   end
 
   assign o_valid = i_enable && |group_request;
