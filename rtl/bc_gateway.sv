@@ -174,7 +174,9 @@ module bc_gateway
 
   // level messages
   // A ROUTE write while a level message is on its way ends that message, so it
-  // does not become outstanding when it is sent.
+  // does not become outstanding when it is sent. Only a new level grant clears
+  // the mark, because after a switch to edge mode the source can be granted
+  // while its old level message still waits.
   assign in_flight_nxt   = (grant & level_mode) | (in_flight_r & ~finish);
   assign outstanding_nxt = outstanding_set | (outstanding_r & ~write_source & ~complete_hit_r);
 
@@ -186,7 +188,7 @@ module bc_gateway
       matchable_r   <= '0;
     end else begin
       in_flight_r <= in_flight_nxt;
-      ended_r <= ~grant & (ended_r | write_source);
+      ended_r <= ~(grant & level_mode) & (ended_r | write_source);
       outstanding_r <= outstanding_nxt;
       matchable_r <= (outstanding_set & {NUM_WIRED{!steered_drop}}) | (matchable_r & ~outstanding_set);
     end
