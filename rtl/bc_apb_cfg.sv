@@ -5,7 +5,7 @@ module bc_apb_cfg
     parameter int NUM_FILES = bc_pkg::NUM_FILES,
     parameter int NUM_WIRED = bc_pkg::NUM_WIRED,
     parameter int NUM_CORE_SETS = bc_pkg::NUM_CORE_SETS,
-    parameter int COUNT_W   = APB_DATA_W
+    parameter int COUNT_W = APB_DATA_W
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -39,23 +39,23 @@ module bc_apb_cfg
     output logic                         o_mod_tick,
 
     // unit windows
-    output cfg_req_t                     o_cfg_req,
-    output logic                         o_mod_cfg_valid  [NUM_BANKS],
-    input  logic                         i_mod_cfg_done   [NUM_BANKS],
-    input  logic        [APB_DATA_W-1:0] i_mod_cfg_rdata  [NUM_BANKS],
-    input  logic                         i_mod_cfg_error  [NUM_BANKS],
-    output logic                         o_remap_cfg_valid,
-    input  logic                         i_remap_cfg_done,
-    input  logic        [APB_DATA_W-1:0] i_remap_cfg_rdata,
-    input  logic                         i_remap_cfg_error,
-    output logic                         o_steer_cfg_valid,
-    input  logic                         i_steer_cfg_done,
-    input  logic        [APB_DATA_W-1:0] i_steer_cfg_rdata,
-    input  logic                         i_steer_cfg_error,
-    output logic                         o_gate_cfg_valid,
-    input  logic                         i_gate_cfg_done,
-    input  logic        [APB_DATA_W-1:0] i_gate_cfg_rdata,
-    input  logic                         i_gate_cfg_error
+    output cfg_req_t                  o_cfg_req,
+    output logic                      o_mod_cfg_valid  [NUM_BANKS],
+    input  logic                      i_mod_cfg_done   [NUM_BANKS],
+    input  logic     [APB_DATA_W-1:0] i_mod_cfg_rdata  [NUM_BANKS],
+    input  logic                      i_mod_cfg_error  [NUM_BANKS],
+    output logic                      o_remap_cfg_valid,
+    input  logic                      i_remap_cfg_done,
+    input  logic     [APB_DATA_W-1:0] i_remap_cfg_rdata,
+    input  logic                      i_remap_cfg_error,
+    output logic                      o_steer_cfg_valid,
+    input  logic                      i_steer_cfg_done,
+    input  logic     [APB_DATA_W-1:0] i_steer_cfg_rdata,
+    input  logic                      i_steer_cfg_error,
+    output logic                      o_gate_cfg_valid,
+    input  logic                      i_gate_cfg_done,
+    input  logic     [APB_DATA_W-1:0] i_gate_cfg_rdata,
+    input  logic                      i_gate_cfg_error
 );
 
   localparam int EVENT_W = $clog2(2 * NUM_BANKS + 1);
@@ -122,6 +122,7 @@ module bc_apb_cfg
   logic [PRESCALE_W-1:0] prescale_r;
   logic [PRESCALE_W-1:0] prescale_count_r;
   logic [PRESCALE_W-1:0] period_r;
+  logic mod_tick_r;
   logic [COUNT_W-1:0] sram_reads_r;
   logic [COUNT_W-1:0] sram_writes_r;
 
@@ -190,7 +191,7 @@ module bc_apb_cfg
       && !window_wait_r && !window_done_r;
 
   always_comb begin
-    any_done = i_remap_cfg_done || i_steer_cfg_done || i_gate_cfg_done;
+    any_done  = i_remap_cfg_done || i_steer_cfg_done || i_gate_cfg_done;
     any_rdata = i_remap_cfg_rdata | i_steer_cfg_rdata | i_gate_cfg_rdata;
     any_error = i_remap_cfg_error || i_steer_cfg_error || i_gate_cfg_error;
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -202,8 +203,8 @@ module bc_apb_cfg
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      window_wait_r <= 1'b0;
-      window_done_r <= 1'b0;
+      window_wait_r  <= 1'b0;
+      window_done_r  <= 1'b0;
       window_rdata_r <= '0;
       window_error_r <= 1'b0;
     end else begin
@@ -226,8 +227,8 @@ module bc_apb_cfg
   assign o_gate_cfg_valid = window_start && is_route;
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      o_mod_cfg_valid[b] = window_start && is_mod
-          && file_bank(FILE_W'(index), BANK_BITS) == BANK_W'(b);
+      o_mod_cfg_valid[b] = window_start && is_mod &&
+          file_bank(FILE_W'(index), BANK_BITS) == BANK_W'(b);
     end
   end
 
@@ -404,19 +405,22 @@ module bc_apb_cfg
       prescale_r <= '0;
       period_r <= '0;
       prescale_count_r <= '0;
-      o_mod_tick <= 1'b0;
+      mod_tick_r <= 1'b0;
     end else begin
       if (wr_prescale) prescale_r <= i_pwdata[PRESCALE_W-1:0];
-      // a new period is taken at each tick, so the running one ends at its old length
-      o_mod_tick <= prescale_count_r == period_r;
+      // A new period is taken at each tick, so the running one ends at its old
+      // length. A write in the last cycle of a period is passed straight on.
+      mod_tick_r <= prescale_count_r == period_r;
       if (prescale_count_r == period_r) begin
         prescale_count_r <= '0;
-        period_r <= prescale_r;
+        period_r <= wr_prescale ? i_pwdata[PRESCALE_W-1:0] : prescale_r;
       end else begin
         prescale_count_r <= prescale_count_r + 1'b1;
       end
     end
   end
+
+  assign o_mod_tick = mod_tick_r;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -469,10 +473,10 @@ module bc_apb_cfg
   assign o_pready = local_ready || (window_done_r && !i_hold);
   always_comb begin
     if (window_done_r && !i_hold) begin
-      o_prdata = i_pwrite ? '0 : window_rdata_r;
+      o_prdata  = i_pwrite ? '0 : window_rdata_r;
       o_pslverr = window_error_r;
     end else begin
-      o_prdata = access && !i_pwrite && !window ? read_data : '0;
+      o_prdata  = access && !i_pwrite && !window ? read_data : '0;
       o_pslverr = access && (window || !mapped);
     end
   end
@@ -493,11 +497,13 @@ module bc_apb_cfg
   else $error("error location kept with the status clear");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable && !$past(
-      i_psel && i_penable && !o_pready) |-> $past(i_psel && !i_penable))
+      i_psel && i_penable && !o_pready
+  ) |-> $past(
+      i_psel && !i_penable
+  ))
   else $error("apb access phase without a setup phase");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   prescale_count_r <= period_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prescale_count_r <= period_r)
   else $error("prescaler count past its period");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_wait_r |-> !window_start)
