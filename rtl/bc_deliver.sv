@@ -46,6 +46,10 @@ module bc_deliver #(
   import bc_pkg::*;
 
   logic [SLOT_W-1:0] slot_r[FILES_PER_BANK];
+  logic [ID_W-1:0] threshold_r[FILES_PER_BANK];
+  logic deliver_en_r[FILES_PER_BANK];
+  logic line_valid_r;
+  line_event_t line_r;
 
   logic [FILES_PER_BANK-1:0] level_r;
   logic [FILES_PER_BANK-1:0] mark_r;
@@ -87,8 +91,8 @@ module bc_deliver #(
     assign freg_hit[f] = i_freg_valid && i_freg.local_file == LOCAL_W'(f);
     assign slot_hit[f] = i_slot_write_valid && i_slot_write_file == LOCAL_W'(f);
 
-    assign deliverable[f] = i_best_known[f] && i_best_id[f] != '0 && o_deliver_en[f]
-        && (o_threshold[f] == '0 || i_best_id[f] < o_threshold[f]);
+    assign deliverable[f] = i_best_known[f] && i_best_id[f] != '0 && deliver_en_r[f]
+        && (threshold_r[f] == '0 || i_best_id[f] < threshold_r[f]);
     assign urgent[f] = i_best_id[f] < urgency[f];
 
     // an unknown best leaves the line where it is
@@ -99,13 +103,13 @@ module bc_deliver #(
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        o_threshold[f] <= '0;
-        o_deliver_en[f] <= 1'b0;
+        threshold_r[f] <= '0;
+        deliver_en_r[f] <= 1'b0;
         slot_r[f] <= file_of(BANK_W'(BANK), LOCAL_W'(f), BANK_BITS);
         level_r[f] <= 1'b0;
       end else begin
-        if (freg_hit[f] && i_freg.reg_sel == FREG_THRESHOLD) o_threshold[f] <= i_freg.value;
-        if (freg_hit[f] && i_freg.reg_sel == FREG_DELIVER) o_deliver_en[f] <= i_freg.value[0];
+        if (freg_hit[f] && i_freg.reg_sel == FREG_THRESHOLD) threshold_r[f] <= i_freg.value;
+        if (freg_hit[f] && i_freg.reg_sel == FREG_DELIVER) deliver_en_r[f] <= i_freg.value[0];
         if (slot_hit[f]) slot_r[f] <= i_slot_write_slot;
         level_r[f] <= level_nxt;
       end
@@ -156,22 +160,30 @@ module bc_deliver #(
       line_file_r <= '0;
       sent_valid_r <= 1'b0;
       sent_level_r <= 1'b0;
-      o_line_valid <= 1'b0;
-      o_line <= '0;
+      line_valid_r <= 1'b0;
+      line_r <= '0;
     end else begin
       mark_r <= mark_nxt;
       sent_r <= sent;
       line_file_r <= sent_r;
       sent_valid_r <= |ready;
       sent_level_r <= |(level_r & sent);
-      o_line_valid <= sent_valid_r;
-      o_line <= line_nxt;
+      line_valid_r <= sent_valid_r;
+      line_r <= line_nxt;
     end
   end
 
-  assign o_unsent = |mark_r || sent_valid_r || o_line_valid;
+  assign o_threshold    = threshold_r;
+  assign o_deliver_en   = deliver_en_r;
+  assign o_line_valid   = line_valid_r;
+  assign o_line         = line_r;
+
+  // A level change counts from the cycle it is seen, before its mark is set,
+  // so the block never looks idle between a row update and its line event.
+  assign o_unsent       = |mark_r || |mark_nxt || sent_valid_r || line_valid_r;
   assign o_freeze_quiet = ((sent_r | line_file_r) & i_freeze) == '0;
 
+`ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n);
@@ -183,8 +195,8 @@ module bc_deliver #(
   for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_check
     assert property (i_best_known[f] |-> 32'(i_best_id[f]) < NUM_IDS);
     assert property (!i_best_known[f] |=> $stable(level_r[f]));
-    assert property (i_best_known[f] && (i_best_id[f] == '0 || !o_deliver_en[f]) |=> !level_r[f]);
-    assert property (i_best_known[f] && o_threshold[f] != '0 && i_best_id[f] >= o_threshold[f]
+    assert property (i_best_known[f] && (i_best_id[f] == '0 || !deliver_en_r[f]) |=> !level_r[f]);
+    assert property (i_best_known[f] && threshold_r[f] != '0 && i_best_id[f] >= threshold_r[f]
                      |=> !level_r[f]);
     assert property ($changed(level_r[f]) |-> mark_r[f]);
 
@@ -199,7 +211,7 @@ module bc_deliver #(
   assert property ($onehot0(sent_r));
   assert property (sent_valid_r == (sent_r != '0));
   assert property (line_file_r == $past(sent_r));
-  assert property (o_line_valid == (line_file_r != '0));
+  assert property (line_valid_r == (line_file_r != '0));
 
   // frozen files
   assert property ((sent_r & $past(i_freeze)) == '0);
@@ -210,5 +222,6 @@ module bc_deliver #(
   // an event takes its slot one cycle after the choice, so a slot write must
   // not meet a chosen event of its file
   assert property ((slot_hit & sent_r) == '0);
+`endif
 
 endmodule

@@ -51,6 +51,8 @@ module bc_moderation #(
   mod_state_e                        state_r       [FILES_PER_BANK];
   logic         [   MOD_COUNT_W-1:0] count_r       [FILES_PER_BANK];
   logic         [       STAMP_W-1:0] stamp_r       [FILES_PER_BANK];
+  logic                              cfg_done_r;
+  logic         [    APB_DATA_W-1:0] cfg_rdata_r;
   logic         [FILES_PER_BANK-1:0] aged_r;
   logic         [FILES_PER_BANK-1:0] unmoderated;
   logic         [FILES_PER_BANK-1:0] timer_running;
@@ -174,18 +176,21 @@ module bc_moderation #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_cfg_done  <= 1'b0;
-      o_cfg_rdata <= '0;
+      cfg_done_r  <= 1'b0;
+      cfg_rdata_r <= '0;
     end else begin
-      o_cfg_done  <= cfg_valid_r;
-      o_cfg_rdata <= '0;
+      cfg_done_r  <= cfg_valid_r;
+      cfg_rdata_r <= '0;
       if (cfg_valid_r && !cfg_write_r) begin
-        o_cfg_rdata[MOD_URGENCY_LSB+:ID_W] <= cfg_read.urgency;
-        o_cfg_rdata[MOD_COUNT_LSB+:MOD_COUNT_W] <= cfg_read.count;
-        o_cfg_rdata[MOD_TIMER_LSB+:MOD_TIMER_W] <= cfg_read.timer;
+        cfg_rdata_r[MOD_URGENCY_LSB+:ID_W] <= cfg_read.urgency;
+        cfg_rdata_r[MOD_COUNT_LSB+:MOD_COUNT_W] <= cfg_read.count;
+        cfg_rdata_r[MOD_TIMER_LSB+:MOD_TIMER_W] <= cfg_read.timer;
       end
     end
   end
+
+  assign o_cfg_done  = cfg_done_r;
+  assign o_cfg_rdata = cfg_rdata_r;
 
   // every field value is legal, and the range checks are made before the request arrives
   assign o_cfg_error = 1'b0;
@@ -245,11 +250,15 @@ module bc_moderation #(
 
     assign o_urgency[f] = setting_r[f].urgency;
     assign o_released[f] = state_r[f] == MOD_RELEASED || unmoderated[f];
-    assign timer_running[f] = state_r[f] == MOD_OPEN && setting_r[f].timer != '0;
+    // a window with a timer counts from its opening cycle, so the block is
+    // never idle between the row update and the open state
+    assign timer_running[f] = (state_r[f] == MOD_OPEN || state_nxt == MOD_OPEN)
+        && setting_r[f].timer != '0;
   end
 
   assign o_timer_open = |timer_running;
 
+`ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n);
@@ -258,8 +267,8 @@ module bc_moderation #(
   assert property (i_cfg_valid |-> file_bank(cfg_file, BANK_BITS) == BANK_W'(BANK));
   assert property (i_cfg_valid |-> 32'(cfg_local) < FILES_PER_BANK);
   assert property (i_cfg_valid |=> !i_cfg_valid);
-  assert property (i_cfg_valid |-> ##2 o_cfg_done);
-  assert property (!o_cfg_done |-> o_cfg_rdata == '0);
+  assert property (i_cfg_valid |-> ##2 cfg_done_r);
+  assert property (!cfg_done_r |-> cfg_rdata_r == '0);
 
   // scanner order, so each file is checked once every FILES_PER_BANK cycles
   assert property (32'(scan_r) < FILES_PER_BANK);
@@ -288,5 +297,6 @@ module bc_moderation #(
     assert property (open && limits.count != '0 |-> $changed(limits) || count_r[f] < limits.count);
     assert property (expired |-> ##[0:FILES_PER_BANK+2] $changed(limits) || !open);
   end
+`endif
 
 endmodule
