@@ -45,6 +45,7 @@ module bc_line_router
     end
   end
 
+`ifndef SYNTHESIS
   // a slot is driven by one bank at a time
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -54,5 +55,6 @@ module bc_line_router
                        i_line_valid[b] && i_line_valid[other] |-> i_line[b].slot != i_line[other].slot);
     end
   end
+`endif
 
 endmodule

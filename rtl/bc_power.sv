@@ -104,6 +104,7 @@ module bc_power
   assign o_qacceptn = qacceptn_r;
   assign o_qdeny    = qdeny_r;
 
+`ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n);
@@ -152,5 +153,6 @@ module bc_power
   assert property (o_qdeny |-> !o_hold);
   assert property (!o_qacceptn && !i_qreqn |=> !o_qacceptn);
   assert property (!o_qacceptn && i_qreqn |=> o_qacceptn && !o_hold);
+`endif
 
 endmodule

@@ -46,8 +46,10 @@ module bc_reg_fifo #(
   assign o_empty    = count_r == '0;
   assign o_pop_data = entry_r[read_ptr_r];
 
+`ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+`endif
 
 endmodule

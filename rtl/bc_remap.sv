@@ -63,6 +63,9 @@ module bc_remap
   swap_state_e state_nxt;
   logic [SLOT_W-1:0] first_slot_r;
   logic [SLOT_W-1:0] second_slot_r;
+  logic cfg_done_r;
+  logic [APB_DATA_W-1:0] cfg_rdata_r;
+  logic cfg_error_r;
   logic [FILE_W-1:0] first_file_r;
   logic [FILE_W-1:0] second_file_r;
   logic [FILES_PER_BANK-1:0] freeze_r[NUM_BANKS];
@@ -141,19 +144,23 @@ module bc_remap
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_cfg_done  <= 1'b0;
-      o_cfg_rdata <= '0;
-      o_cfg_error <= 1'b0;
+      cfg_done_r  <= 1'b0;
+      cfg_rdata_r <= '0;
+      cfg_error_r <= 1'b0;
     end else begin
-      o_cfg_done  <= cfg_valid_r;
-      o_cfg_rdata <= '0;
-      o_cfg_error <= 1'b0;
+      cfg_done_r  <= cfg_valid_r;
+      cfg_rdata_r <= '0;
+      cfg_error_r <= 1'b0;
       if (cfg_valid_r && !cfg_req_r.write) begin
-        o_cfg_rdata <= cfg_is_swap ? swap_read : APB_DATA_W'(read_file);
+        cfg_rdata_r <= cfg_is_swap ? swap_read : APB_DATA_W'(read_file);
       end
-      if (cfg_valid_r && cfg_req_r.write && cfg_is_swap) o_cfg_error <= swap_refused;
+      if (cfg_valid_r && cfg_req_r.write && cfg_is_swap) cfg_error_r <= swap_refused;
     end
   end
+
+  assign o_cfg_done  = cfg_done_r;
+  assign o_cfg_rdata = cfg_rdata_r;
+  assign o_cfg_error = cfg_error_r;
 
   // swap sequence
   always_comb begin
@@ -354,7 +361,7 @@ module bc_remap
 
   // responses
   assert property (cfg_valid_r |-> !i_cfg_valid);
-  assert property (!o_cfg_done |-> o_cfg_rdata == '0 && !o_cfg_error);
+  assert property (!cfg_done_r |-> cfg_rdata_r == '0 && !cfg_error_r);
 
   cover property (state_r == SWAP_WRITE_SECOND && same_bank);
   cover property (state_r == SWAP_DRAIN && !i_reg_drained ##1 state_r == SWAP_DRAIN);

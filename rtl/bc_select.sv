@@ -295,6 +295,7 @@ module bc_select #(
     end
   end
 
+`ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n);
@@ -339,5 +340,6 @@ module bc_select #(
     assert property (need_r[f] == (!o_best_known[f] && !outstanding_r[f]));
     assert property (pick[f] == (need_r[f] && !upd_hit[f] && (need_r & ~upd_hit & lower) == '0));
   end
+`endif
 
 endmodule

@@ -248,6 +248,7 @@ module bc_steering
   assign o_msg   = out_msg_r;
   assign o_idle  = !in_valid_r && !cand_valid_r && !out_valid_r;
 
+`ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n);
@@ -284,5 +285,6 @@ module bc_steering
     assert property (int'(pointer_r[k]) < NUM_CORES);
     assert property ($changed(pointer_r[k]) |-> $past(pick_fire && cand_msg_r.core_set == SET));
   end
+`endif
 
 endmodule
