@@ -1,105 +1,105 @@
 module bc_top
   import bc_pkg::*;
 #(
-  parameter int NUM_CORES = 128,
-  parameter int FILES_PER_CORE = 4,
-  parameter int NUM_IDS = 1024,
-  parameter int NUM_BANKS = 8,
-  parameter int NUM_WIRED = 256,
-  parameter int NUM_CORE_SETS = 16,
-  localparam int NUM_FILES = NUM_CORES * FILES_PER_CORE
+    parameter int NUM_CORES = 128,
+    parameter int FILES_PER_CORE = 4,
+    parameter int NUM_IDS = 1024,
+    parameter int NUM_BANKS = 8,
+    parameter int NUM_WIRED = 256,
+    parameter int NUM_CORE_SETS = 16,
+    localparam int NUM_FILES = NUM_CORES * FILES_PER_CORE
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // doorbell port
-  input  logic [AXI_ID_W-1:0]   i_db_awid,
-  input  logic [AXI_ADDR_W-1:0] i_db_awaddr,
-  input  logic [7:0]            i_db_awlen,
-  input  logic [2:0]            i_db_awsize,
-  input  logic [1:0]            i_db_awburst,
-  input  logic                  i_db_awvalid,
-  output logic                  o_db_awready,
-  input  logic [AXI_DATA_W-1:0] i_db_wdata,
-  input  logic [AXI_STRB_W-1:0] i_db_wstrb,
-  input  logic                  i_db_wlast,
-  input  logic                  i_db_wvalid,
-  output logic                  o_db_wready,
-  output logic [AXI_ID_W-1:0]   o_db_bid,
-  output logic [1:0]            o_db_bresp,
-  output logic                  o_db_bvalid,
-  input  logic                  i_db_bready,
-  input  logic [AXI_ID_W-1:0]   i_db_arid,
-  input  logic [AXI_ADDR_W-1:0] i_db_araddr,
-  input  logic [7:0]            i_db_arlen,
-  input  logic [2:0]            i_db_arsize,
-  input  logic [1:0]            i_db_arburst,
-  input  logic                  i_db_arvalid,
-  output logic                  o_db_arready,
-  output logic [AXI_ID_W-1:0]   o_db_rid,
-  output logic [AXI_DATA_W-1:0] o_db_rdata,
-  output logic [1:0]            o_db_rresp,
-  output logic                  o_db_rlast,
-  output logic                  o_db_rvalid,
-  input  logic                  i_db_rready,
+    // doorbell port
+    input  logic [  AXI_ID_W-1:0] i_db_awid,
+    input  logic [AXI_ADDR_W-1:0] i_db_awaddr,
+    input  logic [           7:0] i_db_awlen,
+    input  logic [           2:0] i_db_awsize,
+    input  logic [           1:0] i_db_awburst,
+    input  logic                  i_db_awvalid,
+    output logic                  o_db_awready,
+    input  logic [AXI_DATA_W-1:0] i_db_wdata,
+    input  logic [AXI_STRB_W-1:0] i_db_wstrb,
+    input  logic                  i_db_wlast,
+    input  logic                  i_db_wvalid,
+    output logic                  o_db_wready,
+    output logic [  AXI_ID_W-1:0] o_db_bid,
+    output logic [           1:0] o_db_bresp,
+    output logic                  o_db_bvalid,
+    input  logic                  i_db_bready,
+    input  logic [  AXI_ID_W-1:0] i_db_arid,
+    input  logic [AXI_ADDR_W-1:0] i_db_araddr,
+    input  logic [           7:0] i_db_arlen,
+    input  logic [           2:0] i_db_arsize,
+    input  logic [           1:0] i_db_arburst,
+    input  logic                  i_db_arvalid,
+    output logic                  o_db_arready,
+    output logic [  AXI_ID_W-1:0] o_db_rid,
+    output logic [AXI_DATA_W-1:0] o_db_rdata,
+    output logic [           1:0] o_db_rresp,
+    output logic                  o_db_rlast,
+    output logic                  o_db_rvalid,
+    input  logic                  i_db_rready,
 
-  // register port
-  input  logic [AXI_ID_W-1:0]   i_rg_awid,
-  input  logic [AXI_ADDR_W-1:0] i_rg_awaddr,
-  input  logic [7:0]            i_rg_awlen,
-  input  logic [2:0]            i_rg_awsize,
-  input  logic [1:0]            i_rg_awburst,
-  input  logic                  i_rg_awvalid,
-  output logic                  o_rg_awready,
-  input  logic [AXI_DATA_W-1:0] i_rg_wdata,
-  input  logic [AXI_STRB_W-1:0] i_rg_wstrb,
-  input  logic                  i_rg_wlast,
-  input  logic                  i_rg_wvalid,
-  output logic                  o_rg_wready,
-  output logic [AXI_ID_W-1:0]   o_rg_bid,
-  output logic [1:0]            o_rg_bresp,
-  output logic                  o_rg_bvalid,
-  input  logic                  i_rg_bready,
-  input  logic [AXI_ID_W-1:0]   i_rg_arid,
-  input  logic [AXI_ADDR_W-1:0] i_rg_araddr,
-  input  logic [7:0]            i_rg_arlen,
-  input  logic [2:0]            i_rg_arsize,
-  input  logic [1:0]            i_rg_arburst,
-  input  logic                  i_rg_arvalid,
-  output logic                  o_rg_arready,
-  output logic [AXI_ID_W-1:0]   o_rg_rid,
-  output logic [AXI_DATA_W-1:0] o_rg_rdata,
-  output logic [1:0]            o_rg_rresp,
-  output logic                  o_rg_rlast,
-  output logic                  o_rg_rvalid,
-  input  logic                  i_rg_rready,
+    // register port
+    input  logic [  AXI_ID_W-1:0] i_rg_awid,
+    input  logic [AXI_ADDR_W-1:0] i_rg_awaddr,
+    input  logic [           7:0] i_rg_awlen,
+    input  logic [           2:0] i_rg_awsize,
+    input  logic [           1:0] i_rg_awburst,
+    input  logic                  i_rg_awvalid,
+    output logic                  o_rg_awready,
+    input  logic [AXI_DATA_W-1:0] i_rg_wdata,
+    input  logic [AXI_STRB_W-1:0] i_rg_wstrb,
+    input  logic                  i_rg_wlast,
+    input  logic                  i_rg_wvalid,
+    output logic                  o_rg_wready,
+    output logic [  AXI_ID_W-1:0] o_rg_bid,
+    output logic [           1:0] o_rg_bresp,
+    output logic                  o_rg_bvalid,
+    input  logic                  i_rg_bready,
+    input  logic [  AXI_ID_W-1:0] i_rg_arid,
+    input  logic [AXI_ADDR_W-1:0] i_rg_araddr,
+    input  logic [           7:0] i_rg_arlen,
+    input  logic [           2:0] i_rg_arsize,
+    input  logic [           1:0] i_rg_arburst,
+    input  logic                  i_rg_arvalid,
+    output logic                  o_rg_arready,
+    output logic [  AXI_ID_W-1:0] o_rg_rid,
+    output logic [AXI_DATA_W-1:0] o_rg_rdata,
+    output logic [           1:0] o_rg_rresp,
+    output logic                  o_rg_rlast,
+    output logic                  o_rg_rvalid,
+    input  logic                  i_rg_rready,
 
-  // configuration
-  input  logic                  i_apb_psel,
-  input  logic                  i_apb_penable,
-  input  logic                  i_apb_pwrite,
-  input  logic [APB_ADDR_W-1:0] i_apb_paddr,
-  input  logic [APB_DATA_W-1:0] i_apb_pwdata,
-  input  logic [3:0]            i_apb_pstrb,
-  input  logic [2:0]            i_apb_pprot,
-  output logic [APB_DATA_W-1:0] o_apb_prdata,
-  output logic                  o_apb_pready,
-  output logic                  o_apb_pslverr,
+    // configuration
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic [           3:0] i_apb_pstrb,
+    input  logic [           2:0] i_apb_pprot,
+    output logic [APB_DATA_W-1:0] o_apb_prdata,
+    output logic                  o_apb_pready,
+    output logic                  o_apb_pslverr,
 
-  // wired sources and lines
-  input  logic [NUM_WIRED-1:0]  i_wired,
-  output logic [NUM_FILES-1:0]  o_irq,
+    // wired sources and lines
+    input  logic [NUM_WIRED-1:0] i_wired,
+    output logic [NUM_FILES-1:0] o_irq,
 
-  // wake and quiescence
-  output logic [NUM_CORES-1:0]  o_wake_req,
-  input  logic [NUM_CORES-1:0]  i_wake_ack,
-  input  logic [NUM_CORES-1:0]  i_core_awake,
-  input  logic                  i_qreqn,
-  output logic                  o_qacceptn,
-  output logic                  o_qdeny,
-  output logic                  o_qactive,
+    // wake and quiescence
+    output logic [NUM_CORES-1:0] o_wake_req,
+    input  logic [NUM_CORES-1:0] i_wake_ack,
+    input  logic [NUM_CORES-1:0] i_core_awake,
+    input  logic                 i_qreqn,
+    output logic                 o_qacceptn,
+    output logic                 o_qdeny,
+    output logic                 o_qactive,
 
-  output logic                  o_err_irq
+    output logic o_err_irq
 );
 
   localparam int FILES_PER_BANK = NUM_FILES / NUM_BANKS;
@@ -109,93 +109,93 @@ module bc_top
   localparam int SOURCE_WIRED = 2;
 
   // source requests
-  logic                   req_valid   [NUM_SOURCES];
-  bank_req_t              req         [NUM_SOURCES];
-  logic                   req_ready   [NUM_SOURCES];
+  logic                             req_valid         [NUM_SOURCES];
+  bank_req_t                        req               [NUM_SOURCES];
+  logic                             req_ready         [NUM_SOURCES];
 
   // bank queue pushes
-  logic                   push_valid  [NUM_BANKS];
-  bank_op_t               push_op     [NUM_BANKS];
-  logic                   push_ready  [NUM_BANKS];
+  logic                             push_valid        [  NUM_BANKS];
+  bank_op_t                         push_op           [  NUM_BANKS];
+  logic                             push_ready        [  NUM_BANKS];
 
   // per-bank status
-  logic                   bank_resp_valid  [NUM_BANKS];
-  bank_resp_t             bank_resp        [NUM_BANKS];
-  logic                   ecc_valid        [NUM_BANKS];
-  ecc_event_t             ecc              [NUM_BANKS];
-  logic                   inject_valid     [NUM_BANKS];
-  logic                   inject_taken     [NUM_BANKS];
-  logic                   bank_init_done   [NUM_BANKS];
-  logic                   bank_gated       [NUM_BANKS];
-  logic                   sram_read        [NUM_BANKS];
-  logic                   sram_write       [NUM_BANKS];
-  logic                   line_valid       [NUM_BANKS];
-  line_event_t            line             [NUM_BANKS];
-  logic                   queue_empty      [NUM_BANKS];
-  logic                   select_busy      [NUM_BANKS];
-  logic                   bank_busy        [NUM_BANKS];
-  logic                   reg_pending      [NUM_BANKS];
-  logic                   line_unsent      [NUM_BANKS];
-  logic                   timer_open       [NUM_BANKS];
-  logic [FILES_PER_BANK-1:0] freeze        [NUM_BANKS];
-  logic                   freeze_quiet     [NUM_BANKS];
-  logic                   slot_write_valid [NUM_BANKS];
-  logic [LOCAL_W-1:0]     slot_write_file  [NUM_BANKS];
-  logic [SLOT_W-1:0]      slot_write_slot  [NUM_BANKS];
-  logic                   mod_cfg_valid    [NUM_BANKS];
-  logic                   mod_cfg_done     [NUM_BANKS];
-  logic [APB_DATA_W-1:0]  mod_cfg_rdata    [NUM_BANKS];
-  logic                   mod_cfg_error    [NUM_BANKS];
-  ecc_inject_t            inject;
-  logic [7:0]             idle_limit;
+  logic                             bank_resp_valid   [  NUM_BANKS];
+  bank_resp_t                       bank_resp         [  NUM_BANKS];
+  logic                             ecc_valid         [  NUM_BANKS];
+  ecc_event_t                       ecc               [  NUM_BANKS];
+  logic                             inject_valid      [  NUM_BANKS];
+  logic                             inject_taken      [  NUM_BANKS];
+  logic                             bank_init_done    [  NUM_BANKS];
+  logic                             bank_gated        [  NUM_BANKS];
+  logic                             sram_read         [  NUM_BANKS];
+  logic                             sram_write        [  NUM_BANKS];
+  logic                             line_valid        [  NUM_BANKS];
+  line_event_t                      line              [  NUM_BANKS];
+  logic                             queue_empty       [  NUM_BANKS];
+  logic                             select_busy       [  NUM_BANKS];
+  logic                             bank_busy         [  NUM_BANKS];
+  logic                             reg_pending       [  NUM_BANKS];
+  logic                             line_unsent       [  NUM_BANKS];
+  logic                             timer_open        [  NUM_BANKS];
+  logic        [FILES_PER_BANK-1:0] freeze            [  NUM_BANKS];
+  logic                             freeze_quiet      [  NUM_BANKS];
+  logic                             slot_write_valid  [  NUM_BANKS];
+  logic        [       LOCAL_W-1:0] slot_write_file   [  NUM_BANKS];
+  logic        [        SLOT_W-1:0] slot_write_slot   [  NUM_BANKS];
+  logic                             mod_cfg_valid     [  NUM_BANKS];
+  logic                             mod_cfg_done      [  NUM_BANKS];
+  logic        [    APB_DATA_W-1:0] mod_cfg_rdata     [  NUM_BANKS];
+  logic                             mod_cfg_error     [  NUM_BANKS];
+  ecc_inject_t                      inject;
+  logic        [               7:0] idle_limit;
 
-  logic                   init_done;
-  logic                   db_drop;
-  logic                   db_error;
-  logic                   db_busy;
-  logic                   reg_error;
-  logic                   reg_busy;
-  logic [SLOT_W-1:0]      lookup_slot;
-  logic [FILE_W-1:0]      lookup_file;
-  logic                   complete_valid;
-  logic [FILE_W-1:0]      complete_file;
-  logic [ID_W-1:0]        complete_id;
-  logic                   reg_drained;
-  logic                   reg_hold;
-  logic                   swap_busy;
-  logic                   power_hold;
-  logic                   mod_tick;
-  cfg_req_t               cfg_req;
-  logic                   remap_cfg_valid;
-  logic                   remap_cfg_done;
-  logic [APB_DATA_W-1:0]  remap_cfg_rdata;
-  logic                   remap_cfg_error;
-  logic                   steer_cfg_valid;
-  logic                   steer_cfg_done;
-  logic [APB_DATA_W-1:0]  steer_cfg_rdata;
-  logic                   steer_cfg_error;
-  logic                   gate_cfg_valid;
-  logic                   gate_cfg_done;
-  logic [APB_DATA_W-1:0]  gate_cfg_rdata;
-  logic                   gate_cfg_error;
-  logic                   steer_valid;
-  wired_msg_t             steer_msg;
-  logic                   steer_ready;
-  logic                   steered_valid;
-  wired_msg_t             steered_msg;
-  logic                   steered_ready;
-  logic [SLOT_W-1:0]      wired_lookup_slot;
-  logic [FILE_W-1:0]      wired_lookup_file;
-  logic                   wired_drop;
-  logic                   gateway_idle;
-  logic                   gateway_active;
-  logic                   steering_idle;
-  logic [NUM_CORES-1:0]   core_line;
-  logic [NUM_CORES-1:0]   core_rising;
-  logic                   block_idle;
-  logic                   block_active;
-  logic                   bus_active;
-  logic                   reg_pending_any;
+  logic                             init_done;
+  logic                             db_drop;
+  logic                             db_error;
+  logic                             db_busy;
+  logic                             reg_error;
+  logic                             reg_busy;
+  logic        [        SLOT_W-1:0] lookup_slot;
+  logic        [        FILE_W-1:0] lookup_file;
+  logic                             complete_valid;
+  logic        [        FILE_W-1:0] complete_file;
+  logic        [          ID_W-1:0] complete_id;
+  logic                             reg_drained;
+  logic                             reg_hold;
+  logic                             swap_busy;
+  logic                             power_hold;
+  logic                             mod_tick;
+  cfg_req_t                         cfg_req;
+  logic                             remap_cfg_valid;
+  logic                             remap_cfg_done;
+  logic        [    APB_DATA_W-1:0] remap_cfg_rdata;
+  logic                             remap_cfg_error;
+  logic                             steer_cfg_valid;
+  logic                             steer_cfg_done;
+  logic        [    APB_DATA_W-1:0] steer_cfg_rdata;
+  logic                             steer_cfg_error;
+  logic                             gate_cfg_valid;
+  logic                             gate_cfg_done;
+  logic        [    APB_DATA_W-1:0] gate_cfg_rdata;
+  logic                             gate_cfg_error;
+  logic                             steer_valid;
+  wired_msg_t                       steer_msg;
+  logic                             steer_ready;
+  logic                             steered_valid;
+  wired_msg_t                       steered_msg;
+  logic                             steered_ready;
+  logic        [        SLOT_W-1:0] wired_lookup_slot;
+  logic        [        FILE_W-1:0] wired_lookup_file;
+  logic                             wired_drop;
+  logic                             gateway_idle;
+  logic                             gateway_active;
+  logic                             steering_idle;
+  logic        [     NUM_CORES-1:0] core_line;
+  logic        [     NUM_CORES-1:0] core_rising;
+  logic                             block_idle;
+  logic                             block_active;
+  logic                             bus_active;
+  logic                             reg_pending_any;
 
   // initialization
   always_comb begin
@@ -207,401 +207,401 @@ module bc_top
 
   // ports
   bc_doorbell_port #(
-    .NUM_CORES     (NUM_CORES),
-    .FILES_PER_CORE(FILES_PER_CORE),
-    .NUM_IDS       (NUM_IDS),
-    .NUM_BANKS     (NUM_BANKS)
+      .NUM_CORES     (NUM_CORES),
+      .FILES_PER_CORE(FILES_PER_CORE),
+      .NUM_IDS       (NUM_IDS),
+      .NUM_BANKS     (NUM_BANKS)
   ) u_doorbell_port (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_awid     (i_db_awid),
-    .i_awaddr   (i_db_awaddr),
-    .i_awlen    (i_db_awlen),
-    .i_awsize   (i_db_awsize),
-    .i_awburst  (i_db_awburst),
-    .i_awvalid  (i_db_awvalid),
-    .o_awready  (o_db_awready),
-    .i_wdata    (i_db_wdata),
-    .i_wstrb    (i_db_wstrb),
-    .i_wlast    (i_db_wlast),
-    .i_wvalid   (i_db_wvalid),
-    .o_wready   (o_db_wready),
-    .o_bid      (o_db_bid),
-    .o_bresp    (o_db_bresp),
-    .o_bvalid   (o_db_bvalid),
-    .i_bready   (i_db_bready),
-    .i_arid     (i_db_arid),
-    .i_araddr   (i_db_araddr),
-    .i_arlen    (i_db_arlen),
-    .i_arsize   (i_db_arsize),
-    .i_arburst  (i_db_arburst),
-    .i_arvalid  (i_db_arvalid),
-    .o_arready  (o_db_arready),
-    .o_rid      (o_db_rid),
-    .o_rdata    (o_db_rdata),
-    .o_rresp    (o_db_rresp),
-    .o_rlast    (o_db_rlast),
-    .o_rvalid   (o_db_rvalid),
-    .i_rready   (i_db_rready),
-    .i_enable   (init_done && !power_hold),
-    .o_req_valid(req_valid[SOURCE_DOORBELL]),
-    .o_req      (req[SOURCE_DOORBELL]),
-    .i_req_ready(req_ready[SOURCE_DOORBELL]),
-    .o_drop     (db_drop),
-    .o_error    (db_error),
-    .o_busy     (db_busy)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_awid     (i_db_awid),
+      .i_awaddr   (i_db_awaddr),
+      .i_awlen    (i_db_awlen),
+      .i_awsize   (i_db_awsize),
+      .i_awburst  (i_db_awburst),
+      .i_awvalid  (i_db_awvalid),
+      .o_awready  (o_db_awready),
+      .i_wdata    (i_db_wdata),
+      .i_wstrb    (i_db_wstrb),
+      .i_wlast    (i_db_wlast),
+      .i_wvalid   (i_db_wvalid),
+      .o_wready   (o_db_wready),
+      .o_bid      (o_db_bid),
+      .o_bresp    (o_db_bresp),
+      .o_bvalid   (o_db_bvalid),
+      .i_bready   (i_db_bready),
+      .i_arid     (i_db_arid),
+      .i_araddr   (i_db_araddr),
+      .i_arlen    (i_db_arlen),
+      .i_arsize   (i_db_arsize),
+      .i_arburst  (i_db_arburst),
+      .i_arvalid  (i_db_arvalid),
+      .o_arready  (o_db_arready),
+      .o_rid      (o_db_rid),
+      .o_rdata    (o_db_rdata),
+      .o_rresp    (o_db_rresp),
+      .o_rlast    (o_db_rlast),
+      .o_rvalid   (o_db_rvalid),
+      .i_rready   (i_db_rready),
+      .i_enable   (init_done && !power_hold),
+      .o_req_valid(req_valid[SOURCE_DOORBELL]),
+      .o_req      (req[SOURCE_DOORBELL]),
+      .i_req_ready(req_ready[SOURCE_DOORBELL]),
+      .o_drop     (db_drop),
+      .o_error    (db_error),
+      .o_busy     (db_busy)
   );
 
   bc_reg_port #(
-    .NUM_CORES     (NUM_CORES),
-    .FILES_PER_CORE(FILES_PER_CORE),
-    .NUM_IDS       (NUM_IDS),
-    .NUM_BANKS     (NUM_BANKS)
+      .NUM_CORES     (NUM_CORES),
+      .FILES_PER_CORE(FILES_PER_CORE),
+      .NUM_IDS       (NUM_IDS),
+      .NUM_BANKS     (NUM_BANKS)
   ) u_reg_port (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_awid          (i_rg_awid),
-    .i_awaddr        (i_rg_awaddr),
-    .i_awlen         (i_rg_awlen),
-    .i_awsize        (i_rg_awsize),
-    .i_awburst       (i_rg_awburst),
-    .i_awvalid       (i_rg_awvalid),
-    .o_awready       (o_rg_awready),
-    .i_wdata         (i_rg_wdata),
-    .i_wstrb         (i_rg_wstrb),
-    .i_wlast         (i_rg_wlast),
-    .i_wvalid        (i_rg_wvalid),
-    .o_wready        (o_rg_wready),
-    .o_bid           (o_rg_bid),
-    .o_bresp         (o_rg_bresp),
-    .o_bvalid        (o_rg_bvalid),
-    .i_bready        (i_rg_bready),
-    .i_arid          (i_rg_arid),
-    .i_araddr        (i_rg_araddr),
-    .i_arlen         (i_rg_arlen),
-    .i_arsize        (i_rg_arsize),
-    .i_arburst       (i_rg_arburst),
-    .i_arvalid       (i_rg_arvalid),
-    .o_arready       (o_rg_arready),
-    .o_rid           (o_rg_rid),
-    .o_rdata         (o_rg_rdata),
-    .o_rresp         (o_rg_rresp),
-    .o_rlast         (o_rg_rlast),
-    .o_rvalid        (o_rg_rvalid),
-    .i_rready        (i_rg_rready),
-    .i_enable        (init_done && !power_hold),
-    .i_hold          (reg_hold),
-    .o_drained       (reg_drained),
-    .o_lookup_slot   (lookup_slot),
-    .i_lookup_file   (lookup_file),
-    .o_req_valid     (req_valid[SOURCE_REGISTER]),
-    .o_req           (req[SOURCE_REGISTER]),
-    .i_req_ready     (req_ready[SOURCE_REGISTER]),
-    .i_resp_valid    (bank_resp_valid),
-    .i_resp          (bank_resp),
-    .o_complete_valid(complete_valid),
-    .o_complete_file (complete_file),
-    .o_complete_id   (complete_id),
-    .o_error         (reg_error),
-    .o_busy          (reg_busy)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_awid          (i_rg_awid),
+      .i_awaddr        (i_rg_awaddr),
+      .i_awlen         (i_rg_awlen),
+      .i_awsize        (i_rg_awsize),
+      .i_awburst       (i_rg_awburst),
+      .i_awvalid       (i_rg_awvalid),
+      .o_awready       (o_rg_awready),
+      .i_wdata         (i_rg_wdata),
+      .i_wstrb         (i_rg_wstrb),
+      .i_wlast         (i_rg_wlast),
+      .i_wvalid        (i_rg_wvalid),
+      .o_wready        (o_rg_wready),
+      .o_bid           (o_rg_bid),
+      .o_bresp         (o_rg_bresp),
+      .o_bvalid        (o_rg_bvalid),
+      .i_bready        (i_rg_bready),
+      .i_arid          (i_rg_arid),
+      .i_araddr        (i_rg_araddr),
+      .i_arlen         (i_rg_arlen),
+      .i_arsize        (i_rg_arsize),
+      .i_arburst       (i_rg_arburst),
+      .i_arvalid       (i_rg_arvalid),
+      .o_arready       (o_rg_arready),
+      .o_rid           (o_rg_rid),
+      .o_rdata         (o_rg_rdata),
+      .o_rresp         (o_rg_rresp),
+      .o_rlast         (o_rg_rlast),
+      .o_rvalid        (o_rg_rvalid),
+      .i_rready        (i_rg_rready),
+      .i_enable        (init_done && !power_hold),
+      .i_hold          (reg_hold),
+      .o_drained       (reg_drained),
+      .o_lookup_slot   (lookup_slot),
+      .i_lookup_file   (lookup_file),
+      .o_req_valid     (req_valid[SOURCE_REGISTER]),
+      .o_req           (req[SOURCE_REGISTER]),
+      .i_req_ready     (req_ready[SOURCE_REGISTER]),
+      .i_resp_valid    (bank_resp_valid),
+      .i_resp          (bank_resp),
+      .o_complete_valid(complete_valid),
+      .o_complete_file (complete_file),
+      .o_complete_id   (complete_id),
+      .o_error         (reg_error),
+      .o_busy          (reg_busy)
   );
 
   // wired sources
   bc_gateway #(
-    .NUM_CORES     (NUM_CORES),
-    .FILES_PER_CORE(FILES_PER_CORE),
-    .NUM_IDS       (NUM_IDS),
-    .NUM_BANKS     (NUM_BANKS),
-    .NUM_WIRED     (NUM_WIRED),
-    .NUM_CORE_SETS (NUM_CORE_SETS)
+      .NUM_CORES     (NUM_CORES),
+      .FILES_PER_CORE(FILES_PER_CORE),
+      .NUM_IDS       (NUM_IDS),
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_WIRED     (NUM_WIRED),
+      .NUM_CORE_SETS (NUM_CORE_SETS)
   ) u_gateway (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_wired         (i_wired),
-    .i_cfg_valid     (gate_cfg_valid),
-    .i_cfg_req       (cfg_req),
-    .o_cfg_done      (gate_cfg_done),
-    .o_cfg_rdata     (gate_cfg_rdata),
-    .o_cfg_error     (gate_cfg_error),
-    .o_steer_valid   (steer_valid),
-    .o_steer_msg     (steer_msg),
-    .i_steer_ready   (steer_ready),
-    .i_steered_valid (steered_valid),
-    .i_steered_msg   (steered_msg),
-    .o_steered_ready (steered_ready),
-    .o_lookup_slot   (wired_lookup_slot),
-    .i_lookup_file   (wired_lookup_file),
-    .o_req_valid     (req_valid[SOURCE_WIRED]),
-    .o_req           (req[SOURCE_WIRED]),
-    .i_req_ready     (req_ready[SOURCE_WIRED]),
-    .i_complete_valid(complete_valid),
-    .i_complete_file (complete_file),
-    .i_complete_id   (complete_id),
-    .o_drop          (wired_drop),
-    .o_idle          (gateway_idle),
-    .o_active        (gateway_active)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_wired         (i_wired),
+      .i_cfg_valid     (gate_cfg_valid),
+      .i_cfg_req       (cfg_req),
+      .o_cfg_done      (gate_cfg_done),
+      .o_cfg_rdata     (gate_cfg_rdata),
+      .o_cfg_error     (gate_cfg_error),
+      .o_steer_valid   (steer_valid),
+      .o_steer_msg     (steer_msg),
+      .i_steer_ready   (steer_ready),
+      .i_steered_valid (steered_valid),
+      .i_steered_msg   (steered_msg),
+      .o_steered_ready (steered_ready),
+      .o_lookup_slot   (wired_lookup_slot),
+      .i_lookup_file   (wired_lookup_file),
+      .o_req_valid     (req_valid[SOURCE_WIRED]),
+      .o_req           (req[SOURCE_WIRED]),
+      .i_req_ready     (req_ready[SOURCE_WIRED]),
+      .i_complete_valid(complete_valid),
+      .i_complete_file (complete_file),
+      .i_complete_id   (complete_id),
+      .o_drop          (wired_drop),
+      .o_idle          (gateway_idle),
+      .o_active        (gateway_active)
   );
 
   bc_steering #(
-    .NUM_CORES    (NUM_CORES),
-    .NUM_CORE_SETS(NUM_CORE_SETS)
+      .NUM_CORES    (NUM_CORES),
+      .NUM_CORE_SETS(NUM_CORE_SETS)
   ) u_steering (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_cfg_valid  (steer_cfg_valid),
-    .i_cfg_req    (cfg_req),
-    .o_cfg_done   (steer_cfg_done),
-    .o_cfg_rdata  (steer_cfg_rdata),
-    .o_cfg_error  (steer_cfg_error),
-    .i_valid      (steer_valid),
-    .i_msg        (steer_msg),
-    .o_ready      (steer_ready),
-    .o_valid      (steered_valid),
-    .o_msg        (steered_msg),
-    .i_ready      (steered_ready),
-    .i_core_awake (i_core_awake),
-    .i_core_waking(o_wake_req | core_line | core_rising),
-    .o_idle       (steering_idle)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg_valid  (steer_cfg_valid),
+      .i_cfg_req    (cfg_req),
+      .o_cfg_done   (steer_cfg_done),
+      .o_cfg_rdata  (steer_cfg_rdata),
+      .o_cfg_error  (steer_cfg_error),
+      .i_valid      (steer_valid),
+      .i_msg        (steer_msg),
+      .o_ready      (steer_ready),
+      .o_valid      (steered_valid),
+      .o_msg        (steered_msg),
+      .i_ready      (steered_ready),
+      .i_core_awake (i_core_awake),
+      .i_core_waking(o_wake_req | core_line | core_rising),
+      .o_idle       (steering_idle)
   );
 
   bc_remap #(
-    .NUM_CORES     (NUM_CORES),
-    .FILES_PER_CORE(FILES_PER_CORE),
-    .NUM_BANKS     (NUM_BANKS)
+      .NUM_CORES     (NUM_CORES),
+      .FILES_PER_CORE(FILES_PER_CORE),
+      .NUM_BANKS     (NUM_BANKS)
   ) u_remap (
-    .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
-    .i_lookup_slot      (lookup_slot),
-    .o_lookup_file      (lookup_file),
-    .i_wired_lookup_slot(wired_lookup_slot),
-    .o_wired_lookup_file(wired_lookup_file),
-    .i_cfg_valid        (remap_cfg_valid),
-    .i_cfg_req          (cfg_req),
-    .o_cfg_done         (remap_cfg_done),
-    .o_cfg_rdata        (remap_cfg_rdata),
-    .o_cfg_error        (remap_cfg_error),
-    .o_reg_hold         (reg_hold),
-    .i_reg_drained      (reg_drained && !reg_pending_any),
-    .o_freeze           (freeze),
-    .i_freeze_quiet     (freeze_quiet),
-    .o_slot_write_valid (slot_write_valid),
-    .o_slot_write_file  (slot_write_file),
-    .o_slot_write_slot  (slot_write_slot),
-    .o_busy             (swap_busy)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_lookup_slot      (lookup_slot),
+      .o_lookup_file      (lookup_file),
+      .i_wired_lookup_slot(wired_lookup_slot),
+      .o_wired_lookup_file(wired_lookup_file),
+      .i_cfg_valid        (remap_cfg_valid),
+      .i_cfg_req          (cfg_req),
+      .o_cfg_done         (remap_cfg_done),
+      .o_cfg_rdata        (remap_cfg_rdata),
+      .o_cfg_error        (remap_cfg_error),
+      .o_reg_hold         (reg_hold),
+      .i_reg_drained      (reg_drained && !reg_pending_any),
+      .o_freeze           (freeze),
+      .i_freeze_quiet     (freeze_quiet),
+      .o_slot_write_valid (slot_write_valid),
+      .o_slot_write_file  (slot_write_file),
+      .o_slot_write_slot  (slot_write_slot),
+      .o_busy             (swap_busy)
   );
 
   bc_bank_router #(
-    .NUM_SOURCES(NUM_SOURCES),
-    .NUM_BANKS  (NUM_BANKS)
+      .NUM_SOURCES(NUM_SOURCES),
+      .NUM_BANKS  (NUM_BANKS)
   ) u_bank_router (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_req_valid (req_valid),
-    .i_req       (req),
-    .o_req_ready (req_ready),
-    .o_push_valid(push_valid),
-    .o_push_op   (push_op),
-    .i_push_ready(push_ready)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_req_valid (req_valid),
+      .i_req       (req),
+      .o_req_ready (req_ready),
+      .o_push_valid(push_valid),
+      .o_push_op   (push_op),
+      .i_push_ready(push_ready)
   );
 
   // bank slices
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic        head_valid;
-    bank_op_t    head_op;
-    logic        head_pop;
-    logic        rescan_valid;
-    rescan_req_t rescan;
-    logic        rescan_ready;
-    logic        best_known   [FILES_PER_BANK];
-    logic [ID_W-1:0] best_id  [FILES_PER_BANK];
-    logic [ID_W-1:0] threshold[FILES_PER_BANK];
-    logic        deliver_en   [FILES_PER_BANK];
-    logic        claim_valid;
-    logic [LOCAL_W-1:0] claim_file;
-    logic        upd_valid;
-    row_update_t upd;
-    logic        freg_valid;
-    file_reg_write_t freg;
-    logic        wake;
+    logic                          head_valid;
+    bank_op_t                      head_op;
+    logic                          head_pop;
+    logic                          rescan_valid;
+    rescan_req_t                   rescan;
+    logic                          rescan_ready;
+    logic                          best_known   [FILES_PER_BANK];
+    logic            [   ID_W-1:0] best_id      [FILES_PER_BANK];
+    logic            [   ID_W-1:0] threshold    [FILES_PER_BANK];
+    logic                          deliver_en   [FILES_PER_BANK];
+    logic                          claim_valid;
+    logic            [LOCAL_W-1:0] claim_file;
+    logic                          upd_valid;
+    row_update_t                   upd;
+    logic                          freg_valid;
+    file_reg_write_t               freg;
+    logic                          wake;
 
     bc_coalescer u_coalescer (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(push_valid[b]),
-      .i_push_op   (push_op[b]),
-      .o_push_ready(push_ready[b]),
-      .o_head_valid(head_valid),
-      .o_head_op   (head_op),
-      .i_head_pop   (head_pop),
-      .o_empty      (queue_empty[b]),
-      .o_reg_pending(reg_pending[b])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_push_valid (push_valid[b]),
+        .i_push_op    (push_op[b]),
+        .o_push_ready (push_ready[b]),
+        .o_head_valid (head_valid),
+        .o_head_op    (head_op),
+        .i_head_pop   (head_pop),
+        .o_empty      (queue_empty[b]),
+        .o_reg_pending(reg_pending[b])
     );
 
     assign wake = push_valid[b] || !queue_empty[b] || rescan_valid;
 
     bc_bitmap_bank #(
-      .BANK          (b),
-      .NUM_CORES     (NUM_CORES),
-      .FILES_PER_CORE(FILES_PER_CORE),
-      .NUM_IDS       (NUM_IDS),
-      .NUM_BANKS     (NUM_BANKS)
+        .BANK          (b),
+        .NUM_CORES     (NUM_CORES),
+        .FILES_PER_CORE(FILES_PER_CORE),
+        .NUM_IDS       (NUM_IDS),
+        .NUM_BANKS     (NUM_BANKS)
     ) u_bitmap_bank (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_head_valid  (head_valid),
-      .i_head_op     (head_op),
-      .o_head_pop    (head_pop),
-      .i_rescan_valid(rescan_valid),
-      .i_rescan      (rescan),
-      .o_rescan_ready(rescan_ready),
-      .i_best_known  (best_known),
-      .i_best_id     (best_id),
-      .i_threshold   (threshold),
-      .i_deliver_en  (deliver_en),
-      .o_claim_valid (claim_valid),
-      .o_claim_file  (claim_file),
-      .o_upd_valid   (upd_valid),
-      .o_upd         (upd),
-      .o_freg_valid  (freg_valid),
-      .o_freg        (freg),
-      .o_resp_valid  (bank_resp_valid[b]),
-      .o_resp        (bank_resp[b]),
-      .o_ecc_valid   (ecc_valid[b]),
-      .o_ecc         (ecc[b]),
-      .i_inject_valid(inject_valid[b]),
-      .i_inject      (inject),
-      .o_inject_taken(inject_taken[b]),
-      .o_init_done   (bank_init_done[b]),
-      .i_wake        (wake),
-      .i_idle_limit  (idle_limit),
-      .o_gated       (bank_gated[b]),
-      .o_sram_read   (sram_read[b]),
-      .o_sram_write  (sram_write[b]),
-      .o_busy        (bank_busy[b])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_head_valid  (head_valid),
+        .i_head_op     (head_op),
+        .o_head_pop    (head_pop),
+        .i_rescan_valid(rescan_valid),
+        .i_rescan      (rescan),
+        .o_rescan_ready(rescan_ready),
+        .i_best_known  (best_known),
+        .i_best_id     (best_id),
+        .i_threshold   (threshold),
+        .i_deliver_en  (deliver_en),
+        .o_claim_valid (claim_valid),
+        .o_claim_file  (claim_file),
+        .o_upd_valid   (upd_valid),
+        .o_upd         (upd),
+        .o_freg_valid  (freg_valid),
+        .o_freg        (freg),
+        .o_resp_valid  (bank_resp_valid[b]),
+        .o_resp        (bank_resp[b]),
+        .o_ecc_valid   (ecc_valid[b]),
+        .o_ecc         (ecc[b]),
+        .i_inject_valid(inject_valid[b]),
+        .i_inject      (inject),
+        .o_inject_taken(inject_taken[b]),
+        .o_init_done   (bank_init_done[b]),
+        .i_wake        (wake),
+        .i_idle_limit  (idle_limit),
+        .o_gated       (bank_gated[b]),
+        .o_sram_read   (sram_read[b]),
+        .o_sram_write  (sram_write[b]),
+        .o_busy        (bank_busy[b])
     );
 
     bc_select #(
-      .NUM_CORES     (NUM_CORES),
-      .FILES_PER_CORE(FILES_PER_CORE),
-      .NUM_IDS       (NUM_IDS),
-      .NUM_BANKS     (NUM_BANKS)
+        .NUM_CORES     (NUM_CORES),
+        .FILES_PER_CORE(FILES_PER_CORE),
+        .NUM_IDS       (NUM_IDS),
+        .NUM_BANKS     (NUM_BANKS)
     ) u_select (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_upd_valid   (upd_valid),
-      .i_upd         (upd),
-      .i_claim_valid (claim_valid),
-      .i_claim_file  (claim_file),
-      .o_rescan_valid(rescan_valid),
-      .o_rescan      (rescan),
-      .i_rescan_ready(rescan_ready),
-      .o_best_known  (best_known),
-      .o_best_id     (best_id),
-      .o_busy        (select_busy[b])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_upd_valid   (upd_valid),
+        .i_upd         (upd),
+        .i_claim_valid (claim_valid),
+        .i_claim_file  (claim_file),
+        .o_rescan_valid(rescan_valid),
+        .o_rescan      (rescan),
+        .i_rescan_ready(rescan_ready),
+        .o_best_known  (best_known),
+        .o_best_id     (best_id),
+        .o_busy        (select_busy[b])
     );
 
     bc_deliver #(
-      .BANK          (b),
-      .NUM_CORES     (NUM_CORES),
-      .FILES_PER_CORE(FILES_PER_CORE),
-      .NUM_IDS       (NUM_IDS),
-      .NUM_BANKS     (NUM_BANKS)
+        .BANK          (b),
+        .NUM_CORES     (NUM_CORES),
+        .FILES_PER_CORE(FILES_PER_CORE),
+        .NUM_IDS       (NUM_IDS),
+        .NUM_BANKS     (NUM_BANKS)
     ) u_deliver (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_best_known      (best_known),
-      .i_best_id         (best_id),
-      .i_freg_valid      (freg_valid),
-      .i_freg            (freg),
-      .o_threshold       (threshold),
-      .o_deliver_en      (deliver_en),
-      .o_line_valid      (line_valid[b]),
-      .o_line            (line[b]),
-      .i_slot_write_valid(slot_write_valid[b]),
-      .i_slot_write_file (slot_write_file[b]),
-      .i_slot_write_slot (slot_write_slot[b]),
-      .i_upd_valid       (upd_valid),
-      .i_upd             (upd),
-      .i_mod_tick        (mod_tick),
-      .i_cfg_valid       (mod_cfg_valid[b]),
-      .i_cfg_req         (cfg_req),
-      .o_cfg_done        (mod_cfg_done[b]),
-      .o_cfg_rdata       (mod_cfg_rdata[b]),
-      .o_cfg_error       (mod_cfg_error[b]),
-      .i_freeze          (freeze[b]),
-      .o_freeze_quiet    (freeze_quiet[b]),
-      .o_unsent          (line_unsent[b]),
-      .o_timer_open      (timer_open[b])
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_best_known      (best_known),
+        .i_best_id         (best_id),
+        .i_freg_valid      (freg_valid),
+        .i_freg            (freg),
+        .o_threshold       (threshold),
+        .o_deliver_en      (deliver_en),
+        .o_line_valid      (line_valid[b]),
+        .o_line            (line[b]),
+        .i_slot_write_valid(slot_write_valid[b]),
+        .i_slot_write_file (slot_write_file[b]),
+        .i_slot_write_slot (slot_write_slot[b]),
+        .i_upd_valid       (upd_valid),
+        .i_upd             (upd),
+        .i_mod_tick        (mod_tick),
+        .i_cfg_valid       (mod_cfg_valid[b]),
+        .i_cfg_req         (cfg_req),
+        .o_cfg_done        (mod_cfg_done[b]),
+        .o_cfg_rdata       (mod_cfg_rdata[b]),
+        .o_cfg_error       (mod_cfg_error[b]),
+        .i_freeze          (freeze[b]),
+        .o_freeze_quiet    (freeze_quiet[b]),
+        .o_unsent          (line_unsent[b]),
+        .o_timer_open      (timer_open[b])
     );
   end
 
   bc_line_router #(
-    .NUM_CORES     (NUM_CORES),
-    .FILES_PER_CORE(FILES_PER_CORE),
-    .NUM_BANKS     (NUM_BANKS)
+      .NUM_CORES     (NUM_CORES),
+      .FILES_PER_CORE(FILES_PER_CORE),
+      .NUM_BANKS     (NUM_BANKS)
   ) u_line_router (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_line_valid(line_valid),
-    .i_line       (line),
-    .o_irq        (o_irq),
-    .o_core_line  (core_line),
-    .o_core_rising(core_rising)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_line_valid (line_valid),
+      .i_line       (line),
+      .o_irq        (o_irq),
+      .o_core_line  (core_line),
+      .o_core_rising(core_rising)
   );
 
   bc_apb_cfg #(
-    .NUM_BANKS    (NUM_BANKS),
-    .NUM_FILES    (NUM_FILES),
-    .NUM_WIRED    (NUM_WIRED),
-    .NUM_CORE_SETS(NUM_CORE_SETS)
+      .NUM_BANKS    (NUM_BANKS),
+      .NUM_FILES    (NUM_FILES),
+      .NUM_WIRED    (NUM_WIRED),
+      .NUM_CORE_SETS(NUM_CORE_SETS)
   ) u_apb_cfg (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_psel        (i_apb_psel),
-    .i_penable     (i_apb_penable),
-    .i_pwrite      (i_apb_pwrite),
-    .i_paddr       (i_apb_paddr),
-    .i_pwdata      (i_apb_pwdata),
-    .i_pstrb       (i_apb_pstrb),
-    .i_pprot       (i_apb_pprot),
-    .o_prdata      (o_apb_prdata),
-    .o_pready      (o_apb_pready),
-    .o_pslverr     (o_apb_pslverr),
-    .i_ecc_valid   (ecc_valid),
-    .i_ecc         (ecc),
-    .o_inject_valid(inject_valid),
-    .o_inject      (inject),
-    .i_inject_taken(inject_taken),
-    .i_init_done   (init_done),
-    .i_db_drop     (db_drop),
-    .i_db_error    (db_error),
-    .i_reg_error   (reg_error),
-    .i_sram_read   (sram_read),
-    .i_sram_write  (sram_write),
-    .i_bank_gated  (bank_gated),
-    .o_idle_limit     (idle_limit),
-    .o_err_irq        (o_err_irq),
-    .i_wired_drop     (wired_drop),
-    .i_swap_busy      (swap_busy),
-    .i_hold           (power_hold),
-    .o_mod_tick       (mod_tick),
-    .o_cfg_req        (cfg_req),
-    .o_mod_cfg_valid  (mod_cfg_valid),
-    .i_mod_cfg_done   (mod_cfg_done),
-    .i_mod_cfg_rdata  (mod_cfg_rdata),
-    .i_mod_cfg_error  (mod_cfg_error),
-    .o_remap_cfg_valid(remap_cfg_valid),
-    .i_remap_cfg_done (remap_cfg_done),
-    .i_remap_cfg_rdata(remap_cfg_rdata),
-    .i_remap_cfg_error(remap_cfg_error),
-    .o_steer_cfg_valid(steer_cfg_valid),
-    .i_steer_cfg_done (steer_cfg_done),
-    .i_steer_cfg_rdata(steer_cfg_rdata),
-    .i_steer_cfg_error(steer_cfg_error),
-    .o_gate_cfg_valid (gate_cfg_valid),
-    .i_gate_cfg_done  (gate_cfg_done),
-    .i_gate_cfg_rdata (gate_cfg_rdata),
-    .i_gate_cfg_error (gate_cfg_error)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_psel           (i_apb_psel),
+      .i_penable        (i_apb_penable),
+      .i_pwrite         (i_apb_pwrite),
+      .i_paddr          (i_apb_paddr),
+      .i_pwdata         (i_apb_pwdata),
+      .i_pstrb          (i_apb_pstrb),
+      .i_pprot          (i_apb_pprot),
+      .o_prdata         (o_apb_prdata),
+      .o_pready         (o_apb_pready),
+      .o_pslverr        (o_apb_pslverr),
+      .i_ecc_valid      (ecc_valid),
+      .i_ecc            (ecc),
+      .o_inject_valid   (inject_valid),
+      .o_inject         (inject),
+      .i_inject_taken   (inject_taken),
+      .i_init_done      (init_done),
+      .i_db_drop        (db_drop),
+      .i_db_error       (db_error),
+      .i_reg_error      (reg_error),
+      .i_sram_read      (sram_read),
+      .i_sram_write     (sram_write),
+      .i_bank_gated     (bank_gated),
+      .o_idle_limit     (idle_limit),
+      .o_err_irq        (o_err_irq),
+      .i_wired_drop     (wired_drop),
+      .i_swap_busy      (swap_busy),
+      .i_hold           (power_hold),
+      .o_mod_tick       (mod_tick),
+      .o_cfg_req        (cfg_req),
+      .o_mod_cfg_valid  (mod_cfg_valid),
+      .i_mod_cfg_done   (mod_cfg_done),
+      .i_mod_cfg_rdata  (mod_cfg_rdata),
+      .i_mod_cfg_error  (mod_cfg_error),
+      .o_remap_cfg_valid(remap_cfg_valid),
+      .i_remap_cfg_done (remap_cfg_done),
+      .i_remap_cfg_rdata(remap_cfg_rdata),
+      .i_remap_cfg_error(remap_cfg_error),
+      .o_steer_cfg_valid(steer_cfg_valid),
+      .i_steer_cfg_done (steer_cfg_done),
+      .i_steer_cfg_rdata(steer_cfg_rdata),
+      .i_steer_cfg_error(steer_cfg_error),
+      .o_gate_cfg_valid (gate_cfg_valid),
+      .i_gate_cfg_done  (gate_cfg_done),
+      .i_gate_cfg_rdata (gate_cfg_rdata),
+      .i_gate_cfg_error (gate_cfg_error)
   );
 
   // quiescence conditions
@@ -622,22 +622,22 @@ module bc_top
       || i_rg_wvalid || i_rg_arvalid || i_apb_psel;
 
   bc_power #(
-    .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES)
   ) u_power (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_bus_active  (bus_active),
-    .i_active      (block_active),
-    .i_idle        (block_idle),
-    .i_core_line   (core_line),
-    .o_hold        (power_hold),
-    .i_wake_ack    (i_wake_ack),
-    .i_core_awake  (i_core_awake),
-    .o_wake_req    (o_wake_req),
-    .i_qreqn       (i_qreqn),
-    .o_qacceptn    (o_qacceptn),
-    .o_qdeny       (o_qdeny),
-    .o_qactive     (o_qactive)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_bus_active(bus_active),
+      .i_active    (block_active),
+      .i_idle      (block_idle),
+      .i_core_line (core_line),
+      .o_hold      (power_hold),
+      .i_wake_ack  (i_wake_ack),
+      .i_core_awake(i_core_awake),
+      .o_wake_req  (o_wake_req),
+      .i_qreqn     (i_qreqn),
+      .o_qacceptn  (o_qacceptn),
+      .o_qdeny     (o_qdeny),
+      .o_qactive   (o_qactive)
   );
 
 endmodule
