@@ -843,7 +843,9 @@ of the source's ``ROUTE`` register also ends its outstanding message, and so
 does disabling the source.
 
 A level source whose trigger is still high when its message ends raises the
-next message as if its trigger had risen in the cycle of the ``COMPLETE``'s
+next message as if its trigger had risen in some cycle from the ``COMPLETE``'s
+last data handshake to its response handshake, so the new message may be
+ordered before the master accepts the response. Its latency counts from the
 response handshake. A source whose input fell at least 8 cycles before the
 address handshake of the ``COMPLETE`` raises no further message.
 
