@@ -243,8 +243,10 @@ and the text after it is the proposed fix.
      - The sets merged into the entry that opens a window all count, and the
        specification says so.
      - ``mod_count`` checks exact releases in a quiet bank and after merged
-       bursts in a backed-up one. The masked identity of this case is not in
-       a test yet.
+       bursts in a backed-up one. ``mod_masked_merge`` runs this case in a
+       quiet bank, where the window opens with a count of 1, and behind a
+       backlog, where any count from 1 to 3 is allowed at the opening and
+       the release is checked at the quiet sets that follow.
    * - A held file with ``COUNT`` 3 has counted 2 sets. Identity 5, alone in
        word 0, is deliverable and 900 is pending above the threshold. A
        ``CLAIM`` takes 5 and a doorbell of 7 follows. If 7 executes before the
@@ -270,8 +272,9 @@ and the text after it is the proposed fix.
        count with that copy. A change in either direction then applies from
        the next tick, and a lowered value never stalls the count.
      - ``mod_apb_write`` and ``mod_timer`` change ``MOD_PRESCALE`` between
-       windows. A raise while a window waits for its first tick is not
-       tested yet.
+       windows. ``mod_prescale_raise`` raises it to 1000 from 1 and from 99
+       while a window with ``TIMER`` 1 waits for its first tick, and checks
+       the timer bound of the old period once the window has surely opened.
    * - ``o_wake_req[c]`` is high and the power controller, which takes some
        cycles to wake the core, has not acknowledged when the block is reset.
        The request falls in reset and the controller then raises

@@ -611,4 +611,164 @@ BC_TEST(mod_random, 3000000) {
              (unsigned long long)mesh.doorbells, (unsigned long long)cores.claims, count, writes);
 }
 
+
+// a masked identity set next to the enabled one of its word, in a quiet and in a backed-up bank
+BC_TEST(mod_masked_merge, 2000000) {
+  start(bench, 100);
+  tight(bench);
+  Moderated test(bench);
+  const uint32_t masked = 6, enabled = 5;
+  const unsigned count = 3;
+  auto hold = [&](unsigned file) {
+    test.prepare(file, false);
+    test.write(file, reg::SET_EN, enabled);
+    test.moderate(file, 0, count, 0);
+  };
+
+  // quiet bank: the masked sets execute while the window is closed
+  const unsigned quiet = 90;
+  hold(quiet);
+  for (int n = 0; n < 2; ++n) {
+    test.ring(quiet, masked);
+    bench.drain();
+    bench.step(70);
+  }
+  bench.check(!test.model.moderation_state(quiet).window, "model opened a window on masked sets");
+  bench.check(test.stays(quiet, false, 100), "file %u line high with only masked identities",
+              quiet);
+  test.ring(quiet, enabled);
+  bench.check(test.model.moderation_state(quiet).sets == 1 && !test.model.line(quiet),
+              "model: window of file %u opened with %u sets", quiet,
+              test.model.moderation_state(quiet).sets);
+  bench.check(test.stays(quiet, false, 300), "file %u released by the set that opened its window",
+              quiet);
+
+  // masked sets count once the window is open
+  test.ring(quiet, masked);
+  bench.check(test.stays(quiet, false, 300), "file %u released at 2 of %u sets", quiet, count);
+  uint64_t accepted = test.ring(quiet, masked);
+  bench.check(!bench.irq(quiet), "file %u line high when its third set was accepted", quiet);
+  bench.check(test.model.line(quiet), "model holds file %u at its count", quiet);
+  uint64_t high = test.rise(quiet, 100);
+  bench.check(high != 0 && high <= accepted + LINE_BOUND_CYCLES,
+              "file %u: masked set reached COUNT at cycle %llu, line high at %llu", quiet,
+              (unsigned long long)accepted, (unsigned long long)high);
+  test.empty(quiet);
+  bench.check(test.fall(quiet, 64) != 0, "file %u line stays high after its claims", quiet);
+
+  // backed-up bank: the three sets may merge, so the count at the opening is 1 to 3
+  MeshMaster mesh(bench);
+  mesh.rate_pct = 100;
+  mesh.backlog = 8;
+  const unsigned bank = 5;
+  std::vector<unsigned> others;
+  for (unsigned n = 0; n < 8; ++n) others.push_back(files_in_bank(bank, 30 + n));
+  mesh.pick_file = [&] { return others[bench.rng() % others.size()]; };
+  bench.agents = {&mesh};
+  unsigned opened_with[count + 1] = {};
+  for (unsigned round = 0; round < 6; ++round) {
+    const unsigned file = files_in_bank(bank, 10 + round);
+    hold(file);
+    mesh.enabled = true;
+    bench.step(60);
+    std::vector<TxnPtr> burst;
+    for (uint32_t identity : {masked, masked, enabled}) {
+      burst.push_back(bench.doorbell(file, identity));
+      test.model.set(file, identity);
+    }
+    for (auto &txn : burst) bench.wait(txn);
+    bench.step(40);
+    mesh.enabled = false;
+    bench.drain();
+    bench.step(100);
+
+    // a count window without a timer changes only with a set
+    const bool level = bench.irq(file);
+    bench.check(test.stays(file, level, 300), "file %u line changed with no set", file);
+    unsigned sets = count;
+    while (!bench.irq(file) && sets > 1) {
+      --sets;
+      accepted = test.ring(file, masked);
+      bench.check(!bench.irq(file), "file %u line high when a set was accepted", file);
+      high = test.rise(file, 100);
+      if (high != 0) {
+        bench.check(high <= accepted + LINE_BOUND_CYCLES,
+                    "file %u: set at cycle %llu, line high at %llu", file,
+                    (unsigned long long)accepted, (unsigned long long)high);
+        break;
+      }
+    }
+    bench.check(bench.irq(file), "file %u held after %u quiet sets behind the merged burst", file,
+                count - 1);
+    if (bench.irq(file)) ++opened_with[sets];
+    test.empty(file);
+    bench.check(test.fall(file, 64) != 0, "file %u line stays high after its claims", file);
+  }
+  bench.agents.clear();
+  bench.drain();
+  bench.note("quiet bank: window opened with 1 set and released by the second masked set after "
+             "it; backed-up bank, count at the opening 3/2/1: %u/%u/%u of 6",
+             opened_with[3], opened_with[2], opened_with[1]);
+}
+
+// MOD_PRESCALE raised to 1000 while a window with TIMER 1 waits for its first tick
+BC_TEST(mod_prescale_raise, 4000000) {
+  start(bench, 100);
+  tight(bench);
+  Moderated test(bench);
+  const uint32_t raised = 1000;
+  const uint64_t files_per_bank = Geometry::full().files_per_bank();
+  unsigned strict = 0, loose = 0, loose_fast = 0;
+  uint64_t worst_margin = UINT64_MAX;
+
+  for (uint32_t prescale : {1u, 99u}) {
+    for (unsigned round = 0; round < 12; ++round) {
+      const unsigned file = 140 + 12 * (prescale == 1 ? 0 : 1) + round;
+      test.prescale(prescale);
+      bench.step(raised + 100);
+      test.prepare(file);
+      test.moderate(file, 0, 0, 1);
+      bench.step(20 + unsigned(bench.rng() % (2 * (prescale + 1))));
+      const uint64_t accepted = test.ring(file, 1 + unsigned(bench.rng() % 1023));
+      const unsigned delay = prescale == 1 ? 2 * round : 16 + unsigned(bench.rng() % 40);
+      while (bench.cycle < accepted + delay) bench.step();
+      ApbPtr write = bench.apb_post(true, uint16_t(cfg::MOD_PRESCALE), raised);
+      bench.wait(write);
+      test.model.apb_write(cfg::MOD_PRESCALE, raised);
+
+      // The window has surely opened by A + 16, so from then on its first tick ends the
+      // period that was running and comes at the old length. An earlier write may precede
+      // the opening, and the first tick can then come one new period later.
+      const ReleaseBounds bounds = timer_release_bounds(accepted, 1, prescale, Geometry::full());
+      const bool opened = write->done_cycle >= accepted + LINE_BOUND_CYCLES;
+      const uint64_t high_by =
+          opened ? bounds.high_by
+                 : write->done_cycle + MODERATION_WRITE_CYCLES + (prescale + 1) + (raised + 1) +
+                       LINE_BOUND_CYCLES + files_per_bank;
+      const uint64_t high = test.rise(file, high_by - bench.cycle + 200);
+      bench.check(high > bounds.low_through && high != 0 && high <= high_by,
+                  "file %u PRESCALE %u raised to %u at %llu, doorbell at %llu, line high at %llu, "
+                  "allowed %llu to %llu",
+                  file, prescale, raised, (unsigned long long)write->done_cycle,
+                  (unsigned long long)accepted, (unsigned long long)high,
+                  (unsigned long long)(bounds.low_through + 1), (unsigned long long)high_by);
+      if (opened) {
+        ++strict;
+        if (high != 0 && high <= high_by) worst_margin = std::min(worst_margin, high_by - high);
+      } else {
+        ++loose;
+        loose_fast += high != 0 && high <= bounds.high_by;
+      }
+      test.empty(file);
+      bench.check(test.fall(file, 64) != 0, "file %u line stays high after its claims", file);
+      test.moderate(file, 0, 0, 0);
+    }
+  }
+  test.prescale(0);
+  bench.note("%u raises after the window had surely opened, released at the old period with "
+             "%llu cycles to spare at the closest; %u raises within 16 cycles of the doorbell, "
+             "%u of them released at the old period",
+             strict, (unsigned long long)worst_margin, loose, loose_fast);
+}
+
 }  // namespace bc
