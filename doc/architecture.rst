@@ -288,8 +288,9 @@ after the doorbell, so ``o_irq`` rises at most ``13 + TIMER * (PRESCALE + 1)
 * (PRESCALE + 1)`` cycles after it.
 
 ``o_timer_open`` is high while any file of the slice is open with ``TIMER``
-not 0, and it keeps the block from quiescing. A count-only window does not
-set it.
+not 0, and also in the cycle in which such a window opens, so the block never
+looks idle between the row update and the open state. It keeps the block
+from quiescing. A count-only window does not set it.
 
 Freeze for the guest file swap
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -299,8 +300,10 @@ files. Its marks stay, so level changes made while it is frozen are sent
 after the freeze lifts. ``o_freeze_quiet`` is high when neither stage after
 the choice holds an event of a frozen file. A slot write marks the file, so
 both files of a swap send their level to their new slots even when the level
-did not change. ``o_unsent`` is high while any file is marked or an event is
-in either stage, frozen files included.
+did not change. ``o_unsent`` is high while any file is marked, is about to be
+marked because its level changes in this cycle, or has an event in either
+stage, frozen files included. The second term covers the cycle between a row
+update, a file register write or a release and the mark that it causes.
 
 The per-file state of a slice is listed below.
 

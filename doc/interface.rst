@@ -915,6 +915,9 @@ With no back-pressure from the bank queue, the pick uses ``i_core_awake``
 and the wake state as they stood at some cycle at most 4 cycles before the
 message enters its bank queue. Under back-pressure they can be older. The
 pick uses membership written at least one cycle before the trigger changed.
+A membership write after the trigger changed may or may not apply to the
+message, because under back-pressure the message can wait in the gateway
+before its core is picked.
 A test that expects a given core keeps ``i_core_awake``, ``o_wake_req`` and
 the lines of the set's cores steady from the trigger's rise until the line is
 asserted.
