@@ -230,8 +230,13 @@ and the text after it is the proposed fix.
        the queue time of a backlog. The line event choice stays lowest file
        first, so the 16 cycles for the lines after the swap are not yet
        qualified for a slice with a backlog of marked files.
-     - ``swap_duration`` checks the bound with no other traffic. The claim
-       pattern above and a marked-file backlog are not tested yet.
+     - ``swap_duration`` checks the bound with no other traffic,
+       ``swap_bound_load`` behind array beats, a ``TOP`` and claims accepted
+       just before the transfer, and ``swap_bound_stretch`` under held
+       responses and withheld write data. ``swap_line_backlog`` checks the
+       lines after a swap with line changes of 118 other files in flight. The
+       exact pattern above, claims alternating with ``CLEAR_PEND`` writes on
+       one slot, is not in a test.
    * - Identities 5 and 6 share word 0 of a held file, only 5 is enabled and
        ``COUNT`` is 3. Doorbells of 6, 6 and 5 are answered one after the
        other. In an idle bank the sets of 6 execute while the window is

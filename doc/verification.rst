@@ -424,6 +424,36 @@ R channels of both ports are held off at random.
        random moderation, doorbells, claims and completions. Every value comes
        from the scoreboard
      - seeds 77 and 78
+   * - ``swap_bound_load``
+     - 16 swaps written right after the last data beat of eight 16-beat
+       array writes, with eight reads released 0 to 12 beats earlier: 16-beat
+       array reads and ``TAKE``, a ``TOP`` and seven claims of one file, or a
+       mix, with both files in one bank in a quarter of the swaps. With no
+       doorbells and no back-pressure the last read of ``STATUS.SWAP_BUSY``
+       as 1 must come within 64 cycles of the transfer, plus 3 for each array
+       beat and 10 for each ``CLAIM`` or ``TOP`` behind another operation of
+       its file accepted by then. Claim results are checked against the model
+       replayed in address order, then the map, both lines and claims through
+       both slots
+     - reads on both sides of the transfer
+   * - ``swap_bound_stretch``
+     - 8 swaps held by a master: ``rready`` low behind array reads or behind
+       claims, ``bready`` low behind array writes, and write data withheld.
+       The back-pressure is lifted 100 cycles after the swap's bound, and the
+       last busy read must come within that bound counted from the lift.
+       Doorbells reach the file that moves into the first slot during the
+       swap, both lines must keep their levels until it ends, and the map,
+       lines and claims through both slots are checked afterwards
+     - each kind of back-pressure
+   * - ``swap_line_backlog``
+     - 16 swaps of two files in different banks while a doorbell to every
+       other file of both banks runs through the end of the swap, in turn or
+       one bank after the other, and eight ``THRESHOLD`` writes whose late
+       data holds the swap open toggle eight more lines. Up to 15 accepted
+       doorbells still have their lines low when the swap ends. Both lines
+       keep their levels during the swap and must show their new files 16
+       cycles after the first read of ``STATUS.SWAP_BUSY`` as 0
+     - a set held in the swap, lines rising and falling
    * - ``wired_route_map``
      - 600 random ``ROUTE`` writes, refused ones among them, 200 ``CORE_SET``
        writes, every entry read back, indices out of range and misaligned
@@ -657,6 +687,23 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
        beat
      - inside the bound
      - longest 60
+   * - ``swap_bound_load``
+     - latest read of ``STATUS.SWAP_BUSY`` as 1 after the ``SWAP``
+       transfer, behind up to 176 array beats and 7 claims
+     - inside the bound
+     - longest 60, bound 592
+   * - ``swap_bound_stretch``
+     - latest read of ``STATUS.SWAP_BUSY`` as 1 after the back-pressure was
+       lifted, for the swaps that it held past their bound (``rready`` low
+       behind array reads, write data withheld)
+     - inside the bound
+     - 14 and 36
+   * - ``swap_line_backlog``
+     - latest change of a swapped slot's line after the first read of
+       ``STATUS.SWAP_BUSY`` as 0, with doorbells to 118 other files of the
+       two banks in flight
+     - at most 16
+     - 3
 
 Results
 -------

@@ -639,4 +639,619 @@ BC_TEST(swap_random, 4000000) {
              slots.size());
 }
 
+namespace {
+
+// register port work accepted in or before the SWAP transfer
+struct Load {
+  uint64_t array_beats = 0;
+  unsigned claims = 0;
+  bool data_given = true;
+
+  uint64_t bound() const { return SWAP_BOUND_CYCLES + 3 * array_beats + 10 * claims; }
+};
+
+// A claim or TOP counts when another operation on its page was accepted in or
+// before its own cycle, which is generous by at most the same-cycle case.
+Load load_before(const std::vector<TxnPtr> &traffic, uint64_t transfer) {
+  Load load;
+  for (const TxnPtr &txn : traffic) {
+    if (!txn->addr_done || txn->addr_cycle > transfer) continue;
+    const uint32_t offset = txn->addr % PAGE_BYTES;
+    if (offset >= reg::PENDING) load.array_beats += txn->beats();
+    if (txn->write && (!txn->data_done || txn->last_data_cycle > transfer)) load.data_given = false;
+    if (txn->write || (offset != reg::CLAIM && offset != reg::TOP)) continue;
+    for (const TxnPtr &other : traffic) {
+      if (other == txn || !other->addr_done || other->addr_cycle > txn->addr_cycle) continue;
+      if (other->addr / PAGE_BYTES != txn->addr / PAGE_BYTES) continue;
+      ++load.claims;
+      break;
+    }
+  }
+  return load;
+}
+
+TxnPtr post_write(Bench &bench, unsigned slot, uint32_t offset, const std::vector<uint64_t> &data,
+                  uint64_t addr_at, uint64_t data_at) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->write = true;
+  txn->id = uint8_t(bench.rng());
+  txn->addr = slot * PAGE_BYTES + offset;
+  txn->len = uint8_t(data.size() - 1);
+  txn->size = offset >= reg::PENDING ? 3 : 2;
+  txn->data = data;
+  txn->strb.assign(data.size(), txn->size == 3 ? 0xFF : 0x0F);
+  txn->addr_not_before = addr_at;
+  txn->data_not_before = data_at;
+  bench.rg.submit(txn, bench.cycle);
+  return txn;
+}
+
+// one identity below 512 in each of the low eight words
+std::vector<uint64_t> restore_words(Bench &bench) {
+  std::vector<uint64_t> words(WORDS, 0);
+  for (unsigned word = 0; word < 8; ++word) words[word] = 1ull << (1 + bench.rng() % 63);
+  return words;
+}
+
+unsigned guest_for_bank(Bench &bench, const Model &model, unsigned bank,
+                        const std::vector<unsigned> &avoid) {
+  std::vector<unsigned> found;
+  for (unsigned slot = 0; slot < NUM_FILES; ++slot)
+    if (guest(slot) && bank_of(model.file_in_slot(slot)) == bank &&
+        std::find(avoid.begin(), avoid.end(), slot) == avoid.end())
+      found.push_back(slot);
+  return found[bench.rng() % found.size()];
+}
+
+// host slots never take part in a swap, so their files stay put
+unsigned host_in_bank(Bench &bench, unsigned bank, const std::vector<unsigned> &avoid) {
+  std::vector<unsigned> found;
+  for (unsigned slot = 0; slot < NUM_FILES; slot += FILES_PER_CORE)
+    if (bank_of(slot) == bank && std::find(avoid.begin(), avoid.end(), slot) == avoid.end())
+      found.push_back(slot);
+  return found[bench.rng() % found.size()];
+}
+
+// Replays the traffic in address order with the swap after the addresses of
+// its transfer cycle, and checks the reads tagged as having a single outcome.
+void replay(Bench &bench, Swapper &test, std::vector<TxnPtr> traffic, const ApbPtr &swap) {
+  std::stable_sort(traffic.begin(), traffic.end(),
+                   [](const TxnPtr &x, const TxnPtr &y) { return x->addr_cycle < y->addr_cycle; });
+  bool swapped = false;
+  for (const TxnPtr &txn : traffic) {
+    if (!swapped && txn->addr_cycle > swap->done_cycle) {
+      test.model.apb_write(cfg::SWAP, swap->wdata);
+      swapped = true;
+    }
+    const AddrPhase phase{txn->addr, txn->len, txn->size, txn->burst};
+    if (txn->write) {
+      std::vector<WriteBeat> beats;
+      for (unsigned beat = 0; beat < txn->beats(); ++beat)
+        beats.push_back(WriteBeat{txn->data[beat], txn->strb[beat]});
+      test.model.register_write(phase, beats);
+      continue;
+    }
+    std::vector<uint64_t> expected;
+    test.model.register_read(phase, expected);
+    if (txn->tag == 0) continue;
+    bench.check(!txn->rdata.empty() && txn->rdata[0] == expected[0],
+                "read of 0x%08x accepted at %llu (SWAP at %llu) returned 0x%08llx, expected "
+                "0x%08llx",
+                txn->addr, (unsigned long long)txn->addr_cycle,
+                (unsigned long long)swap->done_cycle,
+                (unsigned long long)(txn->rdata.empty() ? 0 : txn->rdata[0]),
+                (unsigned long long)expected[0]);
+  }
+  if (!swapped) test.model.apb_write(cfg::SWAP, swap->wdata);
+  test.model.swap_end();
+}
+
+void check_lines(Bench &bench, Swapper &test, std::initializer_list<unsigned> slots,
+                 const char *when) {
+  for (unsigned slot : slots)
+    bench.check(bench.irq(slot) == test.model.line(slot),
+                "%s: o_irq[%u] is %d at cycle %llu, file %u in it expects %d", when, slot,
+                bench.irq(slot), (unsigned long long)bench.cycle, test.model.file_in_slot(slot),
+                test.model.line(slot));
+}
+
+// lines of two slots that must keep their levels from the fourth cycle after the transfer
+struct Freeze {
+  Bench &bench;
+  unsigned first;
+  unsigned second;
+  uint64_t from;
+  bool level_first = false;
+  bool level_second = false;
+  uint64_t changed = 0;
+
+  void operator()(uint64_t cycle) {
+    if (cycle == from) {
+      level_first = bench.irq(first);
+      level_second = bench.irq(second);
+    }
+    if (cycle > from && changed == 0 &&
+        (bench.irq(first) != level_first || bench.irq(second) != level_second))
+      changed = cycle;
+  }
+};
+
+}  // namespace
+
+// the swap bound behind eight array writes and eight reads, claims among them,
+// accepted up to the SWAP transfer with no back-pressure and no doorbells
+BC_TEST(swap_bound_load, 3000000) {
+  start(bench, 100);
+  tight(bench);
+  Swapper test(bench);
+  const char *const variants[] = {"array reads and TAKE", "TOP and claims",
+                                  "claims and array reads", "claims and array reads in one bank"};
+  uint64_t longest[4] = {};
+  uint64_t longest_bound[4] = {};
+  uint64_t least_margin = UINT64_MAX;
+  double worst_excess = -1e9;
+  uint64_t latest_reopen = 0;
+  uint64_t most_beats = 0;
+  unsigned most_claims = 0;
+  unsigned measured = 0;
+  unsigned late_data = 0;
+
+  for (unsigned round = 0; round < 16; ++round) {
+    const unsigned variant = round % 4;
+    const unsigned bank_a = unsigned(bench.rng() % NUM_BANKS);
+    const unsigned bank_b =
+        variant == 3 ? bank_a : (bank_a + 1 + unsigned(bench.rng() % (NUM_BANKS - 1))) % NUM_BANKS;
+    const unsigned slot_a = guest_for_bank(bench, test.model, bank_a, {});
+    const unsigned slot_b = guest_for_bank(bench, test.model, bank_b, {slot_a});
+    const unsigned slot_c = host_in_bank(bench, bank_a, {});
+    const unsigned slot_d = host_in_bank(bench, bank_a, {slot_c});
+    test.prepare(slot_a);
+    test.prepare(slot_b);
+    const unsigned file_b = test.model.file_in_slot(slot_b);
+    for (unsigned n = 0; n < 10; ++n) test.ring(file_b, 8 * n + 1 + unsigned(bench.rng() % 8));
+    bench.drain();
+    bench.step(20);
+
+    // eight array writes, then eight reads released while the last write data is still coming
+    std::vector<TxnPtr> traffic;
+    std::vector<TxnPtr> writes;
+    for (unsigned n = 0; n < 8; ++n) {
+      writes.push_back(n % 4 == 0 ? post_write(bench, slot_c, reg::ENABLE,
+                                               std::vector<uint64_t>(WORDS, ~0ull), 0, 0)
+                                  : post_write(bench, n % 2 ? slot_a : slot_d, reg::RESTORE,
+                                               restore_words(bench), 0, 0));
+      traffic.push_back(writes.back());
+    }
+    const uint64_t held = UINT64_MAX;
+    std::vector<TxnPtr> reads;
+    auto single = [&](unsigned slot, uint32_t offset) {
+      reads.push_back(bench.rg_read(slot, offset, 0, 2, BURST_INCR, held));
+      reads.back()->tag = 1;
+    };
+    auto array = [&](unsigned slot, uint32_t offset) {
+      reads.push_back(bench.rg_read(slot, offset, WORDS - 1, 3, BURST_INCR, held));
+    };
+    if (variant == 0) {
+      for (unsigned n = 0; n < 8; ++n)
+        array(n % 2 ? slot_a : slot_c,
+              n % 2 == 0 ? reg::TAKE : n % 4 < 2 ? reg::PENDING : reg::ENABLE);
+    } else if (variant == 1) {
+      single(slot_b, reg::TOP);
+      for (unsigned n = 0; n < 7; ++n) single(slot_b, reg::CLAIM);
+    } else {
+      single(slot_b, reg::TOP);
+      single(slot_b, reg::CLAIM);
+      array(slot_a, reg::PENDING);
+      single(slot_b, reg::CLAIM);
+      array(slot_c, reg::TAKE);
+      single(slot_b, reg::CLAIM);
+      array(slot_a, reg::PENDING);
+      single(slot_b, reg::CLAIM);
+    }
+    traffic.insert(traffic.end(), reads.begin(), reads.end());
+    auto beats_left = [&] {
+      unsigned left = 0;
+      for (const TxnPtr &txn : writes) left += txn->beats() - txn->beats_sent;
+      return left;
+    };
+    const unsigned early = 4 * (round / 4 % 4);
+    bench.run_until([&] { return beats_left() <= early; }, 1000, "write data");
+    for (const TxnPtr &txn : reads) txn->addr_not_before = 0;
+
+    // the transfer follows the last data beat, landing before or after the last read addresses
+    bench.run_until([&] { return beats_left() == 0; }, 200, "write data");
+    ApbPtr swap = test.post(slot_a, slot_b);
+    bench.wait(swap);
+    bench.check(!swap->slverr, "SWAP of %u and %u refused", slot_a, slot_b);
+    const uint64_t transfer = swap->done_cycle;
+    const SwapEnd end = test.wait_end(4000);
+    for (const TxnPtr &txn : traffic) bench.wait(txn);
+
+    const Load load = load_before(traffic, transfer);
+    const uint64_t busy = end.last_busy > transfer ? end.last_busy - transfer : 0;
+    uint64_t reopen = 0;
+    for (const TxnPtr &txn : traffic)
+      if (txn->addr_cycle > transfer && (reopen == 0 || txn->addr_cycle < reopen))
+        reopen = txn->addr_cycle;
+    if (load.data_given) {
+      bench.check(busy <= load.bound(),
+                  "round %u: swap of %u and %u busy %llu cycles after its transfer, bound %llu "
+                  "(%llu array beats, %u claims)",
+                  round, slot_a, slot_b, (unsigned long long)busy,
+                  (unsigned long long)load.bound(), (unsigned long long)load.array_beats,
+                  load.claims);
+      ++measured;
+      worst_excess = std::max(worst_excess, double(busy) - double(load.bound()));
+      least_margin = std::min(least_margin, load.bound() - std::min(busy, load.bound()));
+      if (busy >= longest[variant]) {
+        longest[variant] = busy;
+        longest_bound[variant] = load.bound();
+      }
+      most_beats = std::max(most_beats, load.array_beats);
+      most_claims = std::max(most_claims, load.claims);
+      if (reopen != 0) latest_reopen = std::max(latest_reopen, reopen - transfer);
+    } else {
+      ++late_data;
+    }
+
+    // slot map, lines and claims through both slots
+    replay(bench, test, traffic, swap);
+    test.check_map(slot_a);
+    test.check_map(slot_b);
+    bench.drain();
+    bench.step(LINE_BOUND_CYCLES + 2);
+    check_lines(bench, test, {slot_a, slot_b}, "after the swap");
+    test.empty(slot_a);
+    test.empty(slot_b);
+  }
+  bench.drain();
+  bench.check(measured > 0, "no swap had every write's data in before its transfer");
+  bench.note("%u swaps measured, %u with write data still due at the transfer; up to %llu array "
+             "beats and %u counted claims ahead of a transfer",
+             measured, late_data, (unsigned long long)most_beats, most_claims);
+  for (unsigned variant = 0; variant < 4; ++variant)
+    bench.note("%s: longest swap busy %llu cycles after its transfer, bound %llu",
+               variants[variant], (unsigned long long)longest[variant],
+               (unsigned long long)longest_bound[variant]);
+  bench.note("least margin to the bound %llu cycles, waiting addresses accepted again at most %llu "
+             "cycles after the transfer",
+             (unsigned long long)least_margin, (unsigned long long)latest_reopen);
+  bench.measure("swap busy past its bound, worst round", worst_excess, 0, true);
+}
+
+// responses held back and write data withheld past the bound, then released
+BC_TEST(swap_bound_stretch, 3000000) {
+  start(bench, 100);
+  tight(bench);
+  Swapper test(bench);
+  const char *const kinds[] = {"rready low behind array reads", "rready low behind claims",
+                               "bready low behind array writes", "write data withheld"};
+  unsigned stretched[4] = {};
+  uint64_t after_lift[4] = {};
+  uint64_t longest[4] = {};
+  double worst_excess = -1e9;
+  unsigned rounds = 0;
+
+  for (unsigned round = 0; round < 8; ++round) {
+    const unsigned kind = round % 4;
+    const unsigned bank_a = unsigned(bench.rng() % NUM_BANKS);
+    const unsigned bank_b = (bank_a + 1 + unsigned(bench.rng() % (NUM_BANKS - 1))) % NUM_BANKS;
+    const unsigned slot_a = guest_for_bank(bench, test.model, bank_a, {});
+    const unsigned slot_b = guest_for_bank(bench, test.model, bank_b, {slot_a});
+    const unsigned slot_c = host_in_bank(bench, bank_a, {});
+    const unsigned slot_d = host_in_bank(bench, bank_b, {});
+    test.prepare(slot_a);
+    test.prepare(slot_b);
+    const unsigned file_b = test.model.file_in_slot(slot_b);
+    if (kind == 1)
+      for (unsigned n = 0; n < 10; ++n) test.ring(file_b, 8 * n + 1 + unsigned(bench.rng() % 8));
+    bench.drain();
+    bench.step(40);
+
+    // back-pressure first, then the traffic that it holds
+    if (kind < 2) bench.rg.knobs.rready_pct = 0;
+    if (kind == 2) bench.rg.knobs.bready_pct = 0;
+    const uint64_t withheld = kind == 3 ? UINT64_MAX : 0;
+    std::vector<TxnPtr> traffic;
+    std::vector<TxnPtr> writes;
+    const unsigned write_count = kind < 2 ? 2 : 8;
+    for (unsigned n = 0; n < write_count; ++n) {
+      std::vector<uint64_t> data = restore_words(bench);
+      data.resize(WORDS / 2);
+      TxnPtr txn = n % 4 == 2 ? post_write(bench, slot_c, reg::ENABLE,
+                                           std::vector<uint64_t>(WORDS / 2, ~0ull), 0, withheld)
+                              : post_write(bench, n % 2 ? slot_d : slot_a, reg::RESTORE, data, 0,
+                                           withheld);
+      traffic.push_back(txn);
+      writes.push_back(txn);
+    }
+    if (kind == 1) {
+      TxnPtr top = bench.rg_read(slot_b, reg::TOP);
+      top->tag = 1;
+      traffic.push_back(top);
+      for (unsigned n = 0; n < 7; ++n) {
+        TxnPtr claim = bench.rg_read(slot_b, reg::CLAIM);
+        claim->tag = 1;
+        traffic.push_back(claim);
+      }
+    } else {
+      const unsigned reads = kind == 0 ? 8 : 2;
+      for (unsigned n = 0; n < reads; ++n)
+        traffic.push_back(bench.rg_read(n % 2 ? slot_c : slot_a,
+                                        n % 2 ? reg::TAKE : n % 4 < 2 ? reg::PENDING : reg::ENABLE,
+                                        WORDS / 2 - 1, 3));
+    }
+
+    // the swap follows the last address the port takes, and the last data beat unless withheld
+    unsigned taken = 0;
+    for (unsigned idle = 0; idle < 16; ++idle) {
+      bool ready = true;
+      unsigned now_taken = 0;
+      for (const TxnPtr &txn : traffic) {
+        ready &= txn->addr_done && (!txn->write || kind == 3 || txn->data_done);
+        now_taken += txn->addr_done;
+      }
+      if (ready) break;
+      if (now_taken != taken) idle = 0;
+      taken = now_taken;
+      bench.step();
+    }
+    ApbPtr swap = test.post(slot_a, slot_b);
+    bench.wait(swap);
+    bench.check(!swap->slverr, "SWAP of %u and %u refused", slot_a, slot_b);
+    const uint64_t transfer = swap->done_cycle;
+    const Load load = load_before(traffic, transfer);
+    const uint64_t lift = transfer + load.bound() + 100;
+
+    // doorbells keep arriving for the file in slot b, with identities behind every claim
+    std::vector<TxnPtr> doorbells;
+    for (unsigned n = 0; n < 4; ++n)
+      doorbells.push_back(
+          test.ring(file_b, 600 + 8 * n + unsigned(bench.rng() % 8), transfer + 2 + 6 * n));
+
+    bool lifted = false;
+    auto release = [&] {
+      if (lifted) return;
+      lifted = true;
+      bench.rg.knobs.rready_pct = 100;
+      bench.rg.knobs.bready_pct = 100;
+      for (const TxnPtr &txn : writes) txn->data_not_before = 0;
+    };
+    Freeze freeze{bench, slot_a, slot_b, transfer + 4};
+    bench.monitors.push_back([&](uint64_t cycle) {
+      freeze(cycle);
+      if (cycle + 1 >= lift) release();
+    });
+    const SwapEnd end = test.wait_end(lift - bench.cycle + load.bound() + 1000);
+    bench.monitors.pop_back();
+    const bool ended_held = !lifted;
+    release();
+
+    // the bound is counted again from the lift, because its conditions hold from there on
+    const uint64_t busy = end.last_busy > transfer ? end.last_busy - transfer : 0;
+    if (!ended_held) {
+      bench.check(end.last_busy <= lift + load.bound(),
+                  "round %u (%s): swap still busy at %llu, %llu cycles after the lift at %llu, "
+                  "bound %llu",
+                  round, kinds[kind], (unsigned long long)end.last_busy,
+                  (unsigned long long)(end.last_busy - lift), (unsigned long long)lift,
+                  (unsigned long long)load.bound());
+      after_lift[kind] =
+          std::max(after_lift[kind], end.last_busy > lift ? end.last_busy - lift : 0);
+      worst_excess = std::max(worst_excess, double(end.last_busy) - double(lift + load.bound()));
+    }
+    if (busy > load.bound()) ++stretched[kind];
+    longest[kind] = std::max(longest[kind], busy);
+    bench.note("%s: %llu array beats and %u claims ahead, bound %llu, lifted %llu cycles after "
+               "the transfer, busy %llu",
+               kinds[kind], (unsigned long long)load.array_beats, load.claims,
+               (unsigned long long)load.bound(), (unsigned long long)(lift - transfer),
+               (unsigned long long)busy);
+    bench.check(freeze.changed == 0 || freeze.changed + 1 >= end.last_busy,
+                "round %u (%s): a line of slot %u or %u changed at %llu during the swap (busy at "
+                "%llu)",
+                round, kinds[kind], slot_a, slot_b, (unsigned long long)freeze.changed,
+                (unsigned long long)end.last_busy);
+
+    for (const TxnPtr &txn : traffic) bench.wait(txn);
+    for (const TxnPtr &txn : doorbells) bench.wait(txn);
+    replay(bench, test, traffic, swap);
+    test.check_map(slot_a);
+    test.check_map(slot_b);
+    bench.drain();
+    bench.step(LINE_BOUND_CYCLES + 2);
+    check_lines(bench, test, {slot_a, slot_b}, kinds[kind]);
+    test.empty(slot_a);
+    test.empty(slot_b);
+    ++rounds;
+  }
+  bench.drain();
+  for (unsigned kind = 0; kind < 4; ++kind)
+    bench.note("%s: %u of 2 swaps held past their bound, longest busy %llu cycles after the "
+               "transfer, at most %llu cycles after the lift",
+               kinds[kind], stretched[kind], (unsigned long long)longest[kind],
+               (unsigned long long)after_lift[kind]);
+  bench.note("%u swaps, each map, line and claim checked afterwards", rounds);
+  bench.measure("swap busy past its bound from the lift", worst_excess, 0, true);
+}
+
+// line updates of the swapped files behind doorbells to every other file of
+// their banks and eight THRESHOLD writes whose late data holds the swap open
+BC_TEST(swap_line_backlog, 3000000) {
+  start(bench, 100);
+  tight(bench);
+  Swapper test(bench);
+  const unsigned bank_x = unsigned(bench.rng() % NUM_BANKS);
+  const unsigned bank_y = (bank_x + 1 + unsigned(bench.rng() % (NUM_BANKS - 1))) % NUM_BANKS;
+
+  // every file of both banks enabled and delivering
+  std::vector<unsigned> files;
+  for (unsigned file = 0; file < NUM_FILES; ++file)
+    if (bank_of(file) == bank_x || bank_of(file) == bank_y) files.push_back(file);
+  for (unsigned file : files) {
+    const unsigned slot = test.model.slot_of(file);
+    bench.rg_write(slot, reg::ENABLE, std::vector<uint64_t>(WORDS, ~0ull), 3);
+    bench.rg_write32(slot, reg::DELIVER, 1);
+    for (unsigned word = 0; word < WORDS; ++word)
+      test.model.execute(file, FileOp{OpKind::WriteEn, word, ~0ull});
+    test.model.execute(file, FileOp{OpKind::WriteDeliver, 0, 1});
+  }
+  bench.drain();
+
+  // four files of each bank in host slots toggle their threshold every round
+  std::vector<unsigned> toggled;
+  for (unsigned n = 0; n < 8; ++n)
+    toggled.push_back(host_in_bank(bench, n < 4 ? bank_x : bank_y, toggled));
+  for (unsigned slot : toggled) bench.wait(test.ring(slot, 700));
+  bench.drain();
+
+  uint64_t worst_delay = 0;
+  uint64_t worst_from_idle = 0;
+  uint64_t most_doorbells_after = 0;
+  unsigned held_open = 0;
+  unsigned changes = 0;
+  unsigned accepted_early = 0;
+  unsigned most_waiting = 0;
+
+  for (unsigned round = 0; round < 16; ++round) {
+    const unsigned variant = round % 4;
+    const unsigned slot_a = guest_for_bank(bench, test.model, bank_x, {});
+    const unsigned slot_b = guest_for_bank(bench, test.model, bank_y, {slot_a});
+    const unsigned file_a = test.model.file_in_slot(slot_a);
+    const unsigned file_b = test.model.file_in_slot(slot_b);
+    if (variant == 0 || variant == 3) test.ring(file_a, 50);
+    if (variant == 1) test.ring(file_b, 60);
+    bench.drain();
+    bench.step(80);
+
+    // THRESHOLD writes accepted ahead of the swap, their data held back
+    const uint32_t threshold = round % 2 ? 0 : 1;
+    std::vector<TxnPtr> writes;
+    for (unsigned slot : toggled)
+      writes.push_back(post_write(bench, slot, reg::THRESHOLD, {threshold}, 0, UINT64_MAX));
+    bench.step(24);
+    for (const TxnPtr &txn : writes) accepted_early += txn->addr_done;
+    ApbPtr swap = test.post(slot_a, slot_b);
+    bench.wait(swap);
+    bench.check(!swap->slverr, "SWAP of %u and %u refused", slot_a, slot_b);
+    const uint64_t transfer = swap->done_cycle;
+    const uint64_t release = transfer + 160;
+    for (const TxnPtr &txn : writes) txn->data_not_before = release;
+
+    // the doorbell port keeps its order, so the set held in the swap goes ahead of the burst
+    TxnPtr held_set;
+    if (variant == 2) held_set = test.ring(file_a, 70, transfer + 10);
+    if (variant == 3) held_set = test.ring(file_b, 80, transfer + 10);
+
+    // one doorbell to every other file running through the release, the banks taking turns in
+    // even rounds and one bank after the other in odd rounds
+    std::vector<unsigned> others[2];
+    for (unsigned file : files)
+      if (file != file_a && file != file_b &&
+          std::find(toggled.begin(), toggled.end(), file) == toggled.end())
+        others[bank_of(file) == bank_x ? 0 : 1].push_back(file);
+    for (auto &list : others) std::shuffle(list.begin(), list.end(), bench.rng);
+    const uint64_t burst = release - 100 + variant * 24;
+    std::vector<TxnPtr> doorbells;
+    std::vector<std::pair<unsigned, uint32_t>> rung;
+    std::vector<unsigned> order;
+    const unsigned first_bank = round / 2 % 2;
+    if (round % 2) {
+      order = others[first_bank];
+      order.insert(order.end(), others[1 - first_bank].begin(), others[1 - first_bank].end());
+    } else {
+      for (size_t n = 0; n < std::max(others[0].size(), others[1].size()); ++n)
+        for (auto &list : others)
+          if (n < list.size()) order.push_back(list[n]);
+    }
+    for (unsigned file : order) {
+      const uint32_t identity = uint32_t(1 + bench.rng() % (NUM_IDS - 1));
+      doorbells.push_back(test.ring(file, identity, burst));
+      rung.emplace_back(file, identity);
+    }
+    Freeze freeze{bench, slot_a, slot_b, transfer + 4};
+    uint64_t last_change[2] = {0, 0};
+    bool level[2] = {bench.irq(slot_a), bench.irq(slot_b)};
+    std::vector<unsigned> waiting;
+    bench.monitors.push_back([&](uint64_t cycle) {
+      freeze(cycle);
+      unsigned count = 0;
+      for (size_t n = 0; n < doorbells.size(); ++n)
+        count += doorbells[n]->addr_done && doorbells[n]->data_done &&
+                 !bench.irq(test.model.slot_of(rung[n].first));
+      waiting.resize(cycle - transfer + 1);
+      waiting[cycle - transfer] = count;
+      const unsigned slots[2] = {slot_a, slot_b};
+      for (unsigned n = 0; n < 2; ++n)
+        if (bench.irq(slots[n]) != level[n]) {
+          level[n] = bench.irq(slots[n]);
+          last_change[n] = cycle;
+        }
+    });
+    const SwapEnd end = test.wait_end(3000);
+    test.model.apb_write(cfg::SWAP, swap->wdata);
+    test.model.swap_end();
+    if (end.last_busy >= release) ++held_open;
+    bench.check(freeze.changed == 0 || freeze.changed + 1 >= end.last_busy,
+                "round %u: a line of slot %u or %u changed at %llu during the swap (busy at %llu)",
+                round, slot_a, slot_b, (unsigned long long)freeze.changed,
+                (unsigned long long)end.last_busy);
+    uint64_t after = 0;
+    for (const TxnPtr &txn : doorbells)
+      if (!txn->addr_done || txn->addr_cycle > end.last_busy) ++after;
+    most_doorbells_after = std::max(most_doorbells_after, after);
+    if (end.last_busy > transfer && end.last_busy - transfer < waiting.size())
+      most_waiting = std::max(most_waiting, waiting[end.last_busy - transfer]);
+
+    // the swap ended after its last busy read and no later than the first idle one
+    const uint64_t deadline = end.first_idle + LINE_BOUND_CYCLES;
+    bench.run_until([&] { return bench.cycle > deadline; }, 100, "line deadline");
+    check_lines(bench, test, {slot_a, slot_b}, "16 cycles after the swap");
+    bench.monitors.pop_back();
+    for (uint64_t changed : last_change) {
+      if (changed <= transfer + 4) continue;
+      ++changes;
+      worst_delay = std::max(worst_delay, changed - end.last_busy);
+      if (changed > end.first_idle)
+        worst_from_idle = std::max(worst_from_idle, changed - end.first_idle);
+    }
+
+    // every doorbell claimed back through the slot that holds its file
+    for (const TxnPtr &txn : writes) bench.wait(txn);
+    for (unsigned slot : toggled)
+      test.model.execute(slot, FileOp{OpKind::WriteThreshold, 0, threshold});
+    if (held_set) bench.wait(held_set);
+    bench.drain();
+    std::vector<std::pair<unsigned, TxnPtr>> claims;
+    for (auto &entry : rung)
+      claims.emplace_back(entry.first, bench.rg_read(test.model.slot_of(entry.first), reg::CLAIM));
+    bench.drain();
+    for (auto &entry : claims) {
+      std::vector<uint64_t> expected;
+      test.model.register_read(
+          AddrPhase{test.model.slot_of(entry.first) * PAGE_BYTES + reg::CLAIM, 0, 2, 1}, expected);
+      bench.check(entry.second->rdata[0] == expected[0],
+                  "file %u: CLAIM 0x%08llx after the burst, expected 0x%08llx", entry.first,
+                  (unsigned long long)entry.second->rdata[0], (unsigned long long)expected[0]);
+    }
+    test.check_map(slot_a);
+    test.check_map(slot_b);
+    test.empty(slot_a);
+    test.empty(slot_b);
+  }
+  bench.drain();
+  bench.step(100);
+  bench.note("16 swaps with lines of the %zu files of their banks changing around the end, up to "
+             "%llu doorbells still to come when the swap ended, %u swaps held open to the "
+             "threshold data, %u threshold write addresses taken ahead of their data",
+             files.size(), (unsigned long long)most_doorbells_after, held_open, accepted_early);
+  bench.note("up to %u accepted doorbells with their lines still low at the last busy read",
+             most_waiting);
+  bench.note("%u line changes of the swapped slots, the latest %llu cycles after the last busy "
+             "read and %llu cycles after the first idle one",
+             changes, (unsigned long long)worst_delay, (unsigned long long)worst_from_idle);
+  bench.measure("line after the swap, past the first idle read", double(worst_from_idle),
+                double(LINE_BOUND_CYCLES), true);
+}
+
 }  // namespace bc
