@@ -493,6 +493,12 @@ module bc_apb_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inject_valid_bits))
   else $error("injection armed for two banks");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_prescale && prescale_count_r == period_r
+                   |=> period_r == $past(
+      i_pwdata[PRESCALE_W-1:0]
+  ))
+  else $error("prescale write in the last cycle of a period not taken into the next period");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_loc_r[LOC_VALID_BIT] |-> err_status_r != '0)
   else $error("error location kept with the status clear");
 

@@ -61,6 +61,7 @@ module bc_deliver #(
   logic [FILES_PER_BANK-1:0] urgent;
   logic [FILES_PER_BANK-1:0] released;
   logic [ID_W-1:0] urgency[FILES_PER_BANK];
+  logic counting;
 
   bc_moderation #(
       .BANK          (BANK),
@@ -82,7 +83,8 @@ module bc_deliver #(
       .o_cfg_error  (o_cfg_error),
       .o_urgency    (urgency),
       .o_released   (released),
-      .o_timer_open (o_timer_open)
+      .o_timer_open (o_timer_open),
+      .o_counting   (counting)
   );
 
   for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_file
@@ -179,8 +181,9 @@ module bc_deliver #(
   assign o_line         = line_r;
 
   // A level change counts from the cycle it is seen, before its mark is set,
-  // so the block never looks idle between a row update and its line event.
-  assign o_unsent       = |mark_r || |mark_nxt || sent_valid_r || line_valid_r;
+  // and so does a row update that moderation is still counting, so the block
+  // never looks idle between a row update and its line event.
+  assign o_unsent       = |mark_r || |mark_nxt || counting || sent_valid_r || line_valid_r;
   assign o_freeze_quiet = ((sent_r | line_file_r) & i_freeze) == '0;
 
 `ifndef SYNTHESIS

@@ -25,7 +25,8 @@ module bc_moderation #(
 
     output logic [bc_pkg::ID_W-1:0] o_urgency[FILES_PER_BANK],
     output logic [FILES_PER_BANK-1:0] o_released,
-    output logic o_timer_open
+    output logic o_timer_open,
+    output logic o_counting
 );
 
   import bc_pkg::*;
@@ -257,6 +258,10 @@ module bc_moderation #(
   end
 
   assign o_timer_open = |timer_running;
+
+  // An update is counted one cycle after the row update that carries it, and
+  // a count release changes the level only in the cycle after that.
+  assign o_counting   = |upd_hit_r;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
