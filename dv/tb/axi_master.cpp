@@ -138,6 +138,7 @@ void AxiMaster::sample(uint64_t cycle) {
     ++writes_accepted;
     if (b_expect_.size() > max_unanswered_writes) max_unanswered_writes = b_expect_.size();
     if (observer) observer->axi_addr(port_, *txn, cycle);
+    if (txn->data_done && txn->on_accepted) txn->on_accepted(*txn);
   }
 
   if (*pins_.wvalid && *pins_.wready) {
@@ -150,6 +151,7 @@ void AxiMaster::sample(uint64_t cycle) {
       w_queue_.pop_front();
     }
     if (observer) observer->axi_wbeat(port_, *txn, beat, cycle);
+    if (txn->data_done && txn->addr_done && txn->on_accepted) txn->on_accepted(*txn);
   }
 
   if (*pins_.arvalid && *pins_.arready) {

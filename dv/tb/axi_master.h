@@ -73,6 +73,8 @@ struct AxiTxn {
 
   int tag = 0;
   std::function<void(AxiTxn &)> on_done;
+  // a write whose address and every data beat have been accepted
+  std::function<void(AxiTxn &)> on_accepted;
 
   unsigned beats() const { return unsigned(len) + 1; }
 };

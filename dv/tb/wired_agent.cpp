@@ -103,12 +103,11 @@ void WiredCores::drive(uint64_t cycle) {
         devices_.set(unsigned(source), false);
         not_before += wired::FALL_BEFORE_COMPLETE + 4;
       }
+      // a source still high may raise its next message once the write is accepted
       TxnPtr complete = bench_.rg_write32(slot, reg::COMPLETE, result, not_before);
       ++completes;
-      complete->on_done = [this, slot, result](AxiTxn &) {
-        model_.complete(result, bench_.cycle);
-        busy_.erase(slot);
-      };
+      complete->on_accepted = [this, result](AxiTxn &) { model_.complete(result, bench_.cycle); };
+      complete->on_done = [this, slot](AxiTxn &) { busy_.erase(slot); };
     };
     return;
   }

@@ -121,10 +121,11 @@ struct WiredBench {
     return seen;
   }
 
-  // COMPLETE on a slot's page; the model takes it at the response handshake
+  // COMPLETE on a slot's page; the model takes it once the write is accepted,
+  // because the next message may be ordered from its last data handshake on
   TxnPtr complete(unsigned slot, uint32_t result, bool wait = true) {
     TxnPtr txn = bench.rg_write32(slot, reg::COMPLETE, result);
-    txn->on_done = [this, result](AxiTxn &done) { model.complete(result, done.resp_cycle); };
+    txn->on_accepted = [this, result](AxiTxn &) { model.complete(result, bench.cycle); };
     if (wait) bench.wait(txn);
     return txn;
   }
