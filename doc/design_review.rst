@@ -8,7 +8,9 @@ changes in mid-operation, and the cycle and access budgets. Only faults that
 could be shown with a failing case were kept. A second review of the revised
 plan added five findings on the units that are built last. A third review
 took the detailed plan of those units (moderation, the guest file swap, wired
-sources, steering, the wake handshake and the Q-Channel) and added nine.
+sources, steering, the wake handshake and the Q-Channel) and added nine. A
+review of the RTL of those units, once built, found three faults and two gaps
+in the specification.
 
 Each finding below gives the failing case, its severity, the fix as the
 interface specification now states it, and the test that covers it. Test
@@ -326,6 +328,69 @@ and the text after it is the proposed fix.
        for its grant when the write completes, as the 8-cycle edge rule
        already does for sources with messages waiting.
      - ``wired_route_traffic`` with other sources active
+
+Findings of the RTL review
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - failing case
+     - severity
+     - fix
+     - test
+   * - A wired edge brings a file's best up in cycle W. The delivery slice
+       marks the file at the end of W + 1, and in W + 1 every idle term is
+       true, so ``o_qactive`` is low with a line change unsent. The same
+       cycle follows a ``THRESHOLD`` or ``DELIVER`` write, the opening of a
+       window with ``TIMER``, and a count release, which moderation counts
+       one cycle after the row update. A clock controller that stops the
+       clock in that cycle leaves the line low and the core asleep with no
+       bound.
+     - serious
+     - The delivery slice reports a line change as unsent from the cycle in
+       which the level is seen to change and while moderation counts a row
+       update, and moderation reports a running timer from the cycle its
+       window opens.
+     - ``q_stopped_gap`` checks ``o_qactive`` in every cycle from a wired
+       edge, a level rise, a doorbell, a ``THRESHOLD`` or ``DELIVER`` write
+       and a count release until the line has its new level
+   * - A level source's message waits in the gateway under back-pressure. The
+       source is disabled and enabled again as an edge source, and its next
+       edge is granted. The grant clears the mark that ended the old message,
+       which then makes the source outstanding in edge mode, and the
+       gateway's assertion fails.
+     - minor
+     - The mark is cleared only by a new level grant, which cannot happen
+       while the old message is still on its way.
+     - ``wired_level_to_edge``, which fails on the old gateway
+   * - ``MOD_PRESCALE`` is written in the last cycle of a tick period. The
+       reload at the end of that cycle takes the old value, so the next
+       period still has the old length.
+     - minor
+     - The written value is passed straight to the reload, and an assertion
+       of the configuration port checks it. At the ports the old design
+       behaves as one that takes every write a cycle later, which the
+       specification does not fix, so no port test can tell them apart.
+     - ``mod_prescale_edge`` (timer bounds after writes in the last cycles
+       of a period), with the assertion
+   * - A level source whose trigger stays high re-arms from the ``COMPLETE``'s
+       data beat, before its response handshake, which the specification
+       named as the moment of re-arming.
+     - spec gap
+     - The specification allows any cycle from the last data handshake to
+       the response handshake, and the model and scoreboard follow it.
+     - ``wired_level_complete_bready``
+   * - A steered message waits in the gateway under back-pressure (during
+       initialization, or behind a full bank queue) while its set's
+       membership is written. Steering reads the membership when the message
+       reaches it, so the message can go to a core that was not a member when
+       its trigger rose, or escape being dropped.
+     - spec gap
+     - The specification says that a membership write after the trigger may
+       or may not apply to the message.
+     - none yet
 
 Checked and held
 ----------------

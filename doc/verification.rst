@@ -377,6 +377,16 @@ R channels of both ports are held off at random.
        600 cycles, under doorbells and claims that follow the lines; at the
        end moderation is turned off and every line must settle
      - seeds 67 and 68
+   * - ``mod_prescale_edge``
+     - ``MOD_PRESCALE`` lowered from 1,000 to 0 with the transfer in each of
+       the last three cycles of a period, and raised from its reset value to
+       1. The period phase is taken from a write at ``PRESCALE`` 0, after
+       which every cycle ends a period. A doorbell just after the write opens
+       a window with ``TIMER`` 1 or 2, which must meet the timer bound with
+       the new ``P``. A write in the first cycle of a period must run the old
+       length once more. A design that takes every ``MOD_PRESCALE`` write one
+       cycle late passes, because the phase is known only from earlier writes
+     - last cycle of a period, first write after reset
    * - ``swap_errors``
      - every refusal of ``SWAP`` (host slot first or second, same slot, a
        swap in progress) with ``PSLVERR``, bits outside the slot fields
@@ -555,6 +565,13 @@ R channels of both ports are held off at random.
        stopped. Each raises ``o_qactive`` and is delivered after the restart
        within the 28-cycle bound
      - edge caught without a clock
+   * - ``q_stopped_gap``
+     - ``o_qactive`` in every cycle from the input change or the first cycle
+       of the transfer's valid until the line has the level that the model
+       gives: edge and level sources while quiescent with the clock running,
+       a doorbell, ``THRESHOLD`` and ``DELIVER`` writes that move the line,
+       and the doorbell that brings a moderated file to its ``COUNT``
+     - the cycle between a row update and the line
    * - ``idle_bank_min``
      - ``BANK_IDLE`` 1 with wired messages and claims that empty their words
        in a quiet system, so each rescan starts in a stopped bank

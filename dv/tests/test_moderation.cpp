@@ -771,4 +771,99 @@ BC_TEST(mod_prescale_raise, 4000000) {
              strict, (unsigned long long)worst_margin, loose, loose_fast);
 }
 
+// MOD_PRESCALE lowered from a long period in its last cycles, and once from the reset value
+BC_TEST(mod_prescale_edge, 4000000) {
+  start(bench, 100);
+  tight(bench);
+  Moderated test(bench);
+  const uint32_t slow = 1000, fast = 0;
+  const uint64_t files_per_bank = Geometry::full().files_per_bank();
+  uint64_t closest = UINT64_MAX;
+  unsigned edges = 0, kept = 0;
+
+  auto prescale_at = [&](uint64_t target, uint32_t value) {
+    while (bench.cycle + 1 < target) bench.step();
+    ApbPtr write = bench.apb_post(true, uint16_t(cfg::MOD_PRESCALE), value);
+    bench.wait(write);
+    test.model.apb_write(cfg::MOD_PRESCALE, value);
+    bench.check(write->done_cycle == target, "MOD_PRESCALE %u written at %llu, planned for %llu",
+                value, (unsigned long long)write->done_cycle, (unsigned long long)target);
+    return write->done_cycle;
+  };
+
+  auto release = [&](unsigned file, const ReleaseBounds &bounds, const char *what,
+                     uint64_t written, uint64_t accepted) {
+    const uint64_t high = test.rise(file, bounds.high_by - bench.cycle + 200);
+    bench.check(high > bounds.low_through && high != 0 && high <= bounds.high_by,
+                "file %u, %s: MOD_PRESCALE at %llu, doorbell at %llu, line high at %llu, allowed "
+                "%llu to %llu",
+                file, what, (unsigned long long)written, (unsigned long long)accepted,
+                (unsigned long long)high, (unsigned long long)(bounds.low_through + 1),
+                (unsigned long long)bounds.high_by);
+    test.empty(file);
+    bench.check(test.fall(file, 64) != 0, "file %u line stays high after its claims", file);
+    test.moderate(file, 0, 0, 0);
+    return high;
+  };
+
+  // first write after reset
+  {
+    const unsigned file = 7, timer = 2;
+    const uint32_t value = 1;
+    test.prepare(file);
+    test.moderate(file, 0, 0, timer);
+    const uint64_t written = prescale_at(bench.cycle + 2, value);
+    const uint64_t accepted = test.ring(file, 1 + unsigned(bench.rng() % 1023));
+    bench.check(accepted > written && !test.model.line(file), "file %u not held after the write",
+                file);
+    release(file, timer_release_bounds(accepted, timer, value, Geometry::full()),
+            "PRESCALE 0 to 1", written, accepted);
+    prescale_at(bench.cycle + 2, fast);
+  }
+
+  // Cycles from the write to the last cycle of its period. At -1 the write falls in the
+  // first cycle of the next period, so the old length runs once more.
+  const int offsets[] = {2, 1, 0, -1};
+  for (unsigned round = 0; round < 8; ++round) {
+    const int offset = offsets[round % 4];
+    const unsigned timer = 1 + round % 2;
+    const unsigned periods = 1 + round / 4;
+    const unsigned file = 160 + 29 * round;
+    test.prepare(file);
+    test.moderate(file, 0, 0, timer);
+
+    // at PRESCALE 0 every cycle ends a period, so the long periods start right after this write
+    const uint64_t start_write = prescale_at(bench.cycle + 2, slow);
+    const uint64_t period_end = start_write + periods * (uint64_t{slow} + 1);
+    const uint64_t written = prescale_at(uint64_t(int64_t(period_end) - offset), fast);
+    const uint64_t accepted = test.ring(file, 1 + unsigned(bench.rng() % 1023));
+    bench.check(accepted > written && !test.model.line(file), "file %u not held after the write",
+                file);
+
+    const std::string what =
+        offset < 0 ? "first cycle of a period"
+                   : std::to_string(offset) + " cycles before the end of a period";
+    if (offset >= 0) {
+      const ReleaseBounds bounds = timer_release_bounds(accepted, timer, fast, Geometry::full());
+      const uint64_t high = release(file, bounds, what.c_str(), written, accepted);
+      if (high != 0 && high <= bounds.high_by) closest = std::min(closest, bounds.high_by - high);
+      ++edges;
+    } else {
+      // The first tick of the window ends the running period. Its cycle is allowed one cycle
+      // either way, because the tick and the last cycle of the period may be counted apart.
+      const uint64_t first_tick = period_end + slow + 1;
+      const uint64_t rest = uint64_t(timer - 1) * (fast + 1);
+      ReleaseBounds bounds;
+      bounds.low_through = first_tick - 1 + rest;
+      bounds.high_by = first_tick + 1 + rest + LINE_BOUND_CYCLES + files_per_bank;
+      release(file, bounds, what.c_str(), written, accepted);
+      ++kept;
+    }
+  }
+  bench.note("%u writes in the last three cycles of a %u-cycle period released within the bound "
+             "of PRESCALE %u, closest %llu cycles before the latest allowed; %u writes in the "
+             "first cycle kept the old length once more",
+             edges, slow + 1, fast, (unsigned long long)closest, kept);
+}
+
 }  // namespace bc

@@ -678,4 +678,171 @@ BC_TEST(idle_all_units, 600000) {
              (unsigned long long)cores.claims);
 }
 
+namespace {
+
+// o_qactive, one slot's line and the pin or valid that starts a change, as shown in each cycle
+struct GapTrace {
+  struct Sample {
+    uint64_t cycle;
+    bool active;
+    bool line;
+    bool start;
+  };
+
+  Bench &bench;
+  unsigned slot = 0;
+  std::function<bool()> start;
+  std::vector<Sample> samples;
+
+  explicit GapTrace(Bench &bench_in) : bench(bench_in) {
+    bench.monitors.push_back([this](uint64_t cycle) {
+      if (start)
+        samples.push_back({cycle, bool(bench.top->o_qactive), bench.irq(slot), start()});
+    });
+  }
+  ~GapTrace() { bench.monitors.pop_back(); }
+
+  void watch(unsigned slot_in, std::function<bool()> start_in) {
+    slot = slot_in;
+    start = std::move(start_in);
+    samples.clear();
+  }
+
+  // checks o_qactive from the first start cycle until the line first shows its new level
+  unsigned check(const char *what, bool level) {
+    // the line that a wait has just seen is recorded in the next cycle
+    bench.step();
+    start = nullptr;
+    auto first = std::find_if(samples.begin(), samples.end(),
+                              [](const Sample &sample) { return sample.start; });
+    bench.check(first != samples.end(), "%s: the change never started", what);
+    if (first == samples.end()) return 0;
+    auto reached = std::find_if(first, samples.end(),
+                                [&](const Sample &sample) { return sample.line == level; });
+    bench.check(reached != samples.end(), "%s: line never %s", what, level ? "high" : "low");
+    std::string shown;
+    bool gap = false;
+    for (auto sample = first; sample != reached; ++sample) {
+      shown += sample->active ? '1' : '0';
+      gap |= !sample->active;
+    }
+    bench.check(!gap, "%s: o_qactive low with the line change unsent, from cycle %llu: %s", what,
+                (unsigned long long)first->cycle, shown.c_str());
+    return unsigned(reached - first);
+  }
+};
+
+bool rg_valid(Bench &bench) { return bench.top->i_rg_awvalid || bench.top->i_rg_wvalid; }
+bool db_valid(Bench &bench) { return bench.top->i_db_awvalid || bench.top->i_db_wvalid; }
+
+}  // namespace
+
+// o_qactive stays high from a wired input change or a transfer until the line it changes
+// has its new level, in a quiescent block whose clock runs and in a running one
+BC_TEST(q_stopped_gap, 400000) {
+  WiredBench wired(bench);
+  wired.start();
+  GapTrace trace(bench);
+  const unsigned edge_source = 40, level_source = 41;
+  const unsigned edge_file = 120, level_file = 261, threshold_slot = 333, moderated = 410;
+  for (unsigned slot : {edge_file, level_file, threshold_slot, moderated}) wired.enable(slot);
+  bench.drain();
+  wired.route(edge_source, Route::fixed(edge_file, 90));
+  wired.route(level_source, Route::fixed(level_file, 91, true));
+  bench.step(8);
+  unsigned longest = 0;
+
+  // wired changes while quiescent, with the clock running
+  wired.qchannel.stop_clock = false;
+  wired.qchannel.hold_cycles = 0;
+  for (int round = 0; round < 4; ++round) {
+    bool level = round % 2;
+    unsigned source = level ? level_source : edge_source;
+    unsigned file = level ? level_file : edge_file;
+    quiet_request(bench, wired.qchannel);
+    bench.step(3);
+    bench.check(wired.qchannel.state() == QChannelController::State::Quiescent,
+                "round %d: not quiescent before the input change", round);
+    trace.watch(file, [&wired, source] { return wired.devices.input(source); });
+    if (level)
+      wired.devices.set(source, true);
+    else
+      wired.devices.pulse(source, 2);
+    bench.check(wait_line(bench, file, true, 80), "round %d: line not asserted", round);
+    longest = std::max(longest, trace.check(level ? "level source" : "edge source", true));
+    finish_request(bench, wired.qchannel);
+    if (level) {
+      wired.devices.set(source, false);
+      bench.step(wired::FALL_BEFORE_COMPLETE + 2);
+    }
+    wired.settle(20);
+    uint32_t result = wired.claim(file);
+    if (level) wired.complete(file, result);
+    bench.drain();
+    bench.step(20);
+  }
+
+  // a doorbell to an unmoderated file, then THRESHOLD and DELIVER writes that move its line
+  trace.watch(threshold_slot, [&bench] { return db_valid(bench); });
+  bench.wait(bench.doorbell(threshold_slot, 300));
+  wired.expect.set(threshold_slot, 300);
+  bench.check(wait_line(bench, threshold_slot, true, 40), "line of slot %u not asserted",
+              threshold_slot);
+  longest = std::max(longest, trace.check("doorbell", true));
+  const struct {
+    uint32_t offset;
+    uint32_t value;
+    const char *what;
+  } writes[] = {{reg::THRESHOLD, 100, "THRESHOLD 100"}, {reg::THRESHOLD, 0, "THRESHOLD 0"},
+                {reg::THRESHOLD, 301, "THRESHOLD 301"}, {reg::THRESHOLD, 300, "THRESHOLD 300"},
+                {reg::THRESHOLD, 0, "THRESHOLD 0"},     {reg::DELIVER, 0, "DELIVER 0"},
+                {reg::DELIVER, 1, "DELIVER 1"}};
+  for (const auto &write : writes) {
+    bool before = wired.expect.line(threshold_slot);
+    wired.expect.register_write(
+        AddrPhase{threshold_slot * PAGE_BYTES + write.offset, 0, 2, BURST_INCR},
+        {WriteBeat{write.value, 0x0F}});
+    bool after = wired.expect.line(threshold_slot);
+    trace.watch(threshold_slot, [&bench] { return rg_valid(bench); });
+    bench.wait(bench.rg_write32(threshold_slot, write.offset, write.value));
+    bench.check(wait_line(bench, threshold_slot, after, 40), "%s: line not %s", write.what,
+                after ? "high" : "low");
+    if (after != before)
+      longest = std::max(longest, trace.check(write.what, after));
+    else
+      trace.start = nullptr;
+    bench.step(20);
+  }
+  wired.claim(threshold_slot);
+
+  // count release of a moderated file by its third doorbell
+  ModerationSettings settings;
+  settings.count = 3;
+  uint16_t moderation = uint16_t(cfg::MODERATION + 4 * moderated);
+  bench.check(bench.apb_write(moderation, settings.to_register()), "MODERATION write refused");
+  wired.expect.apb_write(moderation, settings.to_register());
+  bench.step(int(MODERATION_WRITE_CYCLES) + 2);
+  for (int round = 0; round < 3; ++round) {
+    for (uint32_t identity = 500; identity < 502; ++identity) {
+      bench.wait(bench.doorbell(moderated, identity + 4 * round));
+      wired.expect.set(moderated, identity + 4 * round);
+    }
+    bench.step(30);
+    bench.check(!bench.irq(moderated) && !wired.expect.line(moderated),
+                "round %d: moderated line asserted before its count", round);
+    trace.watch(moderated, [&bench] { return db_valid(bench); });
+    bench.wait(bench.doorbell(moderated, 510 + round));
+    wired.expect.set(moderated, 510 + round);
+    bench.check(wired.expect.line(moderated), "round %d: the model holds the file at its count",
+                round);
+    bench.check(wait_line(bench, moderated, true, 40), "round %d: count release not seen", round);
+    longest = std::max(longest, trace.check("count release", true));
+    wired.claim_all(moderated, 4);
+    bench.check(wait_line(bench, moderated, false, 40), "round %d: line still high", round);
+  }
+  bench.note("o_qactive checked from 4 wired changes while quiescent, a doorbell, 6 register "
+             "writes and 3 count releases until the line moved, at most %u cycles",
+             longest);
+}
+
 }  // namespace bc
