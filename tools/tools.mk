@@ -18,3 +18,7 @@ SIM_VERILATE = $(SIM_TOOL) verilate
 
 # equivalence of a netlist and its reference, given a job file
 EQUIV_RUN = $(EQUIV_TOOL) --config
+
+# The unit equivalence hook of the mutant table is a shell script, so it
+# takes the program names from the environment.
+export SYNTH_TOOL EQUIV_TOOL
