@@ -123,7 +123,8 @@ MUTANT_UNITS ?= rtl/bc_bitmap_bank.sv rtl/bc_bank_window.sv rtl/bc_word_scan.sv 
 	rtl/bc_ecc_enc.sv rtl/bc_ecc_dec.sv rtl/bc_reg_port.sv rtl/bc_apb_cfg.sv \
 	rtl/bc_doorbell_port.sv rtl/bc_select.sv rtl/bc_deliver.sv rtl/bc_reg_read_buffer.sv \
 	rtl/bc_bank_router.sv rtl/bc_coalescer.sv rtl/bc_moderation.sv rtl/bc_remap.sv \
-	rtl/bc_gateway.sv rtl/bc_gateway_route.sv
+	rtl/bc_gateway.sv rtl/bc_gateway_route.sv rtl/bc_wired_arbiter.sv rtl/bc_steering.sv \
+	rtl/bc_power.sv
 # Each mutant builds its own harness with two compiler jobs.
 MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
 MUTANT_SIM ?= verilator
@@ -144,9 +145,9 @@ mutants:
 	passed=0; failed=0; \
 	for row in $(MUTANT_ROWS); do \
 	  id=$${row%%:*}; test=$${row#*:}; \
-	  if ! grep -qsx "$$test passed" $(MUTANT_DIR)/base/result; then \
+	  if [ "$$test" != equivalence ] && ! grep -qsx "$$test passed" $(MUTANT_DIR)/base/result; then \
 	    failed=$$((failed + 1)); echo "FAIL $$id ($$test fails unchanged, see $(MUTANT_DIR)/base)"; \
-	  elif grep -qs '^killed' $(MUTANT_DIR)/$$id/result; then passed=$$((passed + 1)); \
+	  elif grep -qsE '^(killed|equivalent):' $(MUTANT_DIR)/$$id/result; then passed=$$((passed + 1)); \
 	  elif grep -qs '^survived' $(MUTANT_DIR)/$$id/result && \
 	    awk -F'\t' -v id=$$id 'NR > 1 && $$1 == id { found = 1 } END { exit !found }' $(MUTANT_WAIVERS); then \
 	    passed=$$((passed + 1)); echo "WAIVED $$id (survived, reason in $(MUTANT_WAIVERS))"; \

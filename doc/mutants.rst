@@ -114,8 +114,12 @@ A row in a file that the bank's unit bench compiles (``bc_bitmap_bank``,
 ``bc_bank_window``, ``bc_word_scan``, ``bc_ecc_enc``, ``bc_ecc_dec``) was drawn
 with ``unit_bank`` as its test. Every other row was drawn with ``random_1``,
 because random traffic reaches every built unit. A row that survives its test
-gets a new test aimed at it, and its ``test`` column then names that test.
-The new tests are in ``dv/tests/test_mutants_kill.cpp``. They are written
+gets a new test aimed at it, and its ``test`` column then names that test. A
+survivor whose change cannot alter any output of its unit is instead proved
+equivalent, and its ``test`` column reads ``equivalence``.
+The new tests are in ``dv/tests/test_mutants_kill.cpp``, and those for the
+wired arbiter and steering in ``dv/tests/test_wired_races.cpp`` and
+``dv/tests/test_steering.cpp``. They are written
 from the interface specification, and the scoreboard checks every value they
 read against the reference model.
 
@@ -172,9 +176,26 @@ word of ``build/mutants/<id>/result``:
    * - ``gone``
      - the text is not in the file, or occurs several times and not at the
        row's line
+   * - ``equivalent``
+     - the mutated unit was proved equal to the unchanged unit at its outputs
+   * - ``different``
+     - the proof found an output that differs, so the row needs a test
+   * - ``unproved``
+     - the proof gave no answer within its budget or could not run
 
 A cycle watchdog of a testbench that fires is a failing check, so it kills.
 The first failing check already fails a test, so a run is stopped there.
+
+A row whose test is ``equivalence`` is applied to the copy in the same way.
+The mutated unit, with the packages that it imports and at its default
+parameters, is then synthesized onto the standard cells of the slow corner
+and compared with the unchanged unit by the equivalence checker. The claim
+covers every output bit of the unit for every input sequence that starts
+with one reset cycle, and the registers of the two need not match one to one.
+The checker has 60 s of wall-clock time. The commands are kept with the other
+tool settings (see Tools, section Unit equivalence). Note that assertions are
+not part of the synthesized logic, so a mutant that weakens only an assertion
+can be proved equivalent.
 
 The bank bench is built by the team simulator's Verilator front end
 (``SIM=team``, see ``tools/README.rst``), with warnings not fatal, because a
@@ -193,8 +214,9 @@ from the cache. Each build has its own folder and two compiler jobs. Without
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` of the
 top ``Makefile``, and one base run of all their tests, ``MUTANT_JOBS`` at a
 time (half the cores by default). ``MUTANT_SIM=team`` builds the harness with
-the team simulator instead. A killed row counts as passed, and a row
-counts as failed if its test fails on the unchanged copy. It prints
+the team simulator instead. A killed or equivalent row counts as passed, and
+a row counts as failed if its test fails on the unchanged copy. An
+equivalence row has no test in the base run. It prints
 ``N passed, N failed``. CI runs it after the tests.
 
 Removed rows
@@ -507,15 +529,16 @@ for this draw the rule that the table is committed first was not kept.
    * - M37
      - ``bc_steering``
      - data
-     - ``steer_round_robin``
-     - survived, waived
-     - none (see below)
+     - ``equivalence``
+     - equivalent
+     - none (survived ``steer_round_robin``, then proved equivalent)
    * - M38
      - ``bc_wired_arbiter``
      - control
-     - ``wired_mixed_random``
-     - survived
-     - none
+     - ``wired_wait_bound``
+     - killed
+     - 296 messages of other sources proved since source 255 rose, and its
+       identity still not at its line (limit 295)
    * - M39
      - ``bc_gateway``
      - data
@@ -544,9 +567,10 @@ for this draw the rule that the table is committed first was not kept.
    * - M43
      - ``bc_steering``
      - data
-     - ``steer_round_robin``
-     - survived
-     - none
+     - ``steer_mixed_sets``
+     - killed
+     - assertion in ``bc_steering``, first core of the candidates not among
+       them
 
 M33 inverted the parameter check of ``bc_remap`` (``FILES_PER_CORE`` must be
 a power of two), so its ``$error`` fires at elaboration. slang refuses to
@@ -557,20 +581,98 @@ M37 sets the default of ``entry_row`` in ``bc_steering`` to all ones. The
 default is overwritten in every cycle, because ``core_set`` has
 ``CORE_SET_W`` bits and the full size has ``2 ** CORE_SET_W`` core sets, and
 at smaller sizes the route table refuses a core set that does not exist. It
-is waived with that reason, which makes two waivers. No equivalence check
-was run for it.
+was first waived with that reason. Once the equivalence step was in place, the
+row was given the test ``equivalence``, and the mutated ``bc_steering`` was
+proved equal to the unchanged unit at its default (full) size in 11 s, so the
+waiver was withdrawn. The proof does not cover the smaller sizes, where the
+argument above rests on the route table.
 
-M38 holds the group pointer of the wired arbiter, so the groups are no longer
-served in round robin. It survived ``wired_mixed_random`` and has neither a
-new test nor a proof, so ``bc_wired_arbiter`` stays out of ``MUTANT_UNITS``.
-A test that keeps several groups busy and checks the order or the wait of
-each group is needed. M43 holds the candidate row register of steering and
-survived ``steer_round_robin``. It too has no test yet, so ``bc_steering``
-stays out of ``MUTANT_UNITS``. ``bc_moderation``, ``bc_remap``, ``bc_gateway``
-and ``bc_gateway_route`` joined ``MUTANT_UNITS``, because all their rows were
-killed. The four tests passed on an unchanged copy. ``make mutants``
-was not run with them.
+M38 holds the group pointer of the wired arbiter, so the groups are served in
+a fixed order. It survived ``wired_mixed_random``, whose sources never keep a
+group busy for long. ``wired_wait_bound`` keeps 64 edge sources busy, with
+more messages offered than the path takes, and counts the messages of other
+sources that claims prove to have been ordered after a watched source rose.
+It fails once that count passes the bound of ``NUM_WIRED - 1`` of the
+Wired sources section, plus 40 for the latency of the watched message. On
+the unchanged design the count stays between 0 and 13. The test cannot tell
+a moderately unfair arbiter from a fair one, only a starving one.
+
+M43 holds the candidate row of steering when a message finds no awake and no
+waking member, so a later pick can use cores of another set. It survived
+``steer_round_robin``, ``steer_sleep_race`` and ``wake_handshake``, whose
+messages never follow one to another set. ``steer_burst_wake`` stops on the
+same assertion as ``steer_mixed_sets`` but passes its own checks on the
+mutant. ``steer_mixed_sets`` sends messages of awake and sleeping sets whose
+core numbers lie above, below and between each other. Built without
+assertions, the mutant also fails the test's own checks (a line of a core of
+the other set asserted).
+
+``bc_moderation``, ``bc_remap``, ``bc_gateway`` and ``bc_gateway_route``
+joined ``MUTANT_UNITS`` with the second draw, because all their rows were
+killed. ``bc_wired_arbiter`` and ``bc_steering`` joined it once M38 and M43
+were killed and M37 proved equivalent.
 
 The time of ``make mutants`` in CI was not measured. From the runs above, the
 translation by Verilator (60 to 140 s for each mutant, by load) is most of a
 mutant's cost, and a killed mutant's test stops within seconds.
+
+Third draw
+----------
+
+The second draw gave ``bc_power`` no row, because its 13 lines of logic
+earn less than half a row at the density of the first draw. Two rows, one of
+each class, were drawn on it alone with
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --since 1ce3529 --rows 2 \
+     --test bc_power=q_race_doorbell rtl/bc_power.sv
+
+and committed before either was run. ``bc_power`` then joined
+``MUTANT_UNITS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Class
+     - Test
+     - Outcome
+     - First failing check
+   * - M44
+     - ``bc_power``
+     - control
+     - ``q_race_doorbell``
+     - killed
+     - assertion in ``bc_power``, a request accepted although the block was
+       busy in its second held cycle
+   * - M45
+     - ``bc_power``
+     - data
+     - ``equivalence``
+     - equivalent
+     - none (survived ``q_race_doorbell``, then proved equivalent)
+
+Both rows were run by ``run.sh`` with the top-level harness built by
+Verilator through the compiler cache. M45 changes the update of
+``late_ack_r`` from an AND to an OR, so the register keeps its reset value
+of all ones. The register is read only by the assertion that a wake
+acknowledge rises after a request, or once after a reset, and that
+assertion is not part of the synthesized logic. M45 therefore survived
+``q_race_doorbell``, whose power controller never acknowledges without a
+request, and its row was given the test ``equivalence``.
+
+The proof showed that the mutated ``bc_power`` equals the unchanged unit at
+its 132 output bits (``NUM_CORES`` = 128) for every input sequence that
+starts with one reset cycle. Synthesis reduced the 128 bits of
+``late_ack_r`` to constants and removed them. The equivalence step took 3 s
+alone and 4 s within ``make mutants``, of which the check itself was 2 s.
+As a check of the step, M44, run the same way, was reported as different
+after 8 s. The proof covers the outputs only. Under M45 the assertion would
+miss every acknowledge that rises without a request, and no test drives
+such a power controller.
+
+``make mutants MUTANT_UNITS=rtl/bc_power.sv`` printed ``2 passed, 0 failed``
+in 5.3 minutes, most of it the warm build and the base run of
+``q_race_doorbell``.

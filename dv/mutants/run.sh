@@ -3,9 +3,10 @@
 #        run.sh base TEST...   run the tests on one unchanged copy
 #        run.sh warm           build one unchanged copy to fill the compiler cache
 # The outcome is the first word of build/mutants/<id>/result: killed, survived,
-# unbuilt, gone or timeout. For the base run every line of the result names a
-# test and then passed or failed. Exit status 0 means killed, or every base test
-# passed.
+# unbuilt, gone or timeout, and for a row whose test is equivalence, equivalent,
+# different or unproved. For the base run every line of the result names a test
+# and then passed or failed. Exit status 0 means killed or equivalent, or every
+# base test passed.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -20,8 +21,12 @@ jobs=${BUILD_JOBS:-2}
 id=${1:?usage: run.sh ID | run.sh base TEST... | run.sh warm}
 if [ "$id" = base ]; then
   shift
-  tests=("$@")
-  [ ${#tests[@]} -gt 0 ] || { echo "usage: run.sh base TEST..."; exit 2; }
+  [ $# -gt 0 ] || { echo "usage: run.sh base TEST..."; exit 2; }
+  # a proof of equivalence has no test to run on the unchanged copy
+  tests=()
+  for test in "$@"; do
+    [ "$test" = equivalence ] || tests+=("$test")
+  done
 elif [ "$id" = warm ]; then
   tests=(random_1)
 else
@@ -50,8 +55,10 @@ finish() {
   echo "$1" > "$result"
   echo "$id $1"
   tidy
-  [ "${1%% *}" = killed ]
-  exit $?
+  case ${1%%:*} in
+    killed | equivalent) exit 0 ;;
+    *) exit 1 ;;
+  esac
 }
 
 # apply the row
@@ -66,10 +73,36 @@ if [ "$id" != base ] && [ "$id" != warm ]; then
     text == ENVIRON["old"] { if (NR == ENVIRON["line"] + 0) exact = NR; hits++; last = NR }
     END { if (exact) print exact; else if (hits == 1) print last }' "$target")
   [ -n "$at" ] || finish "gone: '$old' not found in $unit"
+  mkdir -p "$dir/unchanged"
+  cp "$target" "$dir/unchanged/"
   at=$at new=$new awk '
     NR == ENVIRON["at"] + 0 { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["new"] }
     { print }' "$target" > "$target.new" && mv "$target.new" "$target"
   echo "$unit:$at: $new" > "$dir/applied"
+fi
+
+# proof of equivalence
+# The unit alone, with the packages that it imports and at its default
+# parameters, is mapped onto the cells of the slow corner and compared with its
+# unchanged copy at its ports.
+if [ "$id" != base ] && [ "$id" != warm ] && [ "$test" = equivalence ]; then
+  module=$(basename "$unit" .sv)
+  packages=()
+  for package in $(sed -n 's/.*\<import \([a-z_0-9]*\)::.*/\1/p' "$target" | sort -u); do
+    packages+=("$dir/rtl/$package.sv")
+  done
+  platform=${PLATFORM_DIR:-${FLOW_HOME:-}/platforms/asap7}
+  libs=${EQUIV_LIBS:-$(echo "$platform"/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE,SEQ}_RVT_SS_nldm_2*.lib*)}
+  start=$SECONDS
+  EQUIV_LIBS=$libs "$dir/tools/equiv_unit.sh" "$dir/equiv" "$module" \
+    "$dir/unchanged/$(basename "$unit")" "$target" "${packages[@]}" > "$dir/equiv.log" 2>&1
+  status=$?
+  took="$((SECONDS - start)) s, see $dir/equiv.log"
+  case $status in
+    0) finish "equivalent: $module equals its unchanged copy from reset ($took)" ;;
+    1) finish "different: $module differs from its unchanged copy ($took)" ;;
+    *) finish "unproved: no answer for $module ($took)" ;;
+  esac
 fi
 
 # build commands
