@@ -269,7 +269,12 @@ module bc_moderation #(
   default disable iff (!i_rst_n);
 
   // configuration requests
-  assert property (i_cfg_valid |-> file_bank(cfg_file, BANK_BITS) == BANK_W'(BANK));
+  // The bank is checked through a net, because a property that calls a
+  // function with loops moves the whole design into a far slower simulation form.
+  logic [BANK_W-1:0] cfg_bank;
+  assign cfg_bank = file_bank(cfg_file, BANK_BITS);
+
+  assert property (i_cfg_valid |-> cfg_bank == BANK_W'(BANK));
   assert property (i_cfg_valid |-> 32'(cfg_local) < FILES_PER_BANK);
   assert property (i_cfg_valid |=> !i_cfg_valid);
   assert property (i_cfg_valid |-> ##2 cfg_done_r);
