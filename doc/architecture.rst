@@ -519,9 +519,11 @@ the end of the ``i_cfg_valid`` cycle.
 In the last case (no member awake or waking) the pointer's own core is kept
 when it is a member. Steering therefore sends a burst to a sleeping set to
 one core during the cycles before that core's line rises and it starts to
-count as waking. The waking vector is ``o_wake_req | core_line |
-core_rising``, where the last two come from the line router's flops and their
-next state.
+count as waking. The waking vector is ``o_wake_req | core_line``, where
+``core_line`` comes from the line router's flops. A line event of the same
+cycle is left out, because the slot decode of every bank's event in front of
+the 128-bit candidate select does not fit in one cycle. The line counts one
+cycle later, well within the 4 cycles that the pick rules allow.
 
 Only the pick stage reads the pointer, and it writes it in the same cycle,
 so back-to-back messages of one set see each other's picks. That loop (a

@@ -892,8 +892,7 @@ last. It picks:
 
 #. the first member whose ``i_core_awake`` is high,
 #. with no awake member, the first member that will be woken anyway, because
-   its ``o_wake_req`` is high or a line of one of its slots is asserted or
-   about to rise,
+   its ``o_wake_req`` is high or a line of one of its slots is asserted,
 #. with neither, the pointer's core if it is a member, and otherwise the first
    member.
 

@@ -13,8 +13,7 @@ module bc_line_router
     input line_event_t i_line      [NUM_BANKS],
 
     output logic [NUM_FILES-1:0] o_irq,
-    output logic [NUM_CORES-1:0] o_core_line,
-    output logic [NUM_CORES-1:0] o_core_rising
+    output logic [NUM_CORES-1:0] o_core_line
 );
 
   logic [NUM_FILES-1:0] irq_r;
@@ -40,8 +39,6 @@ module bc_line_router
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       o_core_line[c] = |irq_r[c*FILES_PER_CORE+:FILES_PER_CORE];
-      o_core_rising[c] = |(irq_nxt[c*FILES_PER_CORE+:FILES_PER_CORE]
-          & ~irq_r[c*FILES_PER_CORE+:FILES_PER_CORE]);
     end
   end
 

@@ -191,7 +191,6 @@ module bc_top
   logic                             gateway_active;
   logic                             steering_idle;
   logic        [     NUM_CORES-1:0] core_line;
-  logic        [     NUM_CORES-1:0] core_rising;
   logic                             block_idle;
   logic                             block_active;
   logic                             bus_active;
@@ -360,7 +359,7 @@ module bc_top
       .o_msg        (steered_msg),
       .i_ready      (steered_ready),
       .i_core_awake (i_core_awake),
-      .i_core_waking(o_wake_req | core_line | core_rising),
+      .i_core_waking(o_wake_req | core_line),
       .o_idle       (steering_idle)
   );
 
@@ -540,13 +539,12 @@ module bc_top
       .FILES_PER_CORE(FILES_PER_CORE),
       .NUM_BANKS     (NUM_BANKS)
   ) u_line_router (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_line_valid (line_valid),
-      .i_line       (line),
-      .o_irq        (o_irq),
-      .o_core_line  (core_line),
-      .o_core_rising(core_rising)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_line_valid(line_valid),
+      .i_line      (line),
+      .o_irq       (o_irq),
+      .o_core_line (core_line)
   );
 
   bc_apb_cfg #(
