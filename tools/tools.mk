@@ -16,6 +16,11 @@ SYNTH = $(SYNTH_TOOL) tools/synth.tcl
 SIM_RUN = $(SIM_TOOL) sim
 SIM_VERILATE = $(SIM_TOOL) verilate
 
+# top-level harness build, with the simulator's build report in its log
+# A report of the mixed form means that the harness runs many times slower.
+SIM_VERILATE_REPORTED = env POPPY_LOG=1 $(SIM_TOOL) verilate
+SIM_FORM := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))sim_form.sh
+
 # equivalence of a netlist and its reference, given a job file
 EQUIV_RUN = $(EQUIV_TOOL) --config
 
