@@ -12,7 +12,8 @@ JOBS ?= $(shell nproc)
 SIM ?= verilator
 VERILATOR ?= verilator
 ifeq ($(SIM),team)
-VERILATE = $(SIM_VERILATE)
+VERILATE = $(SIM_VERILATE_REPORTED)
+FORM_CHECK = $(SIM_FORM)
 OBJ_DIR := $(BUILD_DIR)/team
 else
 VERILATE = $(VERILATOR)
@@ -77,6 +78,7 @@ $(HARNESS): $(RTL_SOURCES) $(TB_SOURCES) $(TB_HEADERS) $(RTL_F) $(MACRO_F) $(SOU
 	@mkdir -p $(OBJ_DIR)
 	cd $(ROOT) && $(VERILATE) $(VERILATE_FLAGS) $(COVERAGE_FLAGS) $(VERILATE_EXTRA) -f $(MACRO_F) -f $(RTL_F) $(TB_SOURCES) \
 		> $(OBJ_DIR)/build.log 2>&1 || { tail -40 $(OBJ_DIR)/build.log; exit 1; }
+	$(if $(FORM_CHECK),$(FORM_CHECK) $(OBJ_DIR)/build.log)
 
 list:
 	@awk '!/^#/ && NF { print $$1 }' $(TEST_LIST)
