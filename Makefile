@@ -127,7 +127,7 @@ MUTANT_UNITS ?= rtl/bc_bitmap_bank.sv rtl/bc_bank_window.sv rtl/bc_word_scan.sv 
 	rtl/bc_power.sv
 # Each mutant builds its own harness with two compiler jobs.
 MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
-MUTANT_SIM ?= verilator
+MUTANT_SIM ?= team
 # at most two survivors may be waived, each with its reason
 MUTANT_WAIVERS := dv/mutants/waivers.tsv
 MUTANT_DIR := $(BUILD)/mutants

@@ -200,21 +200,18 @@ can be proved equivalent.
 The bank bench is built by the team simulator's Verilator front end
 (``SIM=team``, see ``tools/README.rst``), with warnings not fatal, because a
 mutant often leaves a signal unused and the bench's ``-Wall`` would otherwise
-refuse a legal design. The top-level harness is built by Verilator. The team
-simulator built it in 25 s, but since the wired sources were added its runs
-are slow (``random_1`` took 330 s, against 78 s with Verilator), and the
-watchdog kill of M23 at cycle 81,567 would pass the 600 s limit. The cost of a Verilator mutant is
-its build, so the build is shared through ``ccache``. ``make mutants`` first
-builds one unchanged copy (the warm build) with all cores. Every mutant build
-then translates its own RTL but compiles only the C++ files that its change
-touches, because each generated file is compiled on its own and the rest come
-from the cache. Each build has its own folder and two compiler jobs. Without
-``ccache`` every mutant compiles its whole harness, which still works.
+refuse a legal design. The top-level harness is built by the team simulator
+too, in about a minute for each mutant. With ``MUTANT_SIM=verilator`` it is
+built by Verilator, whose translation alone takes one to two minutes a
+mutant, and the C++ build is then shared through ``ccache``: ``make mutants``
+first builds one unchanged copy (the warm build) with all cores, and every
+mutant build compiles only the C++ files that its change touches, because
+each generated file is compiled on its own and the rest come from the cache.
+Each build has its own folder and two compiler jobs.
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` of the
 top ``Makefile``, and one base run of all their tests, ``MUTANT_JOBS`` at a
-time (half the cores by default). ``MUTANT_SIM=team`` builds the harness with
-the team simulator instead. A killed or equivalent row counts as passed, and
+time (half the cores by default). A killed or equivalent row counts as passed, and
 a row counts as failed if its test fails on the unchanged copy. An
 equivalence row has no test in the base run. It prints
 ``N passed, N failed``. CI runs it after the tests.

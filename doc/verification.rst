@@ -2,8 +2,8 @@ Verification
 ============
 
 The top-level testbench is a C++ harness around ``bc_top`` at full size. It
-is built with Verilator, or with the team simulator's Verilator front end, and
-steps the clock one cycle at a time. In every cycle the bus-functional models
+is built with the team simulator's Verilator front end, or with Verilator,
+and steps the clock one cycle at a time. In every cycle the bus-functional models
 drive their inputs, the combinational outputs settle, every handshake is
 sampled before the rising edge, and the scoreboard is told of each handshake,
 of each APB transfer and of ``o_irq`` and ``o_err_irq``. The transaction-level
@@ -32,22 +32,24 @@ Running
      - build the harness into ``build/dv/`` if needed and run one test
    * - ``make -C dv test``
      - run every test and close with ``N passed, N failed``
-   * - ``make -C dv run T=<name> SIM=team``
-     - the same run with the team simulator, whose command is taken from the
-       tool settings
+   * - ``make -C dv run T=<name> SIM=verilator``
+     - the same run with a harness built by Verilator
+   * - ``make -C dv run T=<name> COVERAGE=1``
+     - a run of a separate Verilator build that counts lines and branches
 
-The harness is built once and every test runs from that build. Most of the
-build time goes to the C++ compiler, which compiles the generated model and
-the harness at ``-O1`` and the model's run-once code at ``-O0``, with
-Verilator's ``--output-split`` at 10,000 and one compiler job per core.
-``--assert`` stays on. On an 8-core machine this build took 537 s at a load
-average near 37 (176 s in Verilator and 346 s in the compiler, 371 s of CPU
-time), and 278 s at a load average near 20. The same build with all of the
-C++ at ``-O2`` and the default split had produced 39 object files, with 65
-generated C++ files to compile, after 38 minutes at a load average between
-40 and 65, and was stopped there. With
-eight tests at a time, the whole list ran in about four minutes at a load
-average near 37 and in 40 s at one near 5.
+The harness is built once and every test runs from that build, with
+``--assert`` on. The team simulator builds it in about a minute and runs the
+tests about three times as fast as Verilator, with the same results (see
+Tools). A Verilator build spends most of its time in the C++ compiler, which
+compiles the generated model and the harness at ``-O1`` and the model's
+run-once code at ``-O0``, with ``--output-split`` at 10,000 and one compiler
+job per core. On an 8-core machine that build took 278 s at a load average
+near 20 and 537 s at one near 37.
+
+A property that calls a function with loops moves the whole design into a
+slower form of the team simulator, many times slower than Verilator. The
+assertions therefore read such values from nets, and the build of ``dv/``
+warns when the simulator reports the slow form.
 
 The test names, their seeds and extra arguments are listed in
 ``dv/tests/tests.list``. The runs ``random_init_1`` and ``random_init_2`` start

@@ -8,8 +8,13 @@ JOBS ?= $(shell nproc)
 
 -include $(ROOT)/tools/tools.mk
 
-# SIM=team builds the same harness with the team simulator's Verilator front end
-SIM ?= verilator
+# The harness is built by the team simulator's Verilator front end. SIM=verilator
+# builds the same harness with Verilator, which also makes every coverage build,
+# because the team simulator counts no line or branch coverage.
+SIM ?= team
+ifeq ($(COVERAGE),1)
+override SIM := verilator
+endif
 VERILATOR ?= verilator
 ifeq ($(SIM),team)
 VERILATE = $(SIM_VERILATE_REPORTED)

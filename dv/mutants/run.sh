@@ -14,7 +14,7 @@ table=$root/dv/mutants/mutants.tsv
 build=${BUILD:-build}
 [[ $build = /* ]] || build=$root/$build
 timeout_s=${MUTANT_TIMEOUT:-600}
-sim=${SIM:-verilator}
+sim=${SIM:-team}
 bank_sim=${BANK_SIM:-team}
 jobs=${BUILD_JOBS:-2}
 
@@ -114,10 +114,7 @@ verilate_for() {
 # A mutant often leaves a signal unused, and the bank bench's lint must not stop it.
 bank=(BUILD="$dir/build/bank" SIM="$bank_sim" VERILATE="$(verilate_for "$bank_sim")")
 top=(BUILD_DIR="$dir/build" SIM="$sim" JOBS="$jobs")
-if [ "$sim" = team ]; then
-  # The harness's C++ is compiled without optimization, which halves the build.
-  top+=(VERILATE_EXTRA='-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"')
-elif command -v ccache > /dev/null; then
+if [ "$sim" != team ] && command -v ccache > /dev/null; then
   # A mutant changes few of the generated C++ files, and the compiler cache
   # takes the others from the warm build. The files are compiled one by one,
   # because Verilator otherwise joins them into one per compiler job and any
