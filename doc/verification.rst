@@ -93,18 +93,48 @@ after the cycle of its transfer, and a register port address accepted while
 swap are not checked until 16 cycles after the last read of the busy bit as
 1, or the 64-cycle swap bound, and are then checked against their new files.
 
-Moderation is checked by bounds rather than cycles. The scoreboard follows
-each file's possible window: it opens no earlier than the first cycle in which
-the file may be deliverable, and the sets that may count in it are those
-accepted from 64 cycles before that. A held line may rise only within 64
-cycles of a state in which the file may be released (limits off, an urgent
-best identity, enough sets, or enough ticks since the earliest opening). A
-line that stays low is flagged once the window has surely been open for its
-timer bound, or for 128 cycles after the set that surely brings the count to
-``COUNT``, with 128 cycles of slack for the bank queue. The settled-line
-check accepts a low line on a file that is still held, and the 16-cycle
-rising bound applies only to unmoderated files. The exact release edges are
-checked by the moderation tests against the model's bounds.
+Moderation is checked by bounds rather than cycles, from both sides. The
+scoreboard follows each file's possible window, which opens no earlier than
+the first cycle in which the file may be deliverable after a cycle in which it
+surely was not. The sets that may count in it are those accepted since the
+last cycle in which the file was surely closed and every earlier set, claim
+or other operation that can close the window had surely shown on the lines.
+A set still queued in its bank, one merged with the set that opens the
+window and one that meets the rescan after a claim therefore all may count.
+A held line may rise only from the cycle after a state in which the file may
+be released: limits off, an urgent best identity, ``COUNT`` sets accepted, or
+``TIMER`` ticks at the shortest period in force since the earliest opening
+(the lower timer bound of the interface specification). It may still rise
+up to 64 cycles after such a state has ended.
+
+The late side uses a bound for each operation, the cycle by which it shows on
+the lines. It is 16 cycles after the address and data handshakes, or after
+the response when an earlier transaction of its port was still open. When
+other operations of the bank started within the 64 cycles before it, it is
+16 cycles after the latest of their bounds if that is later, because the
+operation waits behind them in the queue. Operations of a bank accepted in the same
+cycle may be queued in either order, so each of them adds 16 cycles to the
+bound of the others. A wired message has no bound, and a check that needs one
+is skipped. The window was opened by one of the operations accepted since the
+file was last surely closed, and is taken as open at the latest of their
+bounds. While the window has surely stayed open, a low line is flagged from
+the first of these cycles:
+
+* that opening, when both limits are 0,
+* the latest bound of the operations accepted since the best identity was
+  last surely not urgent, when it is urgent now,
+* that opening, plus ``TIMER`` tick periods at the longest ``PRESCALE`` in
+  force and ``FILES_PER_BANK`` cycles for the comparison,
+* the latest bound of the first ``COUNT`` sets that surely count. These are
+  the sets accepted after the window surely opened, or the sets that would
+  open the window alone and were accepted after the bound of the last
+  operation that can close the window or enable an identity.
+
+None of these comes earlier than 16 cycles after the transfer of the last
+``MODERATION`` write (16 + ``FILES_PER_BANK`` for the timer), and a tick
+period that runs when ``MOD_PRESCALE`` is written ends at its old length. The
+settled-line check accepts a low line on a file that is still held, and the
+16-cycle rising bound applies only to unmoderated files.
 
 Bus-functional models
 ---------------------
@@ -165,7 +195,22 @@ completions, and makes the steering pick when a message is raised, from
 is handed to the scoreboard as a set that may be ordered from the cycle it is
 raised, and is taken as ordered 40 cycles later (600 cycles in the tests with
 many sources at once). A test that checks a pick keeps the steering inputs
-steady for that time.
+steady for that time. A ``ROUTE`` write of its source before then gives the
+message the new entry as a second target, or none for a write that disables
+the source, and a message raised after the write's cycle has the new entry
+only. A steered message has one target for each core that the set's pointer
+may lead to, which is more than one once an earlier message may or may not
+have taken a steered entry. The scoreboard keeps every outcome until reads
+and lines tell them apart, and flags a message that lands as two targets or,
+unless it may be lost, as none. An edge seen within 4 cycles of the write that
+enables its source may be lost as well. A ``CORE_SET`` write before a steered
+message is taken as ordered adds the picks from the new members as targets,
+or lets the message be lost when the set is now empty, and a message that the
+model dropped may then land after all. ``WIRED_DROP_COUNT`` is checked against
+the range that these messages allow until they are all taken as ordered. The
+model takes a ``COMPLETE`` once its address and last data beat have been
+accepted, so the next message of a level source still high may be ordered
+from then on, before the master accepts the response.
 
 The power checker runs in every test. In every cycle it checks that
 ``o_qactive`` is high while a valid input or ``PSEL`` is high, a watched
@@ -490,9 +535,11 @@ R channels of both ports are held off at random.
    * - ``wired_route_traffic``
      - ``ROUTE`` of one source rewritten every 60 cycles on average among
        three files and a core set while the source and four others fire, with
-       refused entries. No claim may mix two entries, and every edge with no
-       write from 1 cycle before to 40 cycles after it must be claimed from
-       its own target
+       refused entries. The scoreboard checks every message as one whole
+       entry, the new one for an edge after the write's cycle. The test also
+       checks that no claim mixes two entries and that every edge with no
+       write from 1 cycle before to 40 cycles after it is claimed from its
+       own target
      - old or new entry, never a mix
    * - ``wired_drop``
      - edge and level messages steered to an empty core set, counted in
@@ -525,6 +572,13 @@ R channels of both ports are held off at random.
        message of the same source follows at once. It must go to the sleeping
        core with the line, and only that core is woken
      - four rounds, each starting from a different pointer
+   * - ``steer_membership_backlog``
+     - six steered edges to an empty core set during initialization, behind
+       48 fixed-file messages that fill one bank's queue while the banks take
+       nothing from their queues, and the set's members written before
+       initialization ends. Each message must be claimed once from a new
+       member or dropped, and ``WIRED_DROP_COUNT`` must equal the drops
+     - membership written while a message waits
    * - ``wake_handshake``
      - four wake handshakes, one with the line falling and one with the core
        waking before the acknowledge, measured against the 2-cycle bounds.

@@ -993,11 +993,52 @@ void test_scoreboard_moderation() {
   late.step(80);
   late.doorbell(55, 40);
   late.step(100);
-  late.delay = 40;
+  late.delay = 12;
   late.doorbell(55, 12);
   late.step(100);
   expect(late.design.line(55) && late.board.mismatches() == 0,
          "urgent identity long after the window opened accepted");
+
+  Bench slow;
+  slow.reset_and_init();
+  slow.enable(56, {12, 40});
+  slow.apb_write(cfg::MODERATION + 4 * 56, 0x00009000 | 13);
+  slow.step(80);
+  slow.doorbell(56, 40);
+  slow.step(100);
+  slow.delay = 30;
+  expect(flags(slow, [&] {
+           slow.doorbell(56, 12);
+           slow.step(100);
+         }),
+         "urgent identity shown 30 cycles late flagged");
+
+  Bench counted;
+  counted.reset_and_init();
+  counted.enable(57, {12, 13});
+  counted.apb_write(cfg::MODERATION + 4 * 57, 0x00002000);
+  counted.step(80);
+  counted.delay = 14;
+  counted.doorbell(57, 12);
+  counted.step(30);
+  expect(!flags(counted, [&] {
+           counted.doorbell(57, 13);
+           counted.step(100);
+         }),
+         "count release within 16 cycles accepted");
+  Bench late_count;
+  late_count.reset_and_init();
+  late_count.enable(58, {12, 13});
+  late_count.apb_write(cfg::MODERATION + 4 * 58, 0x00002000);
+  late_count.step(80);
+  late_count.delay = 24;
+  late_count.doorbell(58, 12);
+  late_count.step(30);
+  expect(flags(late_count, [&] {
+           late_count.doorbell(58, 13);
+           late_count.step(100);
+         }),
+         "count release 24 cycles after the set flagged");
 
   Bench stuck;
   stuck.reset_and_init();
@@ -1022,6 +1063,61 @@ void test_scoreboard_moderation() {
   expect(timer.board.mismatches() == 0, "held line before the timer limit accepted");
   expect(flags(timer, [&] { timer.step(400); }), "line low long after the timer limit flagged");
   expect(!flags(timer, [&] { timer.apb_read(cfg::MOD_PRESCALE, 9); }), "MOD_PRESCALE read back");
+
+  // 5 ticks of 10 cycles and a comparison every 64 cycles leave 130 cycles
+  Bench on_time;
+  on_time.reset_and_init();
+  on_time.enable(59, {12});
+  on_time.apb_write(cfg::MOD_PRESCALE, 9);
+  on_time.apb_write(cfg::MODERATION + 4 * 59, 0x00050000);
+  on_time.step(80);
+  on_time.delay = 10;
+  expect(!flags(on_time, [&] {
+           on_time.doorbell(59, 12);
+           on_time.step(300);
+         }) && on_time.design.line(59),
+         "timer release within its bound accepted");
+  Bench early_timer;
+  early_timer.reset_and_init();
+  early_timer.enable(60, {12});
+  early_timer.apb_write(cfg::MOD_PRESCALE, 9);
+  early_timer.apb_write(cfg::MODERATION + 4 * 60, 0x00050000);
+  early_timer.step(80);
+  early_timer.doorbell(60, 12);
+  early_timer.step(30);
+  early_timer.forced[60] = 1;
+  expect(flags(early_timer, [&] { early_timer.step(5); }),
+         "line raised after 3 of 5 timer ticks flagged");
+}
+
+// wired messages that may land as one of two entries
+void test_scoreboard_wired_choice() {
+  for (int landing = 0; landing < 4; ++landing) {
+    Bench bench;
+    bench.reset_and_init();
+    bench.enable(70, {100});
+    bench.enable(71, {200});
+    bench.step(20);
+    const uint64_t uid = bench.board.wired_set(bench.cycle, 70, 100);
+    const uint64_t other = bench.board.wired_target(70, uid, 71, 200, bench.cycle + 2);
+    expect(other != 0, "second target made an operation");
+    if (landing == 0 || landing == 2) bench.design.set(70, 100);
+    if (landing == 1 || landing == 2) bench.design.set(71, 200);
+    bench.step(40);
+    bench.board.wired_settled(70, uid, bench.cycle);
+    bench.board.wired_settled(71, other, bench.cycle);
+    bench.step(10);
+    const bool flagged = flags(bench, [&] {
+      bench.reg_read(70, reg::CLAIM);
+      bench.reg_read(71, reg::CLAIM);
+      bench.step(100);
+    });
+    const char* names[] = {"old entry", "new entry", "both entries", "neither entry"};
+    char text[80];
+    snprintf(text, sizeof text, "wired message landing as %s %s", names[landing],
+             landing < 2 ? "accepted" : "flagged");
+    expect(flagged == (landing >= 2), text);
+  }
 }
 
 void test_scoreboard_swap() {
@@ -1084,6 +1180,7 @@ int main() {
   test_scoreboard_lines();
   test_scoreboard_memory_errors();
   test_scoreboard_moderation();
+  test_scoreboard_wired_choice();
   test_scoreboard_swap();
   printf("model self-test: %u checks passed, %u failed\n", passes, failures);
   return failures == 0 ? 0 : 1;

@@ -1,5 +1,7 @@
 #include "bc_wired_model.h"
 
+#include <algorithm>
+
 namespace bc {
 
 namespace {
@@ -68,8 +70,13 @@ void WiredModel::reset() {
   sources_.assign(geometry_.num_wired, Source{});
   members_.assign(geometry_.num_core_sets, std::vector<bool>(geometry_.num_cores, false));
   pointer_.assign(geometry_.num_core_sets, geometry_.num_cores - 1);
+  pointers_.assign(geometry_.num_core_sets, {geometry_.num_cores - 1});
+  enabled_at_.assign(geometry_.num_wired, UINT64_MAX);
   drop_count_ = 0;
+  uncertain_drops_.clear();
   raised.clear();
+  route_changes.clear();
+  set_changes.clear();
 }
 
 bool WiredModel::owns(uint32_t addr) {
@@ -125,8 +132,10 @@ bool WiredModel::valid_route(const Route& route) const {
 bool WiredModel::route_write(unsigned source, uint32_t value) {
   Route route = Route::decode(value);
   if (!valid_route(route)) return false;
+  if (route.enable && !routes_.at(source).enable) enabled_at_[source] = now;
   routes_.at(source) = route;
   sources_[source] = Source{};
+  route_changes.push_back(RouteChange{source, now, route});
 
   // a level source that is enabled with its trigger high raises at once
   if (route.enable && route.level && trigger(source)) raise(source, now);
@@ -141,6 +150,7 @@ bool WiredModel::core_set_write(unsigned set, unsigned word, uint32_t value) {
     unsigned core = 32 * word + bit;
     if (core < geometry_.num_cores) members_[set][core] = (value >> bit) & 1;
   }
+  set_changes.push_back(SetChange{set, now});
   return true;
 }
 
@@ -185,7 +195,7 @@ unsigned WiredModel::complete(uint32_t data, uint64_t cycle) {
   for (unsigned source = 0; source < sources_.size(); ++source) {
     Source& state = sources_[source];
     if (!state.outstanding || state.dropped) continue;
-    if (state.file != file || state.identity != identity) continue;
+    if (!state.matches(file, identity)) continue;
     state.outstanding = false;
     ++ended;
   }
@@ -204,15 +214,39 @@ int WiredModel::outstanding_source(uint32_t claim_result) const {
   unsigned identity = claim_result & IDENTITY_MASK;
   for (unsigned source = 0; source < sources_.size(); ++source) {
     const Source& state = sources_[source];
-    if (state.outstanding && !state.dropped && state.file == file && state.identity == identity)
-      return int(source);
+    if (state.outstanding && !state.dropped && state.matches(file, identity)) return int(source);
   }
   return -1;
 }
 
-int WiredModel::preview_pick(unsigned set) const {
+bool WiredModel::Source::matches(unsigned at_file, unsigned at_identity) const {
+  if (file == at_file && identity == at_identity) return true;
+  for (const auto& other : others)
+    if (other.first == at_file && other.second == at_identity) return true;
+  return false;
+}
+
+int WiredModel::preview_pick(unsigned set) const { return pick_from(set, pointer_.at(set)); }
+
+std::vector<unsigned> WiredModel::possible_picks(unsigned set) const {
+  std::vector<unsigned> cores;
+  int first = preview_pick(set);
+  if (first >= 0) cores.push_back(unsigned(first));
+  for (unsigned start : pointers_.at(set)) {
+    int core = pick_from(set, start);
+    if (core >= 0 && std::find(cores.begin(), cores.end(), unsigned(core)) == cores.end())
+      cores.push_back(unsigned(core));
+  }
+  return cores;
+}
+
+void WiredModel::allow_pointer(unsigned set, unsigned core) {
+  std::vector<unsigned>& list = pointers_.at(set);
+  if (std::find(list.begin(), list.end(), core) == list.end()) list.push_back(core);
+}
+
+int WiredModel::pick_from(unsigned set, unsigned start) const {
   const unsigned cores = geometry_.num_cores;
-  const unsigned start = pointer_.at(set);
   int waking_pick = -1;
   int first_member = -1;
   for (unsigned step = 1; step <= cores; ++step) {
@@ -227,9 +261,14 @@ int WiredModel::preview_pick(unsigned set) const {
   return members_[set][start] ? int(start) : first_member;
 }
 
+// the pointers that the set may hold afterwards are the possible picks
 int WiredModel::pick(unsigned set) {
+  std::vector<unsigned> cores = possible_picks(set);
   int core = preview_pick(set);
-  if (core >= 0) pointer_[set] = unsigned(core);
+  if (core >= 0) {
+    pointer_[set] = unsigned(core);
+    pointers_[set] = cores;
+  }
   return core;
 }
 
@@ -242,6 +281,7 @@ void WiredModel::raise(unsigned source, uint64_t cycle) {
   message.cycle = cycle;
   if (route.steer) {
     message.core_set = route.core_set;
+    std::vector<unsigned> cores = possible_picks(route.core_set);
     int core = pick(route.core_set);
     if (core < 0) {
       message.dropped = true;
@@ -250,6 +290,10 @@ void WiredModel::raise(unsigned source, uint64_t cycle) {
       message.core = unsigned(core);
       message.slot = message.core * geometry_.files_per_core + route.slot;
       message.file = file_in(message.slot);
+      for (unsigned other : cores)
+        if (other != message.core)
+          message.others.push_back(
+              {file_in(other * geometry_.files_per_core + route.slot), route.identity});
     }
   } else {
     message.file = route.file;
@@ -261,8 +305,34 @@ void WiredModel::raise(unsigned source, uint64_t cycle) {
     state.dropped = message.dropped;
     state.file = message.file;
     state.identity = message.identity;
+    state.others = message.others;
+  } else if (enabled_at_[source] != UINT64_MAX &&
+             cycle <= enabled_at_[source] + wired::ENABLE_WINDOW) {
+    message.optional = true;
   }
   raised.push_back(message);
+}
+
+void WiredModel::drop_uncertain(bool counted, uint64_t due) {
+  uncertain_drops_.push_back({due, counted});
+}
+
+// a read once every uncertain message is due fixes the count
+bool WiredModel::drop_count_allows(uint32_t value, uint64_t cycle) {
+  uint64_t low = drop_count_;
+  uint64_t high = drop_count_;
+  bool settled = true;
+  for (const auto& entry : uncertain_drops_) {
+    if (entry.second && low > 0) --low;
+    if (!entry.second && high < UINT32_MAX) ++high;
+    settled = settled && entry.first <= cycle;
+  }
+  if (value < low || value > high) return false;
+  if (settled) {
+    drop_count_ = value;
+    uncertain_drops_.clear();
+  }
+  return true;
 }
 
 std::vector<WiredMessage> WiredModel::take() {

@@ -53,7 +53,10 @@ struct Route {
                           bool invert = false);
 };
 
-// a message as the reference model resolves it when it is raised
+// A message as the reference model resolves it when it is raised. Where the
+// pick depends on a steering pointer that is not known, others lists the
+// (file, identity) sets it may make instead; optional marks a message that may
+// not be raised at all.
 struct WiredMessage {
   unsigned source = 0;
   unsigned identity = 0;
@@ -63,6 +66,21 @@ struct WiredMessage {
   unsigned slot = 0;
   unsigned file = 0;
   bool dropped = false;
+  uint64_t cycle = 0;
+  std::vector<std::pair<unsigned, unsigned>> others;
+  bool optional = false;
+};
+
+// an accepted ROUTE write, which messages still on their way may take
+struct RouteChange {
+  unsigned source = 0;
+  uint64_t cycle = 0;
+  Route route;
+};
+
+// a CORE_SET write, which steered messages still on their way may see
+struct SetChange {
+  unsigned set = 0;
   uint64_t cycle = 0;
 };
 
@@ -122,16 +140,34 @@ class WiredModel {
   // steering pick without side effects, or -1 for an empty set
   int preview_pick(unsigned set) const;
 
+  // ROUTE and CORE_SET writes not yet taken by the test, oldest first
+  std::deque<RouteChange> route_changes;
+  std::deque<SetChange> set_changes;
+
+  // A message that the model dropped may be picked after all, or one it
+  // picked may be dropped, until due. WIRED_DROP_COUNT may differ by those.
+  void drop_uncertain(bool counted, uint64_t due);
+  bool drop_count_allows(uint32_t value, uint64_t cycle);
+
+  // Every core a message of the set may pick, one for each pointer the set may
+  // hold, the pick from pointer() first. A message that may have taken a
+  // steered entry leaves its pick as a possible pointer (allow_pointer).
+  std::vector<unsigned> possible_picks(unsigned set) const;
+  void allow_pointer(unsigned set, unsigned core);
+
  private:
   struct Source {
     bool outstanding = false;
     bool dropped = false;
     unsigned file = 0;
     unsigned identity = 0;
+    std::vector<std::pair<unsigned, unsigned>> others;
+    bool matches(unsigned file, unsigned identity) const;
   };
 
   void raise(unsigned source, uint64_t cycle);
   int pick(unsigned set);
+  int pick_from(unsigned set, unsigned start) const;
   bool is_awake(unsigned core) const { return awake ? awake(core) : true; }
   bool is_waking(unsigned core) const { return waking ? waking(core) : false; }
   unsigned file_in(unsigned slot) const { return slot_file ? slot_file(slot) : slot; }
@@ -144,7 +180,10 @@ class WiredModel {
   std::vector<bool> inputs_;
   std::vector<std::vector<bool>> members_;
   std::vector<unsigned> pointer_;
+  std::vector<std::vector<unsigned>> pointers_;
+  std::vector<uint64_t> enabled_at_;
   uint32_t drop_count_ = 0;
+  std::vector<std::pair<uint64_t, bool>> uncertain_drops_;
 };
 
 }  // namespace bc

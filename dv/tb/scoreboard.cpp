@@ -35,6 +35,9 @@ constexpr uint64_t LANDING_WINDOW = 32;
 constexpr uint64_t QUEUED_WINDOW = 128;
 constexpr uint64_t INJECT_TIMEOUT = 64;
 constexpr uint64_t SWAP_LINE_SLACK = 2;
+constexpr uint64_t BANK_RETENTION = 1024;
+constexpr size_t COUNTED_SETS = MAX_SET_COUNT + 1;
+constexpr size_t CHOICE_STATES = 32;
 
 enum class Chain : uint8_t { Doorbell, RegWrite, RegRead, Wired };
 
@@ -48,12 +51,16 @@ struct Op {
   uint64_t end = OPEN;
   uint64_t result = 0;
   std::vector<unsigned> injections;
+  uint64_t choice = 0;
 };
 
+// picks holds, per open wired choice executed in this state, the target it
+// landed as here or -1 for elsewhere, sorted by choice
 struct Config {
   FileState state;
   std::vector<uint64_t> done;
   uint64_t repaired = 0;
+  std::vector<std::pair<uint64_t, int>> picks;
   bool deliverable = false;
 };
 
@@ -61,14 +68,25 @@ struct ConfigKey {
   size_t operator()(const Config& config) const {
     size_t value = config.state.hash() ^ (config.repaired * 0x9E3779B97F4A7C15ull);
     for (uint64_t uid : config.done) value = (value ^ uid) * 0x100000001B3ull;
+    for (const auto& pick : config.picks)
+      value = (value ^ (pick.first * 31 + uint64_t(pick.second + 1))) * 0x100000001B3ull;
     return value;
   }
 };
 
 struct ConfigEqual {
   bool operator()(const Config& a, const Config& b) const {
-    return a.repaired == b.repaired && a.done == b.done && a.state == b.state;
+    return a.repaired == b.repaired && a.done == b.done && a.picks == b.picks && a.state == b.state;
   }
+};
+
+// a set of the file as the moderation checks see it, or an operation that
+// may close the window (a closer), whose rescan may still be running
+struct SetMark {
+  uint64_t uid = 0;
+  uint64_t start = 0;
+  unsigned identity = 0;
+  bool closer = false;
 };
 
 struct FileTrack {
@@ -80,22 +98,54 @@ struct FileTrack {
   uint64_t last_maybe_off = 0;
   bool line = false;
 
-  // moderation: the earliest opening of the current window, the sets that may
-  // count in it, and the cycle from which the window has surely stayed open
+  // Moderation. A window opens no earlier than the first cycle the file may
+  // be deliverable after separated. Sets accepted before separated cannot
+  // count in it, because the file was closed then and every earlier set and
+  // closing operation had shown on the lines.
   uint64_t window_from = OPEN;
-  uint64_t closed_run = 0;
-  std::deque<uint64_t> set_starts;
+  uint64_t last_maybe_closed = 0;
+  uint64_t last_surely_closed = 0;
+  uint64_t last_maybe_plain = 0;
+  uint64_t last_maybe_urgent = 0;
+  uint64_t last_surely_plain = 0;
+  uint64_t separated = 0;
+  uint64_t sets_since = 0;
+  std::deque<SetMark> unexecuted;
+  std::deque<SetMark> recent_sets;
+  uint64_t last_closer = 0;
+  uint64_t last_closer_by = OPEN;
+  std::vector<SetMark> steady_sets;
   uint64_t steady_from = OPEN;
+  uint64_t opener_due = OPEN;
   uint64_t urgent_from = OPEN;
   uint64_t last_maybe_released = 0;
+  bool late_reported = false;
+  bool release_timed = false;
   uint64_t lines_unchecked_until = 0;
 };
 
+// end is the response or data handshake; an operation accepted behind earlier
+// transactions of its port has surely left the port by then
 struct BankStart {
   uint64_t start = 0;
   uint64_t uid = 0;
   unsigned file = 0;
   FileOp op;
+  bool port_quiet = false;
+  bool wired = false;
+  uint64_t end = OPEN;
+  // line_by() once it is final: 0 while not known, OPEN when there is none
+  mutable uint64_t bound = 0;
+};
+
+// a wired message that lands as exactly one of its targets, or also as none
+struct Choice {
+  std::vector<std::pair<unsigned, unsigned>> targets;
+  std::map<unsigned, uint64_t> ops;
+  bool may_drop = false;
+  int landed = -1;
+  std::set<unsigned> excluded;
+  std::set<unsigned> silent;
 };
 
 struct BoundCheck {
@@ -294,6 +344,10 @@ struct Scoreboard::Impl {
   std::vector<uint64_t> bank_last_start;
   std::vector<uint64_t> bank_any_start;
   std::vector<unsigned> bank_open;
+  std::vector<uint64_t> bank_popped;
+  std::map<uint64_t, Choice> choices;
+  std::unordered_set<uint64_t> choice_ops;
+  uint64_t current_cycle = 0;
   uint64_t next_uid = 1;
   uint64_t last_accept = 0;
   uint64_t last_op_start = 0;
@@ -351,6 +405,7 @@ struct Scoreboard::Impl {
   uint32_t prescale = 0;
   uint32_t previous_prescale = 0;
   uint64_t prescale_cycle = 0;
+  std::vector<std::pair<uint64_t, uint32_t>> prescale_history;
   CfgMonitor* monitor = nullptr;
 
   // power ports
@@ -390,6 +445,9 @@ struct Scoreboard::Impl {
     bank_last_start.assign(geometry.num_banks, 0);
     bank_any_start.assign(geometry.num_banks, 0);
     bank_open.assign(geometry.num_banks, 0);
+    bank_popped.assign(geometry.num_banks, 0);
+    choices.clear();
+    choice_ops.clear();
     doorbell = PortState{};
     regport = PortState{};
     err_ctrl = 0;
@@ -428,6 +486,7 @@ struct Scoreboard::Impl {
     settings_cycle.assign(geometry.files(), 0);
     prescale = previous_prescale = 0;
     prescale_cycle = 0;
+    prescale_history.assign(1, {0, 0});
     if (monitor != nullptr) monitor->reset();
   }
 
@@ -550,8 +609,9 @@ struct Scoreboard::Impl {
       bound_checks.push_back(bound);
     }
 
-    if (fop.kind == OpKind::Set || fop.kind == OpKind::Restore) track.set_starts.push_back(start);
-    bank_starts[bank].push_back(BankStart{start, op.uid, file, fop});
+    note_mark(track, op.uid, start, fop);
+    bank_starts[bank].push_back(
+        BankStart{start, op.uid, file, fop, port_quiet, chain == Chain::Wired, OPEN});
     if (touches_sram(fop.kind)) bank_last_start[bank] = start;
     ++bank_open[bank];
     bank_any_start[bank] = start;
@@ -611,19 +671,53 @@ struct Scoreboard::Impl {
   // A set that the read's result shows it did not need, and that commutes with
   // every other open write, is left for after the read. This keeps a storm of
   // doorbells racing one claim from multiplying the allowed states.
-  static bool set_deferrable(const Op& set, const Op& read) {
+  bool set_deferrable(const Op& set, const Op& read) const {
     if (set.op.kind != OpKind::Set) return false;
-    const uint64_t identity = set.op.data;
-    switch (read.op.kind) {
-      case OpKind::Claim:
-      case OpKind::Top:
-        return identity != (read.result & 0x3FF);
-      case OpKind::ReadPend:
-      case OpKind::Take:
-        return identity / 64 != read.op.word || !((read.result >> (identity % 64)) & 1);
-      default:
-        return true;
+    for (const FileOp& variant : variants(set)) {
+      const uint64_t identity = variant.data;
+      switch (read.op.kind) {
+        case OpKind::Claim:
+        case OpKind::Top:
+          if (identity == (read.result & 0x3FF)) return false;
+          break;
+        case OpKind::ReadPend:
+        case OpKind::Take:
+          if (identity / 64 == read.op.word && ((read.result >> (identity % 64)) & 1)) return false;
+          break;
+        default:
+          break;
+      }
     }
+    return true;
+  }
+
+  // the sets that an operation may make in its own file
+  std::vector<FileOp> variants(const Op& op) const {
+    if (op.choice == 0) return {op.op};
+    std::vector<FileOp> list;
+    auto found = choices.find(op.choice);
+    if (found == choices.end()) return {op.op};
+    const unsigned file = file_of_op(op);
+    for (const auto& target : found->second.targets)
+      if (target.first == file)
+        list.push_back(FileOp{OpKind::Set, target.second / 64, target.second});
+    if (list.empty()) list.push_back(op.op);
+    return list;
+  }
+
+  unsigned file_of_op(const Op& op) const {
+    const Choice& choice = choices.at(op.choice);
+    for (const auto& entry : choice.ops)
+      if (entry.second == op.uid) return entry.first;
+    return 0;
+  }
+
+  bool ops_commute(const Op& a, const Op& b) const {
+    if (a.choice == 0 && b.choice == 0) return same_resource_commutes(a.op, b.op);
+    for (const FileOp& first : variants(a))
+      for (const FileOp& second : variants(b))
+        if (!same_resource_commutes(first, second)) return false;
+    return true;
   }
 
   std::vector<bool> deferred_sets(const std::vector<const Op*>& writes, const Op& read) const {
@@ -634,7 +728,7 @@ struct Scoreboard::Impl {
       if (!set_deferrable(write, read)) continue;
       bool commutes = true;
       for (const Op* other : writes)
-        if (other != &write && !same_resource_commutes(write.op, other->op)) commutes = false;
+        if (other != &write && !ops_commute(write, *other)) commutes = false;
       deferred[i] = commutes;
     }
     return deferred;
@@ -645,6 +739,288 @@ struct Scoreboard::Impl {
       track.last_maybe_on = cycle;
     else
       track.last_maybe_off = cycle;
+  }
+
+  // a state that some order passes through, for the moderation checks too
+  void mark_node(unsigned file, FileTrack& track, const FileState& state, uint64_t cycle) {
+    const unsigned identity = deliverable_identity(state, geometry);
+    mark_state(track, identity != 0, cycle);
+    if (identity == 0) track.last_maybe_closed = cycle;
+    if (identity == 0 || identity >= settings[file].urgency)
+      track.last_maybe_plain = cycle;
+    else
+      track.last_maybe_urgent = cycle;
+  }
+
+  void note_mark(FileTrack& track, uint64_t uid, uint64_t start, const FileOp& fop) {
+    const bool set = fop.kind == OpKind::Set || fop.kind == OpKind::Restore;
+    if (!set) {
+      if (can_end_window(fop.kind)) track.unexecuted.push_back(SetMark{uid, start, 0, true});
+      if (can_end_window(fop.kind) || fop.kind == OpKind::SetEn) {
+        track.last_closer = uid;
+        track.last_closer_by = OPEN;
+      }
+      return;
+    }
+    const SetMark mark{uid, start, fop.kind == OpKind::Set ? unsigned(fop.data) : 0u};
+    ++track.sets_since;
+    track.unexecuted.push_back(mark);
+    if (fop.kind == OpKind::Set) {
+      track.recent_sets.push_back(mark);
+      if (track.recent_sets.size() > 4 * COUNTED_SETS) track.recent_sets.pop_front();
+    }
+    if (track.steady_from != OPEN && start > track.steady_from &&
+        track.steady_sets.size() < COUNTED_SETS)
+      track.steady_sets.push_back(mark);
+  }
+
+  const BankStart* bank_entry(unsigned bank, uint64_t uid) const {
+    const auto& starts = bank_starts[bank];
+    for (auto it = starts.rbegin(); it != starts.rend(); ++it)
+      if (it->uid == uid) return &*it;
+    return nullptr;
+  }
+
+  void note_end(unsigned file, uint64_t uid, uint64_t cycle) {
+    BankStart* entry = const_cast<BankStart*>(bank_entry(geometry.bank_of(file), uid));
+    if (entry != nullptr && entry->end == OPEN) entry->end = cycle;
+  }
+
+  uint64_t op_end(unsigned bank, uint64_t uid) const {
+    const BankStart* entry = bank_entry(bank, uid);
+    return entry == nullptr ? OPEN : entry->end;
+  }
+
+  // The cycle by which an operation shows on the lines: 16 cycles after it
+  // left its port, and later by the time the operations ahead of it in the
+  // bank take. An operation with none ahead of it within BANK_QUIET cycles
+  // finds the bank empty. Operations accepted in the same cycle may be queued
+  // in any order, so each waits for all the others. OPEN where the interface
+  // gives no bound.
+  uint64_t line_by(unsigned bank, uint64_t uid, std::map<uint64_t, uint64_t>& memo) const {
+    auto known = memo.find(uid);
+    if (known != memo.end()) return known->second;
+    const BankStart* entry = bank_entry(bank, uid);
+    if (entry != nullptr && entry->bound != 0) return entry->bound;
+    uint64_t result = OPEN;
+    bool final = entry == nullptr || entry->wired;
+    const auto anchor_of = [](const BankStart& each) {
+      return each.wired ? OPEN : each.port_quiet ? each.start : each.end;
+    };
+    const uint64_t from = entry == nullptr || entry->start < BANK_QUIET ? 0
+                                                                        : entry->start - BANK_QUIET;
+    if (entry != nullptr && from < bank_popped[bank]) final = true;
+    if (entry != nullptr && anchor_of(*entry) != OPEN && from >= bank_popped[bank]) {
+      final = true;
+      result = anchor_of(*entry);
+      uint64_t waits = 1;
+      const auto& starts = bank_starts[bank];
+      for (auto it = starts.rbegin(); it != starts.rend() && it->start >= from; ++it) {
+        const BankStart& other = *it;
+        if (other.uid == uid || other.start > entry->start) continue;
+        const bool together = other.start == entry->start;
+        const uint64_t ahead = together ? anchor_of(other) : line_by(bank, other.uid, memo);
+        if (ahead == OPEN) {
+          final = together ? other.wired : other.bound == OPEN;
+          result = OPEN;
+          break;
+        }
+        result = std::max(result, ahead);
+        if (together) ++waits;
+      }
+      if (result != OPEN) result += waits * LINE_BOUND;
+    }
+    memo[uid] = result;
+    if (final && entry != nullptr && entry->start < current_cycle) entry->bound = result;
+    return result;
+  }
+
+  // the latest line_by of the operations of a file accepted in (after, until],
+  // 0 for none
+  uint64_t latest_line_by(unsigned file, uint64_t after, uint64_t until,
+                          std::map<uint64_t, uint64_t>& memo) const {
+    const unsigned bank = geometry.bank_of(file);
+    if (after + 1 < bank_popped[bank]) return OPEN;
+    uint64_t latest = 0;
+    for (const BankStart& entry : bank_starts[bank]) {
+      if (entry.file != file || entry.start <= after || entry.start > until) continue;
+      const uint64_t each = line_by(bank, entry.uid, memo);
+      if (each == OPEN) return OPEN;
+      latest = std::max(latest, each);
+    }
+    return latest;
+  }
+
+  // wired choices
+  void dedupe(FileTrack& track) {
+    std::unordered_set<Config, ConfigKey, ConfigEqual> unique;
+    std::vector<Config> kept;
+    for (Config& config : track.configs)
+      if (unique.insert(config).second) kept.push_back(std::move(config));
+    track.configs = std::move(kept);
+  }
+
+  // whether the states that took the choice one way differ from the others
+  bool informative(const FileTrack& track, uint64_t id) const {
+    std::map<int, std::unordered_set<Config, ConfigKey, ConfigEqual>> groups;
+    for (const Config& config : track.configs) {
+      Config copy = config;
+      erase_pick(copy, id);
+      groups[find_pick(config, id)->second].insert(std::move(copy));
+    }
+    const auto& first = groups.begin()->second;
+    for (const auto& group : groups) {
+      if (group.second.size() != first.size()) return true;
+      for (const Config& config : group.second)
+        if (!first.count(config)) return true;
+    }
+    return false;
+  }
+
+  // keeps the states of a file whose pick of a choice is allowed
+  void prune_picks(unsigned file, uint64_t id, bool landed_allowed, bool elsewhere_allowed,
+                   const char* what, uint64_t cycle) {
+    FileTrack& track = files[file];
+    std::vector<Config> kept;
+    for (const Config& config : track.configs) {
+      const auto* pick = find_pick(config, id);
+      const bool ok = pick == nullptr || (pick->second >= 0 ? landed_allowed : elsewhere_allowed);
+      if (ok) kept.push_back(config);
+    }
+    if (kept.empty()) {
+      const Choice& choice = choices.at(id);
+      fail("wired", "file %u: a wired message to identity %u %s (cycle %" PRIu64 ")", file,
+           choice.targets.front().second, what, cycle);
+      for (Config& config : track.configs) erase_pick(config, id);
+      dedupe(track);
+      return;
+    }
+    if (kept.size() == track.configs.size()) return;
+    track.configs = std::move(kept);
+    settle_choices(file, cycle);
+  }
+
+  void land_choice(uint64_t id, Choice& choice, int index, unsigned file, uint64_t cycle) {
+    if (choice.landed >= 0 && choice.landed != index) {
+      fail("wired", "a wired message landed as two entries, identity %u in file %u and %u in "
+           "file %u (cycle %" PRIu64 ")",
+           choice.targets[choice.landed].second, choice.targets[choice.landed].first,
+           choice.targets[index].second, file, cycle);
+      return;
+    }
+    choice.landed = index;
+    pass("wired choice");
+    for (const auto& entry : choice.ops)
+      if (entry.first != file)
+        prune_picks(entry.first, id, false, true, "landed in two files", cycle);
+  }
+
+  void exclude_choice(uint64_t id, Choice& choice, unsigned file, uint64_t cycle) {
+    choice.excluded.insert(file);
+    if (choice.may_drop || choice.landed >= 0) return;
+    std::vector<unsigned> remaining;
+    for (const auto& entry : choice.ops)
+      if (!choice.excluded.count(entry.first)) remaining.push_back(entry.first);
+    if (remaining.empty()) {
+      fail("wired",
+           "a wired message to identity %u landed as none of its %zu entries (cycle %" PRIu64 ")",
+           choice.targets.front().second, choice.targets.size(), cycle);
+      return;
+    }
+    if (remaining.size() == 1 && !choice.silent.count(remaining.front()))
+      prune_picks(remaining.front(), id, true, false, "was lost", cycle);
+  }
+
+  // Resolves the wired choices on which every allowed state of a file agrees,
+  // and passes the result to the other files of each choice.
+  void settle_choices(unsigned file, uint64_t cycle) {
+    FileTrack& track = files[file];
+    if (track.configs.empty()) return;
+    std::set<uint64_t> ids;
+    for (const Config& config : track.configs)
+      for (const auto& pick : config.picks) ids.insert(pick.first);
+    for (uint64_t id : ids) {
+      auto found = choices.find(id);
+      bool all = true;
+      bool same = true;
+      int value = 0;
+      for (size_t i = 0; i < track.configs.size() && all; ++i) {
+        const auto* pick = find_pick(track.configs[i], id);
+        if (pick == nullptr) {
+          all = false;
+        } else if (i == 0) {
+          value = pick->second;
+        } else if (pick->second != value) {
+          same = false;
+        }
+      }
+      if (!all || track.configs.empty()) continue;
+      if (!same && found != choices.end() && informative(track, id)) continue;
+      for (Config& config : track.configs) erase_pick(config, id);
+      dedupe(track);
+      if (found == choices.end()) continue;
+      if (!same)
+        found->second.silent.insert(file);
+      else if (value >= 0)
+        land_choice(id, found->second, value, file, cycle);
+      else
+        exclude_choice(id, found->second, file, cycle);
+    }
+  }
+
+  uint64_t make_choice(unsigned file, uint64_t uid) {
+    FileTrack& track = files[file];
+    Op* op = find_op(track, uid);
+    if (op == nullptr) return 0;
+    if (op->choice != 0) return op->choice;
+    Choice choice;
+    choice.targets.push_back({file, static_cast<unsigned>(op->op.data)});
+    choice.ops[file] = uid;
+    choices[uid] = choice;
+    choice_ops.insert(uid);
+    op->choice = uid;
+    for (Config& config : track.configs)
+      if (contains(config.done, uid)) set_pick(config, uid, 0);
+    return uid;
+  }
+
+  uint64_t wired_target(unsigned file, uint64_t uid, unsigned other_file, unsigned identity,
+                        uint64_t cycle) {
+    if (file >= files.size() || other_file >= files.size() || identity == 0 ||
+        identity >= geometry.num_ids)
+      return 0;
+    const uint64_t id = make_choice(file, uid);
+    if (id == 0) return 0;
+    Choice& choice = choices[id];
+    const std::pair<unsigned, unsigned> target{other_file, identity};
+    if (std::find(choice.targets.begin(), choice.targets.end(), target) != choice.targets.end())
+      return 0;
+    choice.targets.push_back(target);
+    uint64_t created = 0;
+    if (!choice.ops.count(other_file)) {
+      last_accept = std::max(last_accept, cycle);
+      created = create_op(other_file, FileOp{OpKind::Set, identity / 64, identity}, Chain::Wired,
+                          cycle, cycle, false);
+      find_op(files[other_file], created)->choice = id;
+      choice.ops[other_file] = created;
+      choice_ops.insert(created);
+    }
+    settle_choices(file, cycle);
+    return created;
+  }
+
+  uint64_t wired_maybe(uint64_t cycle, unsigned file, unsigned identity) {
+    const uint64_t uid = wired_set(cycle, file, identity);
+    if (uid != 0) wired_droppable(file, uid, cycle);
+    return uid;
+  }
+
+  void wired_droppable(unsigned file, uint64_t uid, uint64_t cycle) {
+    if (file >= files.size()) return;
+    const uint64_t id = make_choice(file, uid);
+    if (id == 0) return;
+    choices[id].may_drop = true;
+    settle_choices(file, cycle);
   }
 
   struct Node {
@@ -701,6 +1077,67 @@ struct Scoreboard::Impl {
     }
   }
 
+  // a wired choice lands here as one of its targets in this file, or elsewhere
+  void apply_write(unsigned file, const Op& op, const Node& node, std::vector<Node>& out) {
+    auto found = op.choice == 0 ? choices.end() : choices.find(op.choice);
+    if (found == choices.end()) {
+      apply_in_node(file, op, node, nullptr, out);
+      return;
+    }
+    const Choice& choice = found->second;
+    for (size_t index = 0; index < choice.targets.size(); ++index) {
+      if (choice.targets[index].first != file) continue;
+      if (choice.landed >= 0 && choice.landed != int(index)) continue;
+      Op landed = op;
+      const unsigned identity = choice.targets[index].second;
+      landed.op = FileOp{OpKind::Set, identity / 64, identity};
+      std::vector<Node> made;
+      apply_in_node(file, landed, node, nullptr, made);
+      for (Node& each : made) {
+        set_pick(each.config, op.choice, int(index));
+        out.push_back(std::move(each));
+      }
+    }
+    if (may_go_elsewhere(choice, file)) {
+      Node skipped = node;
+      skipped.last = op.uid;
+      insert_sorted(skipped.config.done, op.uid);
+      set_pick(skipped.config, op.choice, -1);
+      out.push_back(std::move(skipped));
+    }
+  }
+
+  static void set_pick(Config& config, uint64_t id, int value) {
+    auto it = std::lower_bound(config.picks.begin(), config.picks.end(),
+                               std::pair<uint64_t, int>{id, INT32_MIN});
+    if (it != config.picks.end() && it->first == id)
+      it->second = value;
+    else
+      config.picks.insert(it, {id, value});
+  }
+
+  static const std::pair<uint64_t, int>* find_pick(const Config& config, uint64_t id) {
+    auto it = std::lower_bound(config.picks.begin(), config.picks.end(),
+                               std::pair<uint64_t, int>{id, INT32_MIN});
+    return it != config.picks.end() && it->first == id ? &*it : nullptr;
+  }
+
+  static void erase_pick(Config& config, uint64_t id) {
+    config.picks.erase(std::remove_if(config.picks.begin(), config.picks.end(),
+                                      [id](const std::pair<uint64_t, int>& pick) {
+                                        return pick.first == id;
+                                      }),
+                       config.picks.end());
+  }
+
+  bool may_go_elsewhere(const Choice& choice, unsigned file) const {
+    if (choice.landed >= 0) return choice.targets[choice.landed].first != file;
+    if (choice.may_drop) return true;
+    for (const auto& target : choice.targets)
+      if (target.first != file && !choice.excluded.count(target.first)) return true;
+    return false;
+  }
+
   void add_repairs(unsigned file, const Node& node, std::vector<Node>& out) {
     for (unsigned index = 0; index < injections.size(); ++index) {
       const InjectRecord& record = injections[index];
@@ -749,8 +1186,7 @@ struct Scoreboard::Impl {
         if (contains(settled, writes[i]->uid)) continue;
         bool commutes = true;
         for (const Op* other : writes)
-          if (other != writes[i] && !same_resource_commutes(writes[i]->op, other->op))
-            commutes = false;
+          if (other != writes[i] && !ops_commute(*writes[i], *other)) commutes = false;
         deferred[i] = commutes;
       }
     }
@@ -766,7 +1202,7 @@ struct Scoreboard::Impl {
         capacity_exceeded = true;
         break;
       }
-      mark_state(track, is_deliverable(node.config.state, geometry), cycle);
+      mark_node(file, track, node.config.state, cycle);
 
       // goal
       if (read != nullptr) {
@@ -800,13 +1236,13 @@ struct Scoreboard::Impl {
         const Op* write = writes[index];
         if (deferred[index] || contains(node.config.done, write->uid)) continue;
         const bool swapped = last != nullptr && write->uid < last->uid;
-        if (swapped && same_resource_commutes(last->op, write->op)) continue;
+        if (swapped && ops_commute(*last, *write)) continue;
         std::vector<size_t> steps;
         if (!closure(writes, deferred, index, node.config.done, steps)) continue;
         std::vector<Node> next{node};
         for (size_t step : steps) {
           std::vector<Node> after;
-          for (const Node& each : next) apply_in_node(file, *writes[step], each, nullptr, after);
+          for (const Node& each : next) apply_write(file, *writes[step], each, after);
           next = std::move(after);
         }
         for (Node& child : next) {
@@ -851,6 +1287,20 @@ struct Scoreboard::Impl {
       if (!unique.insert(config).second) continue;
       config.deliverable = is_deliverable(config.state, geometry);
       track.configs.push_back(config);
+    }
+
+    // Sets of one identity merge, so the picks of several wired choices soon
+    // multiply the states without telling them apart. The oldest are given up
+    // here, and the file no longer decides those choices.
+    while (track.configs.size() > CHOICE_STATES) {
+      uint64_t oldest = UINT64_MAX;
+      for (const Config& config : track.configs)
+        for (const auto& pick : config.picks) oldest = std::min(oldest, pick.first);
+      if (oldest == UINT64_MAX) break;
+      for (Config& config : track.configs) erase_pick(config, oldest);
+      dedupe(track);
+      auto found = choices.find(oldest);
+      if (found != choices.end()) found->second.silent.insert(file);
     }
     if (track.configs.size() > MAX_CONFIGS) {
       if (!capacity_exceeded)
@@ -971,6 +1421,18 @@ struct Scoreboard::Impl {
     release_op(file);
     resolve_injections(file, cycle);
     retire(file);
+    settle_choices(file, cycle);
+
+    // every set answered before the read's address has executed by its data
+    const unsigned bank = geometry.bank_of(file);
+    track.unexecuted.erase(
+        std::remove_if(track.unexecuted.begin(), track.unexecuted.end(),
+                       [&](const SetMark& mark) {
+                         if (mark.closer) return false;
+                         const uint64_t end = op_end(bank, mark.uid);
+                         return end != OPEN && end < read.start;
+                       }),
+        track.unexecuted.end());
   }
 
   // continue from the design's value after a mismatch, to avoid a cascade
@@ -1031,6 +1493,7 @@ struct Scoreboard::Impl {
     if (configs.empty()) return;
     store_configs(track, std::move(configs), file, cycle);
     retire(file);
+    settle_choices(file, cycle);
   }
 
   // transactions
@@ -1133,6 +1596,7 @@ struct Scoreboard::Impl {
       (port == Port::Doorbell ? db_err_events : reg_err_events)[txn.event].last = cycle;
     FileTrack& track = files[txn.file % files.size()];
     for (uint64_t uid : txn.uids) {
+      note_end(txn.file % files.size(), uid, cycle);
       Op* op = find_op(track, uid);
       if (op == nullptr) continue;
       op->end = cycle;
@@ -1198,6 +1662,7 @@ struct Scoreboard::Impl {
         op->end = cycle;
         op->result = narrow ? data & 0xFFFFFFFFull : data;
         note_answered(file, *op);
+        note_end(file, op->uid, cycle);
         ended.push_back(Ended{file, op->uid});
       }
     }
@@ -1414,6 +1879,7 @@ struct Scoreboard::Impl {
         previous_prescale = prescale;
         prescale = data & cfg::PRESCALE_MASK;
         prescale_cycle = cycle;
+        prescale_history.push_back({cycle, prescale});
         break;
       case cfg::SRAM_READS:
         sram_reads_clear = cycle;
@@ -1662,95 +2128,234 @@ struct Scoreboard::Impl {
     return list;
   }
 
+  // settings that the window may be compared with in this cycle
+  std::vector<ModerationSettings> settings_in_effect(unsigned file, uint64_t cycle) const {
+    std::vector<ModerationSettings> list{settings[file]};
+    if (cycle <= settings_cycle[file] + MODERATION_WRITE_CYCLES &&
+        !(previous_settings[file] == settings[file]))
+      list.push_back(previous_settings[file]);
+    return list;
+  }
+
   bool moderated(unsigned file, uint64_t cycle) const {
     for (const ModerationSettings& each : settings_in_force(file, cycle))
       if (!each.off()) return true;
     return false;
   }
 
-  // Follows the window of a file well enough to bound its release from both
-  // sides, since the exact cycle of a timer release is not specified.
+  // PRESCALE as it stands in a cycle; a write may take a cycle or two to apply
+  uint32_t prescale_at(uint64_t cycle) const {
+    uint32_t value = 0;
+    for (const auto& entry : prescale_history)
+      if (entry.first < cycle) value = entry.second;
+    return value;
+  }
+
+  uint64_t shortest_period(uint64_t from, uint64_t to) const {
+    uint64_t shortest = prescale_at(from);
+    for (const auto& entry : prescale_history)
+      if (entry.first >= from && entry.first <= to)
+        shortest = std::min<uint64_t>(shortest, entry.second);
+    return shortest + 1;
+  }
+
+  uint64_t longest_period(uint64_t cycle) const {
+    return std::max(prescale_at(cycle), prescale_at(cycle > 2 ? cycle - 2 : 0)) + uint64_t{1};
+  }
+
+  // Cycles from an opening until ticks ticks have surely occurred. A period
+  // that runs when MOD_PRESCALE is written ends at its old length, so the
+  // first tick may wait for the end of a long period begun before a write.
+  uint64_t tick_span(uint64_t opened, unsigned ticks) const {
+    uint64_t at = opened + longest_period(opened);
+    for (const auto& entry : prescale_history)
+      if (entry.first <= opened)
+        at = std::max<uint64_t>(at, entry.first + 2 + prescale_at(entry.first) + 1);
+    for (unsigned n = 1; n < ticks; ++n) at += longest_period(at);
+    return at - opened;
+  }
+
+  // Follows the window of a file from both sides. The early side bounds the
+  // first cycle at which the file may be released, the late side the cycle
+  // by which the line must show a release that is sure.
   void track_window(unsigned file, uint64_t cycle, bool possibly_on) {
     FileTrack& track = files[file];
-    const std::vector<ModerationSettings> in_force = settings_in_force(file, cycle);
+    const std::vector<ModerationSettings> in_effect = settings_in_effect(file, cycle);
     bool any_off = false;
-    for (const ModerationSettings& each : in_force) any_off = any_off || each.off();
-    bool surely_on = !any_off && !track.configs.empty();
-    for (const Config& config : track.configs) surely_on = surely_on && config.deliverable;
-    for (const Op& op : track.ops) surely_on = surely_on && !can_end_window(op.op.kind);
+    unsigned urgency_low = settings[file].urgency;
+    for (const ModerationSettings& each : in_effect) {
+      any_off = any_off || each.off();
+      urgency_low = std::min(urgency_low, each.urgency);
+    }
 
-    track.closed_run = possibly_on ? 0 : track.closed_run + 1;
-    if (track.closed_run >= LINE_LAG) {
-      track.window_from = OPEN;
-      while (!track.set_starts.empty() && track.set_starts.front() + LINE_LAG < cycle)
-        track.set_starts.pop_front();
-    } else if (possibly_on && track.window_from == OPEN) {
-      track.window_from = cycle;
-    }
-    if (!surely_on)
-      track.steady_from = OPEN;
-    else if (track.steady_from == OPEN)
-      track.steady_from = cycle;
-    bool surely_urgent = surely_on && settings[file].urgency != 0;
+    // closed and plain states of this cycle
+    bool open_writes = false;
+    bool maybe_closed = track.last_maybe_closed == cycle;
+    bool maybe_plain = track.last_maybe_plain == cycle || urgency_low == 0;
+    bool maybe_urgent = track.last_maybe_urgent == cycle;
     for (const Config& config : track.configs) {
-      if (!surely_urgent) break;
-      surely_urgent = deliverable_identity(config.state, geometry) < settings[file].urgency;
+      const unsigned identity = deliverable_identity(config.state, geometry);
+      if (identity == 0) maybe_closed = true;
+      if (identity == 0 || identity >= urgency_low) maybe_plain = true;
+      if (identity != 0 && identity < settings[file].urgency) maybe_urgent = true;
     }
-    if (!surely_urgent)
+    unsigned open_low = UINT32_MAX;
+    for (const Op& op : track.ops) {
+      if (can_end_window(op.op.kind)) maybe_closed = maybe_plain = true;
+      if (op_is_read(op.op.kind)) continue;
+      open_writes = true;
+      if (op.op.kind != OpKind::Set) {
+        open_low = 0;
+        continue;
+      }
+      for (const FileOp& variant : variants(op))
+        open_low = std::min(open_low, static_cast<unsigned>(variant.data));
+    }
+    if (maybe_closed) track.last_maybe_closed = cycle;
+    if (!possibly_on) track.last_surely_closed = cycle;
+    if (!maybe_urgent && !open_writes) track.last_surely_plain = cycle;
+
+    if (maybe_closed) {
+      track.steady_from = OPEN;
+      track.steady_sets.clear();
+      track.opener_due = OPEN;
+      track.late_reported = false;
+    } else if (track.steady_from == OPEN) {
+      track.steady_from = cycle;
+    }
+    if (maybe_plain)
       track.urgent_from = OPEN;
     else if (track.urgent_from == OPEN)
       track.urgent_from = cycle;
 
-    const uint64_t period_low = std::min(prescale, cycle <= prescale_cycle + LINE_LAG
-                                                       ? previous_prescale
-                                                       : prescale) + uint64_t{1};
+    // sets and closers that have surely executed; one older than the bank
+    // history is taken as executed, as line_by() takes a quiet bank as empty
+    const unsigned bank = geometry.bank_of(file);
+    while (!track.unexecuted.empty() && track.unexecuted.front().start + BANK_RETENTION < cycle)
+      track.unexecuted.pop_front();
+    const bool sweep = moderated(file, cycle) || cycle % BANK_QUIET == file % BANK_QUIET;
+    if (track.last_closer != 0 && track.last_closer_by == OPEN && sweep) {
+      std::map<uint64_t, uint64_t> memo;
+      track.last_closer_by = line_by(bank, track.last_closer, memo);
+    }
+    if (!track.unexecuted.empty() && sweep) {
+      std::map<uint64_t, uint64_t> memo;
+      track.unexecuted.erase(
+          std::remove_if(track.unexecuted.begin(), track.unexecuted.end(),
+                         [&](const SetMark& mark) {
+                           if (cycle < mark.start + LINE_BOUND) return false;
+                           const uint64_t by = line_by(bank, mark.uid, memo);
+                           return by != OPEN && by <= cycle;
+                         }),
+          track.unexecuted.end());
+    }
+    bool earlier = false;
+    for (const SetMark& mark : track.unexecuted) {
+      earlier = mark.start < cycle;
+      if (earlier) break;
+    }
+    if (!possibly_on && !earlier) {
+      track.separated = cycle;
+      track.sets_since = 0;
+      track.unexecuted.clear();
+      track.window_from = OPEN;
+    }
+
+    // a set that meets the rescan of a closing claim may keep the old window,
+    // so the window is taken as new only after a separation
+    if (possibly_on && track.window_from == OPEN) track.window_from = cycle;
+
+    // early side: sets accepted in this cycle cannot count yet
+    uint64_t possible = track.sets_since;
+    for (auto it = track.unexecuted.rbegin(); it != track.unexecuted.rend(); ++it) {
+      if (it->start < cycle) break;
+      if (!it->closer) --possible;
+    }
     bool maybe = any_off ||
                  (track.window_from != OPEN && track.last_maybe_released >= track.window_from);
-    for (const ModerationSettings& each : in_force) {
+    for (const ModerationSettings& each : in_effect) {
       if (maybe) break;
       for (const Config& config : track.configs) {
         if (each.urgency == 0) break;
         const unsigned identity = deliverable_identity(config.state, geometry);
         if (identity != 0 && identity < each.urgency) maybe = true;
       }
-      if (each.count != 0 && track.set_starts.size() >= each.count) maybe = true;
+      if (maybe_urgent && each.urgency != 0 && each.urgency >= settings[file].urgency) maybe = true;
+      if (open_low < each.urgency) maybe = true;
+      if (each.count != 0 && possible >= each.count) maybe = true;
       if (each.timer != 0 && track.window_from != OPEN &&
-          cycle > track.window_from + (each.timer - 1) * period_low + 1)
+          cycle > track.window_from +
+                      (each.timer - 1) * shortest_period(track.window_from, cycle) + 1)
         maybe = true;
     }
     if (maybe) track.last_maybe_released = cycle;
-    while (track.set_starts.size() > 2 * MAX_SET_COUNT) track.set_starts.pop_front();
   }
 
-  // the cycle by which a held file with a steady window must be released, or OPEN
-  uint64_t release_due(unsigned file, uint64_t cycle) const {
+  // a set of this identity would open the window alone
+  bool opens_alone(unsigned file, unsigned identity) const {
+    for (const Config& config : files[file].configs) {
+      const FileState& state = config.state;
+      const bool enabled = (state.enable[identity / 64] >> (identity % 64)) & 1;
+      if (!enabled || !state.deliver || (state.threshold != 0 && identity >= state.threshold))
+        return false;
+    }
+    return true;
+  }
+
+  // The cycle by which COUNT sets that surely count have shown on the line.
+  // A set counts surely when it is accepted after the window surely opened,
+  // or after the last operation that can close the window (or make a set
+  // count that would not have) has shown, when it would open the window alone.
+  uint64_t count_due(unsigned file, unsigned count, std::map<uint64_t, uint64_t>& memo) const {
     const FileTrack& track = files[file];
+    const unsigned bank = geometry.bank_of(file);
+    auto due_of = [&](auto first, auto last, uint64_t after, bool alone) {
+      unsigned counted = 0;
+      uint64_t due = 0;
+      for (auto it = first; it != last && counted < count; ++it) {
+        if (it->start <= after || choice_ops.count(it->uid)) continue;
+        if (alone && !opens_alone(file, it->identity)) continue;
+        const uint64_t by = line_by(bank, it->uid, memo);
+        if (by == OPEN) return OPEN;
+        due = std::max(due, by);
+        ++counted;
+      }
+      return counted == count ? due : OPEN;
+    };
+    uint64_t due = due_of(track.steady_sets.begin(), track.steady_sets.end(), 0, false);
+    const uint64_t closed = track.last_closer == 0 ? 0 : track.last_closer_by;
+    if (closed != OPEN)
+      due = std::min(due, due_of(track.recent_sets.begin(), track.recent_sets.end(), closed, true));
+    return due;
+  }
+
+  // the cycle by which a held file with a steady window must show its
+  // release, or OPEN; a MODERATION write shows within LINE_BOUND cycles
+  uint64_t release_due(unsigned file) {
+    FileTrack& track = files[file];
     if (track.steady_from == OPEN) return OPEN;
     const ModerationSettings& each = settings[file];
-    if (settings_cycle[file] + MODERATION_WRITE_CYCLES >= track.steady_from) return OPEN;
-    // the tick after a MOD_PRESCALE write may still come at the old period
-    const uint64_t ticking = std::max<uint64_t>(track.steady_from,
-                                                prescale_cycle + previous_prescale + 2);
-    const uint64_t lag = 2 * LINE_LAG;
+    const uint64_t written = settings_cycle[file] + LINE_BOUND;
+    const uint64_t compared = geometry.files_per_bank();
+    std::map<uint64_t, uint64_t> memo;
+    if (track.opener_due == OPEN)
+      track.opener_due = latest_line_by(file, track.last_surely_closed, track.steady_from, memo);
+    const uint64_t opener = track.opener_due == 0 ? OPEN : track.opener_due;
     uint64_t due = OPEN;
-    if (each.off()) due = track.steady_from + lag;
-    // an urgent best counts from the cycle it surely became the best
-    if (track.urgent_from != OPEN && settings_cycle[file] + MODERATION_WRITE_CYCLES < track.urgent_from)
-      due = std::min(due, track.urgent_from + lag);
-    if (each.timer != 0)
-      due = std::min(due, ticking + lag + each.timer * (uint64_t{prescale} + 1) +
-                              geometry.files_per_bank());
-    if (each.count != 0) {
-      unsigned counted = 0;
-      for (uint64_t start : track.set_starts) {
-        if (start < track.steady_from) continue;
-        if (++counted == each.count) {
-          due = std::min(due, start + lag);
-          break;
-        }
-      }
+    if (each.off() && opener != OPEN) due = std::max(opener, written);
+    if (track.urgent_from != OPEN) {
+      const uint64_t urgent =
+          latest_line_by(file, track.last_surely_plain, track.urgent_from, memo);
+      if (urgent != OPEN) due = std::min(due, std::max(urgent, written));
     }
-    (void)cycle;
+    if (each.timer != 0 && opener != OPEN) {
+      const uint64_t ticks = opener + tick_span(opener - LINE_BOUND, each.timer) + compared;
+      due = std::min(due, std::max(ticks, written + compared));
+    }
+    if (each.count != 0) {
+      const uint64_t counted = count_due(file, each.count, memo);
+      if (counted != OPEN) due = std::min(due, std::max(counted, written));
+    }
     return due;
   }
 
@@ -1794,13 +2399,23 @@ struct Scoreboard::Impl {
       track.line = line;
 
       const bool held_back = moderated(file, cycle);
-      if (held_back && !line) {
-        const uint64_t due = release_due(file, cycle);
-        if (due != OPEN && cycle == due + 1)
+      if (held_back && line && track.release_timed) {
+        pass("moderation release");
+        track.release_timed = false;
+      }
+      if (held_back && !line && !track.late_reported) {
+        const uint64_t due = release_due(file);
+        track.release_timed = due != OPEN;
+        if (due != OPEN && cycle >= due) {
+          track.late_reported = true;
+          track.release_timed = false;
           fail("moderation", "o_irq[%u] (file %u) still low at cycle %" PRIu64
-               ", its window open since %" PRIu64 " with %u sets and MODERATION 0x%08x",
-               file_slot[file], file, cycle, track.steady_from,
-               static_cast<unsigned>(track.set_starts.size()), settings[file].to_register());
+               ", due by %" PRIu64 ", its window surely open since %" PRIu64
+               " with %u sets since %" PRIu64 ", MODERATION 0x%08x, PRESCALE %u",
+               file_slot[file], file, cycle, due, track.steady_from,
+               static_cast<unsigned>(track.sets_since), track.separated,
+               settings[file].to_register(), prescale);
+        }
       }
 
       if (!quiet || !track.ops.empty()) continue;
@@ -1815,6 +2430,7 @@ struct Scoreboard::Impl {
           for (const Config& config : track.configs)
             if (config.deliverable == line) kept.push_back(config);
           track.configs = std::move(kept);
+          settle_choices(file, cycle);
         }
       } else {
         fail("line settled", "o_irq[%u] (file %u) is %d at cycle %" PRIu64 ", %" PRIu64
@@ -1895,8 +2511,12 @@ struct Scoreboard::Impl {
       }
     }
     bound_checks = std::move(kept);
-    for (auto& starts : bank_starts) {
-      while (!starts.empty() && starts.front().start + QUEUED_WINDOW < cycle) starts.pop_front();
+    for (unsigned bank = 0; bank < bank_starts.size(); ++bank) {
+      auto& starts = bank_starts[bank];
+      while (!starts.empty() && starts.front().start + BANK_RETENTION < cycle) {
+        bank_popped[bank] = std::max(bank_popped[bank], starts.front().start + 1);
+        starts.pop_front();
+      }
     }
   }
 
@@ -1921,6 +2541,7 @@ struct Scoreboard::Impl {
   }
 
   void end_cycle(uint64_t cycle, bool rst_n, const uint32_t* irq_words, bool err_irq) {
+    current_cycle = cycle;
     if (!rst_n) {
       if (handshakes_this_cycle != 0 && handshake_cycle == cycle)
         fail("reset", "transfer accepted at cycle %" PRIu64 " during reset", cycle);
@@ -1997,6 +2618,7 @@ struct Scoreboard::Impl {
     if (op == nullptr || op->end != OPEN) return;
     op->end = cycle;
     note_answered(file, *op);
+    note_end(file, uid, cycle);
   }
 
   void finish(uint64_t cycle) {
@@ -2081,6 +2703,19 @@ uint64_t Scoreboard::wired_set(uint64_t cycle, unsigned file, unsigned identity)
 
 void Scoreboard::wired_settled(unsigned file, uint64_t uid, uint64_t cycle) {
   impl_->wired_settled(file, uid, cycle);
+}
+
+uint64_t Scoreboard::wired_target(unsigned file, uint64_t uid, unsigned other_file,
+                                  unsigned identity, uint64_t cycle) {
+  return impl_->wired_target(file, uid, other_file, identity, cycle);
+}
+
+void Scoreboard::wired_droppable(unsigned file, uint64_t uid, uint64_t cycle) {
+  impl_->wired_droppable(file, uid, cycle);
+}
+
+uint64_t Scoreboard::wired_maybe(uint64_t cycle, unsigned file, unsigned identity) {
+  return impl_->wired_maybe(cycle, file, identity);
 }
 
 void Scoreboard::set_cfg_monitor(CfgMonitor* monitor) { impl_->monitor = monitor; }

@@ -56,6 +56,17 @@ class Scoreboard {
   uint64_t wired_set(uint64_t cycle, unsigned file, unsigned identity);
   void wired_settled(unsigned file, uint64_t uid, uint64_t cycle);
 
+  // The message of a wired_set() may land as another set instead, exactly one
+  // of them in all (its entry rewritten while it waits, or a steering pointer
+  // that is not known). Returns the operation to settle, or 0 when none was made.
+  uint64_t wired_target(unsigned file, uint64_t uid, unsigned other_file, unsigned identity,
+                        uint64_t cycle);
+  // the message may also land nowhere, its source disabled while it waits
+  void wired_droppable(unsigned file, uint64_t uid, uint64_t cycle);
+  // a message that may land as this set or not at all, for example one that
+  // was dropped for an empty core set that is written while it waits
+  uint64_t wired_maybe(uint64_t cycle, unsigned file, unsigned identity);
+
   void set_cfg_monitor(CfgMonitor* monitor);
 
   // slot map as the register port uses it for addresses accepted from now on

@@ -129,6 +129,7 @@ bool WiredCfgMonitor::apb(uint64_t cycle, bool write, uint32_t addr, uint32_t wd
   ++reads;
   bool expected_slverr = false;
   uint32_t expected = model_.apb_read(addr, expected_slverr);
+  if (addr == wired::DROP_COUNT && model_.drop_count_allows(rdata, cycle)) expected = rdata;
   bench_.check(rdata == expected && slverr == expected_slverr,
                "cycle %llu: read of 0x%04x gave 0x%08x%s, expected 0x%08x%s",
                (unsigned long long)cycle, addr, rdata, slverr ? " PSLVERR" : "", expected,
@@ -136,22 +137,104 @@ bool WiredCfgMonitor::apb(uint64_t cycle, bool write, uint32_t addr, uint32_t wd
   return true;
 }
 
+void WiredScoring::add_target(Open &open, unsigned file, unsigned identity, uint64_t cycle) {
+  if (open.uid == 0) {
+    open.file = file;
+    open.uid = bench_.sb.wired_maybe(cycle, file, identity);
+    return;
+  }
+  uint64_t uid = bench_.sb.wired_target(open.file, open.uid, file, identity, cycle);
+  if (uid != 0) open.extra.push_back({file, uid});
+}
+
+// a steered message still waiting may be picked from the new members, or dropped
+void WiredScoring::set_written(const SetChange &change) {
+  const unsigned per_core = model_.geometry().files_per_core;
+  for (Open &open : open_) {
+    if (!open.steered || open.core_set != change.set || open.raised > change.cycle ||
+        open.due <= change.cycle)
+      continue;
+    const bool was_dropped = open.uid == 0;
+    std::vector<unsigned> cores = model_.possible_picks(change.set);
+    if (cores.empty() && !was_dropped) bench_.sb.wired_droppable(open.file, open.uid, change.cycle);
+    for (unsigned core : cores) {
+      model_.allow_pointer(change.set, core);
+      unsigned slot = core * per_core + open.slot;
+      add_target(open, model_.slot_file ? model_.slot_file(slot) : slot, open.identity,
+                 change.cycle);
+    }
+    if (!open.drop_uncertain && (was_dropped ? !cores.empty() : cores.empty())) {
+      model_.drop_uncertain(was_dropped, open.due);
+      open.drop_uncertain = true;
+    }
+  }
+}
+
+// messages raised up to the cycle of the write may take either entry
+void WiredScoring::route_written(const RouteChange &change) {
+  for (Open &open : open_) {
+    if (open.source != change.source || open.raised > change.cycle || open.due <= change.cycle)
+      continue;
+    const Route &route = change.route;
+    if (!route.enable) {
+      bench_.sb.wired_droppable(open.file, open.uid, change.cycle);
+      continue;
+    }
+    if (open.uid == 0 && !open.drop_uncertain) {
+      model_.drop_uncertain(true, open.due);
+      open.drop_uncertain = true;
+    }
+    if (!route.steer) {
+      add_target(open, route.file, route.identity, change.cycle);
+      continue;
+    }
+    const unsigned per_core = model_.geometry().files_per_core;
+    for (unsigned core : model_.possible_picks(route.core_set)) {
+      model_.allow_pointer(route.core_set, core);
+      unsigned slot = core * per_core + route.slot;
+      add_target(open, model_.slot_file ? model_.slot_file(slot) : slot, route.identity,
+                 change.cycle);
+    }
+  }
+}
+
 void WiredScoring::cycle(uint64_t cycle) {
   if (!bench_.top->i_rst_n) {
     open_.clear();
     model_.raised.clear();
+    model_.route_changes.clear();
     return;
   }
   while (!model_.raised.empty()) {
     WiredMessage message = model_.raised.front();
     model_.raised.pop_front();
     messages.push_back(message);
+    uint64_t uid = message.dropped
+                       ? 0
+                       : bench_.sb.wired_set(message.cycle, message.file, message.identity);
+    Open open{message.cycle + settle_after, message.file, uid, message.source, message.cycle, {}};
+    open.steered = message.steered;
+    open.core_set = message.core_set;
+    open.slot = model_.route(message.source).slot;
+    open.identity = message.identity;
+    open_.push_back(open);
     if (message.dropped) continue;
-    uint64_t uid = bench_.sb.wired_set(message.cycle, message.file, message.identity);
-    open_.push_back({message.cycle + settle_after, message.file, uid});
+    for (const auto &other : message.others)
+      add_target(open_.back(), other.first, other.second, message.cycle);
+    if (message.optional) bench_.sb.wired_droppable(message.file, uid, message.cycle);
+  }
+  while (!model_.route_changes.empty()) {
+    route_written(model_.route_changes.front());
+    model_.route_changes.pop_front();
+  }
+  while (!model_.set_changes.empty()) {
+    set_written(model_.set_changes.front());
+    model_.set_changes.pop_front();
   }
   while (!open_.empty() && open_.front().due <= cycle) {
-    bench_.sb.wired_settled(open_.front().file, open_.front().uid, cycle);
+    const Open &open = open_.front();
+    if (open.uid != 0) bench_.sb.wired_settled(open.file, open.uid, cycle);
+    for (const auto &extra : open.extra) bench_.sb.wired_settled(extra.first, extra.second, cycle);
     open_.pop_front();
   }
 }

@@ -91,8 +91,9 @@ class WiredCfgMonitor : public CfgMonitor {
   WiredModel &model_;
 };
 
-// a message is taken as ordered settle_after cycles after it was raised, which
-// each test keeps above the longest wait its traffic can cause
+// A message is taken as ordered settle_after cycles after it was raised, which
+// each test keeps above the longest wait its traffic can cause. Until then a
+// ROUTE write of its source may give it the new entry instead.
 class WiredScoring {
  public:
   WiredScoring(Bench &bench, WiredModel &model) : bench_(bench), model_(model) {}
@@ -102,11 +103,23 @@ class WiredScoring {
   std::deque<WiredMessage> messages;
 
  private:
+  // uid is 0 for a message that the model dropped and no later write has picked
   struct Open {
     uint64_t due;
     unsigned file;
     uint64_t uid;
+    unsigned source;
+    uint64_t raised;
+    std::vector<std::pair<unsigned, uint64_t>> extra;
+    bool steered = false;
+    unsigned core_set = 0;
+    unsigned slot = 0;
+    unsigned identity = 0;
+    bool drop_uncertain = false;
   };
+  void add_target(Open &open, unsigned file, unsigned identity, uint64_t cycle);
+  void route_written(const RouteChange &change);
+  void set_written(const SetChange &change);
   Bench &bench_;
   WiredModel &model_;
   std::deque<Open> open_;
