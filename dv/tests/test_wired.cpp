@@ -529,11 +529,10 @@ BC_TEST(wired_disabled_inverted, 400000) {
   bench.note("32 disabled sources toggled and pulsed, inverted edge and level sources");
 }
 
-// route entries rewritten while a source fires; the model cannot tell which entry a message
-// near a write takes, so this test keeps its own books with the scoreboard off
+// route entries rewritten while a source fires; a message near a write may take either entry,
+// which the scoreboard follows, and the test keeps its own books as well
 BC_TEST(wired_route_traffic, 600000) {
   WiredBench wired(bench);
-  bench.scoring = false;
   wired.start();
   const unsigned source = 77;
   const std::vector<uint32_t> entries = {Route::fixed(20, 100), Route::fixed(21, 200),
