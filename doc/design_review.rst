@@ -390,7 +390,8 @@ Findings of the RTL review
      - spec gap
      - The specification says that a membership write after the trigger may
        or may not apply to the message.
-     - none yet
+     - ``steer_membership_backlog``: steered edges to an empty set during
+       initialization and behind a full bank queue, then the set written
 
 Checked and held
 ----------------
