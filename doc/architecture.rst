@@ -107,6 +107,16 @@ executes with the entry it joined. A write, a doorbell included, is answered
 on its port once it has entered the queue, so every later operation on the
 file executes after it.
 
+The queue of a bank holds eight entries: a head register, from which the bank
+issues, and a circular store of seven entries behind it. A pop loads the head
+from the oldest stored entry, or from the arriving operation when the store
+is empty, and no other entry moves. An arriving operation is compared with
+every entry in flops and is written into the free slot at the write pointer
+in every cycle. That slot becomes valid only when the operation neither
+merges nor goes straight to the head. The bank decides the pop late in its
+cycle, and the pop therefore reaches only the head's input select, the valid
+bits and the pointers.
+
 Bank pipeline
 -------------
 
@@ -118,9 +128,9 @@ Bank pipeline
    * - S0 issue
      - pick a rescan read or the queue head (rescan first), claim interlock, forwarding lookup, SRAM read if the row is not forwarded
    * - S1 read
-     - macro data out, syndrome and correction of both words
+     - macro data out, syndrome and correction of both words, keep and set masks of the operation
    * - S2 modify
-     - apply the operation, 64-bit priority encode of pending AND enable, nonzero and multi flags, check bits
+     - apply the keep and set masks, 64-bit priority encode of pending AND enable, nonzero and multi flags, check bits
    * - S3 write
      - SRAM write if the row changed, forwarding window update, row update to the slices
 
@@ -139,6 +149,14 @@ selection slice reports the file's best as known. They read the best identity
 and the threshold and delivery enable in the issue cycle. A ``CLAIM`` that
 finds a deliverable identity continues down the pipeline as a one-bit clear,
 so the read and the clear are one operation and no lock is taken.
+
+The forwarding lookup starts from registers. The rows of the queue head and
+of the waiting rescan are each compared with the pipeline stages and the
+window on their own, and the issue picks one of the results. A ``CLAIM`` is
+compared with the window alone, because no row of its file is in flight when
+it issues. Its word is that of the file's best identity, which is selected
+late in the issue cycle, so each window row is compared at the best word of
+its own file instead.
 
 The bank has one response output. ``CLAIM``, ``TOP`` and ``REG_READ`` answer
 from a register the cycle after issue, and word reads the cycle after S1. A

@@ -3,16 +3,18 @@ module bc_bank_window
 #(
     parameter int ENTRIES = WINDOW_ROWS
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic [ ROW_W-1:0] i_lookup_row,
-    output logic              o_hit,
-    output logic [DATA_W-1:0] o_hit_pend,
-    output logic [DATA_W-1:0] o_hit_en,
-    input  logic              i_fill_valid,
-    input  logic [ ROW_W-1:0] i_fill_row,
-    input  logic [DATA_W-1:0] i_fill_pend,
-    input  logic [DATA_W-1:0] i_fill_en
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic [ENTRIES-1:0] i_lookup_select,
+    output logic               o_hit,
+    output logic [ DATA_W-1:0] o_hit_pend,
+    output logic [ DATA_W-1:0] o_hit_en,
+    output logic               o_entry_valid  [ENTRIES],
+    output logic [  ROW_W-1:0] o_entry_row    [ENTRIES],
+    input  logic               i_fill_valid,
+    input  logic [  ROW_W-1:0] i_fill_row,
+    input  logic [ DATA_W-1:0] i_fill_pend,
+    input  logic [ DATA_W-1:0] i_fill_en
 );
 
   localparam int AGE_W = $clog2(ENTRIES);
@@ -36,7 +38,7 @@ module bc_bank_window
     o_hit_pend = '0;
     o_hit_en   = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      lookup_match[e] = valid_r[e] && row_r[e] == i_lookup_row;
+      lookup_match[e] = valid_r[e] && i_lookup_select[e];
       if (lookup_match[e]) begin
         o_hit_pend |= pend_r[e];
         o_hit_en |= en_r[e];
@@ -45,6 +47,8 @@ module bc_bank_window
   end
 
   assign o_hit = |lookup_match;
+  assign o_entry_valid = valid_r;
+  assign o_entry_row = row_r;
 
   // refresh a resident row or replace the least recently used entry
   always_comb begin

@@ -48,6 +48,7 @@ module bc_bitmap_bank #(
 
   localparam int ADDR_W = ROWS_PER_BANK > 1 ? $clog2(ROWS_PER_BANK) : 1;
   localparam int IDLE_W = 8;
+  localparam int WORD_SHIFT = $clog2(WORDS_PER_FILE);
   localparam logic [BANK_W-1:0] BANK_ID = BANK_W'(BANK);
 
   typedef enum logic [2:0] {
@@ -95,6 +96,10 @@ module bc_bitmap_bank #(
     op_info_t op;
     logic [DATA_W-1:0] pend;
     logic [DATA_W-1:0] en;
+    logic [DATA_W-1:0] pend_keep;
+    logic [DATA_W-1:0] pend_set;
+    logic [DATA_W-1:0] en_keep;
+    logic [DATA_W-1:0] en_set;
     ecc_kind_e pend_err;
     ecc_kind_e en_err;
   } modify_stage_t;
@@ -167,6 +172,16 @@ module bc_bitmap_bank #(
   logic          [  DATA_W-1:0] window_pend;
   logic          [  DATA_W-1:0] window_en;
   logic                         row_miss;
+  logic          [   ROW_W-1:0] head_row;
+  logic          [   ROW_W-1:0] rescan_row;
+  logic                         head_in_read;
+  logic                         head_in_modify;
+  logic                         head_in_write;
+  logic                         rescan_in_read;
+  logic                         rescan_in_modify;
+  logic                         rescan_in_write;
+  logic                         window_valid       [WINDOW_ROWS];
+  logic          [   ROW_W-1:0] window_row         [WINDOW_ROWS];
   logic                         need_read;
   logic                         query_ready;
   logic                         head_ready;
@@ -352,22 +367,67 @@ module bc_bitmap_bank #(
   end
 
   // forwarding lookup
+  logic [WINDOW_ROWS-1:0] head_entry;
+  logic [WINDOW_ROWS-1:0] rescan_entry;
+  logic [WINDOW_ROWS-1:0] claim_entry;
+  logic [WINDOW_ROWS-1:0] window_select;
+
   bc_bank_window window (
-      .i_clk       (gclk),
-      .i_rst_n     (i_rst_n),
-      .i_lookup_row(issue_op.row),
-      .o_hit       (window_hit),
-      .o_hit_pend  (window_pend),
-      .o_hit_en    (window_en),
-      .i_fill_valid(write_valid_r && write_r.has_row),
-      .i_fill_row  (write_r.row),
-      .i_fill_pend (write_r.pend),
-      .i_fill_en   (write_r.en)
+      .i_clk          (gclk),
+      .i_rst_n        (i_rst_n),
+      .i_lookup_select(window_select),
+      .o_hit          (window_hit),
+      .o_hit_pend     (window_pend),
+      .o_hit_en       (window_en),
+      .o_entry_valid  (window_valid),
+      .o_entry_row    (window_row),
+      .i_fill_valid   (write_valid_r && write_r.has_row),
+      .i_fill_row     (write_r.row),
+      .i_fill_pend    (write_r.pend),
+      .i_fill_en      (write_r.en)
   );
 
-  assign match_read = read_valid_r && read_r.op.has_row && read_r.op.row == issue_op.row;
-  assign match_modify = modify_valid_r && modify_r.op.has_row && modify_r.op.row == issue_op.row;
-  assign match_write = write_valid_r && write_r.has_row && write_r.row == issue_op.row;
+  // The row of a claim comes from the late selected best identity, so every
+  // candidate row is looked up on its own from flops and the issue only picks
+  // one of the results.
+  assign head_row = row_of(i_head_op.local_file, i_head_op.word);
+  assign rescan_row = row_of(i_rescan.local_file, i_rescan.word);
+
+  assign head_in_read = read_valid_r && read_r.op.has_row && read_r.op.row == head_row;
+  assign head_in_modify = modify_valid_r && modify_r.op.has_row && modify_r.op.row == head_row;
+  assign head_in_write = write_valid_r && write_r.has_row && write_r.row == head_row;
+  assign rescan_in_read = read_valid_r && read_r.op.has_row && read_r.op.row == rescan_row;
+  assign rescan_in_modify = modify_valid_r && modify_r.op.has_row && modify_r.op.row == rescan_row;
+  assign rescan_in_write = write_valid_r && write_r.has_row && write_r.row == rescan_row;
+
+  if (WORDS_PER_FILE != 1 << WORD_SHIFT) begin : g_words_check
+    $error("a file must have a power-of-two number of words");
+  end
+
+  // Each window entry takes the best word of its own file for the claim
+  // compare, so no selection by the head's file comes before it.
+  always_comb begin
+    for (int e = 0; e < WINDOW_ROWS; e++) begin
+      logic [LOCAL_W-1:0] entry_file;
+      logic [ WORD_W-1:0] entry_best_word;
+      entry_file = LOCAL_W'(window_row[e] >> WORD_SHIFT);
+      entry_best_word = '0;
+      for (int f = 0; f < FILES_PER_BANK; f++) begin
+        if (entry_file == LOCAL_W'(f)) entry_best_word |= i_best_id[f][ID_W-1:BIT_W];
+      end
+      head_entry[e] = window_valid[e] && window_row[e] == head_row;
+      rescan_entry[e] = window_valid[e] && window_row[e] == rescan_row;
+      claim_entry[e] = window_valid[e] &&
+          window_row[e] == row_of(i_head_op.local_file, entry_best_word);
+    end
+  end
+
+  // A claim issues only with no row of its file in flight, so the window is its
+  // only source.
+  assign match_read = issue_rescan ? rescan_in_read : !head_query && head_in_read;
+  assign match_modify = issue_rescan ? rescan_in_modify : !head_query && head_in_modify;
+  assign match_write = issue_rescan ? rescan_in_write : !head_query && head_in_write;
+  assign window_select = issue_rescan ? rescan_entry : head_query ? claim_entry : head_entry;
   assign row_miss = !(match_read || match_modify || match_write || window_hit);
   assign need_read = issue_op.has_row && row_miss;
   assign write_now = write_valid_r && write_r.write;
@@ -475,34 +535,59 @@ module bc_bitmap_bank #(
     else modify_valid_r <= read_valid_r;
   end
 
+  // The operation becomes keep and set masks in the read stage, so the modify
+  // stage is one AND-OR ahead of the word scan and its kind decode does not fan
+  // out to 128 bits there.
+  logic [DATA_W-1:0] pend_keep;
+  logic [DATA_W-1:0] pend_set;
+  logic [DATA_W-1:0] en_keep;
+  logic [DATA_W-1:0] en_set;
+
+  always_comb begin
+    pend_keep = '1;
+    pend_set  = '0;
+    en_keep   = '1;
+    en_set    = '0;
+    unique case (read_r.op.modify)
+      MOD_OR_PEND:    pend_set = read_r.op.mask;
+      MOD_CLEAR_PEND: pend_keep = ~read_r.op.mask;
+      MOD_OR_EN:      en_set = read_r.op.mask;
+      MOD_CLEAR_EN:   en_keep = ~read_r.op.mask;
+      MOD_WRITE_PEND: begin
+        pend_keep = '0;
+        pend_set  = read_r.op.mask;
+      end
+      MOD_WRITE_EN: begin
+        en_keep = '0;
+        en_set  = read_r.op.mask;
+      end
+      default:        ;
+    endcase
+    if (read_r.op.word == '0) begin
+      pend_keep[0] = 1'b0;
+      pend_set[0]  = 1'b0;
+      en_keep[0]   = 1'b0;
+      en_set[0]    = 1'b0;
+    end
+  end
+
   always_ff @(posedge gclk) begin
     if (read_valid_r) begin
-      modify_r.op       <= read_r.op;
-      modify_r.pend     <= source_pend;
-      modify_r.en       <= source_en;
-      modify_r.pend_err <= sram_pend_kind;
-      modify_r.en_err   <= sram_en_kind;
+      modify_r.op        <= read_r.op;
+      modify_r.pend      <= source_pend;
+      modify_r.en        <= source_en;
+      modify_r.pend_keep <= pend_keep;
+      modify_r.pend_set  <= pend_set;
+      modify_r.en_keep   <= en_keep;
+      modify_r.en_set    <= en_set;
+      modify_r.pend_err  <= sram_pend_kind;
+      modify_r.en_err    <= sram_en_kind;
     end
   end
 
   // modify stage
-  always_comb begin
-    new_pend = modify_r.pend;
-    new_en   = modify_r.en;
-    unique case (modify_r.op.modify)
-      MOD_OR_PEND:    new_pend = modify_r.pend | modify_r.op.mask;
-      MOD_CLEAR_PEND: new_pend = modify_r.pend & ~modify_r.op.mask;
-      MOD_OR_EN:      new_en = modify_r.en | modify_r.op.mask;
-      MOD_CLEAR_EN:   new_en = modify_r.en & ~modify_r.op.mask;
-      MOD_WRITE_PEND: new_pend = modify_r.op.mask;
-      MOD_WRITE_EN:   new_en = modify_r.op.mask;
-      default:        ;
-    endcase
-    if (modify_r.op.word == '0) begin
-      new_pend[0] = 1'b0;
-      new_en[0]   = 1'b0;
-    end
-  end
+  assign new_pend = (modify_r.pend & modify_r.pend_keep) | modify_r.pend_set;
+  assign new_en   = (modify_r.en & modify_r.en_keep) | modify_r.en_set;
 
   bc_word_scan scan (
       .i_bits   (new_pend & new_en),
@@ -667,6 +752,23 @@ module bc_bitmap_bank #(
       read_valid_r && read_r.from_modify |-> modify_valid_r && modify_r.op.row == read_r.op.row);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       read_valid_r && read_r.from_write |-> write_valid_r && write_r.row == read_r.op.row);
+
+  // the picked lookups agree with a lookup of the issuing row
+`ifndef SYNTHESIS
+  logic [WINDOW_ROWS-1:0] issue_entry;
+  always_comb begin
+    for (int e = 0; e < WINDOW_ROWS; e++) begin
+      issue_entry[e] = window_valid[e] && window_row[e] == issue_op.row;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && issue_op.has_row |-> window_select == issue_entry
+          && match_read == (read_valid_r && read_r.op.has_row && read_r.op.row == issue_op.row)
+          && match_modify == (modify_valid_r && modify_r.op.has_row
+              && modify_r.op.row == issue_op.row)
+          && match_write == (write_valid_r && write_r.has_row && write_r.row == issue_op.row));
+`endif
 
   // claims see no operation of their file in flight
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
