@@ -125,9 +125,10 @@ MUTANT_UNITS ?= rtl/bc_bitmap_bank.sv rtl/bc_bank_window.sv rtl/bc_word_scan.sv 
 	rtl/bc_bank_router.sv rtl/bc_coalescer.sv rtl/bc_moderation.sv rtl/bc_remap.sv \
 	rtl/bc_gateway.sv rtl/bc_gateway_route.sv rtl/bc_wired_arbiter.sv rtl/bc_steering.sv \
 	rtl/bc_power.sv
-# Each mutant builds its own harness with two compiler jobs.
-MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
+# Each mutant builds its own harness. The team simulator's build keeps about
+# one core busy, so one mutant runs per core.
 MUTANT_SIM ?= team
+MUTANT_JOBS ?= $(shell nproc)
 # at most two survivors may be waived, each with its reason
 MUTANT_WAIVERS := dv/mutants/waivers.tsv
 MUTANT_DIR := $(BUILD)/mutants
@@ -139,7 +140,7 @@ mutants:
 	@rm -rf $(MUTANT_DIR)
 	@[ -n "$(strip $(MUTANT_ROWS))" ] || { echo "no mutant rows to run"; exit 1; }
 	@[ $$(awk 'NR > 1 && NF' $(MUTANT_WAIVERS) | wc -l) -le 2 ] || { echo "more than two waivers"; exit 1; }
-	@BUILD=$(BUILD) SIM=$(MUTANT_SIM) BUILD_JOBS=$(JOBS) dv/mutants/run.sh warm
+	@[ "$(MUTANT_SIM)" = team ] || BUILD=$(BUILD) SIM=$(MUTANT_SIM) BUILD_JOBS=$(JOBS) dv/mutants/run.sh warm
 	@printf '%s\n' "base $(MUTANT_TESTS)" $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row)))) | \
 	  BUILD=$(BUILD) SIM=$(MUTANT_SIM) BUILD_JOBS=2 xargs -P $(MUTANT_JOBS) -L 1 dv/mutants/run.sh; \
 	passed=0; failed=0; \

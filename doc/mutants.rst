@@ -211,7 +211,7 @@ Each build has its own folder and two compiler jobs.
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` of the
 top ``Makefile``, and one base run of all their tests, ``MUTANT_JOBS`` at a
-time (half the cores by default). A killed or equivalent row counts as passed, and
+time (one for each core by default). A killed or equivalent row counts as passed, and
 a row counts as failed if its test fails on the unchanged copy. An
 equivalence row has no test in the base run. It prints
 ``N passed, N failed``. CI runs it after the tests.
