@@ -236,6 +236,11 @@ Removed rows
      - ``bc_reg_port``
      - the hold of the guest file swap was added to the line's ``o_awready``
        term
+   * - M18
+     - ``bc_apb_cfg``
+     - the width of the ``BANK_IDLE`` field was named in the line (it was
+       killed by ``bank_idle_writes`` in every run before, and that test
+       stays in the list)
 
 Results
 -------

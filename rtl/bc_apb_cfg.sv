@@ -7,36 +7,36 @@ module bc_apb_cfg
     parameter int NUM_CORE_SETS = bc_pkg::NUM_CORE_SETS,
     parameter int COUNT_W = APB_DATA_W
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_psel,
-    input  logic                         i_penable,
-    input  logic                         i_pwrite,
-    input  logic        [APB_ADDR_W-1:0] i_paddr,
-    input  logic        [APB_DATA_W-1:0] i_pwdata,
-    input  logic        [           3:0] i_pstrb,
-    input  logic        [           2:0] i_pprot,
-    output logic        [APB_DATA_W-1:0] o_prdata,
-    output logic                         o_pready,
-    output logic                         o_pslverr,
-    input  logic                         i_ecc_valid   [NUM_BANKS],
-    input  ecc_event_t                   i_ecc         [NUM_BANKS],
-    output logic                         o_inject_valid[NUM_BANKS],
-    output ecc_inject_t                  o_inject,
-    input  logic                         i_inject_taken[NUM_BANKS],
-    input  logic                         i_init_done,
-    input  logic                         i_db_drop,
-    input  logic                         i_db_error,
-    input  logic                         i_reg_error,
-    input  logic                         i_sram_read   [NUM_BANKS],
-    input  logic                         i_sram_write  [NUM_BANKS],
-    input  logic                         i_bank_gated  [NUM_BANKS],
-    output logic        [           7:0] o_idle_limit,
-    output logic                         o_err_irq,
-    input  logic                         i_wired_drop,
-    input  logic                         i_swap_busy,
-    input  logic                         i_hold,
-    output logic                         o_mod_tick,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_psel,
+    input  logic                           i_penable,
+    input  logic                           i_pwrite,
+    input  logic        [  APB_ADDR_W-1:0] i_paddr,
+    input  logic        [  APB_DATA_W-1:0] i_pwdata,
+    input  logic        [             3:0] i_pstrb,
+    input  logic        [             2:0] i_pprot,
+    output logic        [  APB_DATA_W-1:0] o_prdata,
+    output logic                           o_pready,
+    output logic                           o_pslverr,
+    input  logic                           i_ecc_valid   [NUM_BANKS],
+    input  ecc_event_t                     i_ecc         [NUM_BANKS],
+    output logic                           o_inject_valid[NUM_BANKS],
+    output ecc_inject_t                    o_inject,
+    input  logic                           i_inject_taken[NUM_BANKS],
+    input  logic                           i_init_done,
+    input  logic                           i_db_drop,
+    input  logic                           i_db_error,
+    input  logic                           i_reg_error,
+    input  logic                           i_sram_read   [NUM_BANKS],
+    input  logic                           i_sram_write  [NUM_BANKS],
+    input  logic                           i_bank_gated  [NUM_BANKS],
+    output logic        [IDLE_LIMIT_W-1:0] o_idle_limit,
+    output logic                           o_err_irq,
+    input  logic                           i_wired_drop,
+    input  logic                           i_swap_busy,
+    input  logic                           i_hold,
+    output logic                           o_mod_tick,
 
     // unit windows
     output cfg_req_t                  o_cfg_req,
@@ -60,7 +60,7 @@ module bc_apb_cfg
 
   localparam int EVENT_W = $clog2(2 * NUM_BANKS + 1);
   localparam int ACCESS_W = $clog2(NUM_BANKS + 1);
-  localparam logic [7:0] IDLE_RESET = 8'd32;
+  localparam logic [IDLE_LIMIT_W-1:0] IDLE_RESET = IDLE_LIMIT_W'(32);
   localparam int BANK_BITS = $clog2(NUM_BANKS);
 
   // error location fields
@@ -81,8 +81,8 @@ module bc_apb_cfg
   typedef struct packed {
     logic [BANK_W-1:0] bank;
     logic two_bits;
-    logic [7:0] first_bit;
-    logic [7:0] second_bit;
+    logic [INJECT_BIT_W-1:0] first_bit;
+    logic [INJECT_BIT_W-1:0] second_bit;
   } inject_reg_t;
 
   logic ready_r;
@@ -104,8 +104,8 @@ module bc_apb_cfg
   logic wr_sram_writes;
 
   logic ue_irq_en_r;
-  logic [1:0] err_status_r;
-  logic [1:0] err_status_kept;
+  logic [ERR_STATUS_W-1:0] err_status_r;
+  logic [ERR_STATUS_W-1:0] err_status_kept;
   logic [APB_DATA_W-1:0] err_loc_r;
   logic [COUNT_W-1:0] ce_count_r;
   logic [COUNT_W-1:0] ue_count_r;
@@ -114,7 +114,7 @@ module bc_apb_cfg
   logic [COUNT_W-1:0] drop_count_r;
   logic [COUNT_W-1:0] db_err_count_r;
   logic [COUNT_W-1:0] reg_err_count_r;
-  logic [7:0] bank_idle_r;
+  logic [IDLE_LIMIT_W-1:0] bank_idle_r;
   logic wr_wired_drop_count;
   logic wr_prescale;
   logic [COUNT_W-1:0] wired_drop_count_r;
@@ -325,7 +325,7 @@ module bc_apb_cfg
   endfunction
 
   // error status and location
-  assign err_status_kept = wr_err_status ? err_status_r & ~i_pwdata[1:0] : err_status_r;
+  assign err_status_kept = wr_err_status ? err_status_r & ~i_pwdata[ERR_STATUS_W-1:0] : err_status_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -388,14 +388,14 @@ module bc_apb_cfg
     end else begin
       if (wr_inject) begin
         inject_armed_r <= i_pwdata[INJ_ARMED_BIT];
-        inject_r.first_bit <= i_pwdata[7:0];
-        inject_r.second_bit <= i_pwdata[INJ_SECOND_LSB+:8];
+        inject_r.first_bit <= i_pwdata[INJECT_BIT_W-1:0];
+        inject_r.second_bit <= i_pwdata[INJ_SECOND_LSB+:INJECT_BIT_W];
         inject_r.bank <= i_pwdata[INJ_BANK_LSB+:BANK_W];
         inject_r.two_bits <= i_pwdata[INJ_TWO_BIT];
       end else if (inject_taken) begin
         inject_armed_r <= 1'b0;
       end
-      if (wr_bank_idle) bank_idle_r <= i_pwdata[7:0];
+      if (wr_bank_idle) bank_idle_r <= i_pwdata[IDLE_LIMIT_W-1:0];
     end
   end
 
@@ -445,13 +445,13 @@ module bc_apb_cfg
         read_data[STATUS_SWAP_BUSY] = i_swap_busy;
       end
       CFG_ERR_CTRL: read_data[0] = ue_irq_en_r;
-      CFG_ERR_STATUS: read_data[1:0] = err_status_r;
+      CFG_ERR_STATUS: read_data[ERR_STATUS_W-1:0] = err_status_r;
       CFG_ERR_LOC: read_data = err_loc_r;
       CFG_ERR_CE_COUNT: read_data = APB_DATA_W'(ce_count_r);
       CFG_ERR_UE_COUNT: read_data = APB_DATA_W'(ue_count_r);
       CFG_INJECT: begin
-        read_data[7:0] = inject_r.first_bit;
-        read_data[INJ_SECOND_LSB+:8] = inject_r.second_bit;
+        read_data[INJECT_BIT_W-1:0] = inject_r.first_bit;
+        read_data[INJ_SECOND_LSB+:INJECT_BIT_W] = inject_r.second_bit;
         read_data[INJ_BANK_LSB+:BANK_W] = inject_r.bank;
         read_data[INJ_TWO_BIT] = inject_r.two_bits;
         read_data[INJ_ARMED_BIT] = inject_armed_r;
@@ -459,7 +459,7 @@ module bc_apb_cfg
       CFG_DB_DROP_COUNT: read_data = APB_DATA_W'(drop_count_r);
       CFG_DB_ERR_COUNT: read_data = APB_DATA_W'(db_err_count_r);
       CFG_REG_ERR_COUNT: read_data = APB_DATA_W'(reg_err_count_r);
-      CFG_BANK_IDLE: read_data[7:0] = bank_idle_r;
+      CFG_BANK_IDLE: read_data[IDLE_LIMIT_W-1:0] = bank_idle_r;
       CFG_BANK_STATUS: read_data = APB_DATA_W'(gated);
       CFG_SRAM_READS: read_data = APB_DATA_W'(sram_reads_r);
       CFG_SRAM_WRITES: read_data = APB_DATA_W'(sram_writes_r);
@@ -482,7 +482,7 @@ module bc_apb_cfg
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_pstrb, i_pprot, i_pwdata[30:25], i_pwdata[23:19]};
+  assign unused_inputs = ^{i_pstrb, i_pprot};
 
 `ifndef SYNTHESIS
   logic [NUM_BANKS-1:0] inject_valid_bits;

@@ -10,44 +10,43 @@ module bc_bitmap_bank #(
     localparam int ROWS_PER_BANK  = FILES_PER_BANK * WORDS_PER_FILE,
     localparam int BANK_BITS      = $clog2(NUM_BANKS)
 ) (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  logic                                          i_head_valid,
-    input  bc_pkg::bank_op_t                              i_head_op,
-    output logic                                          o_head_pop,
-    input  logic                                          i_rescan_valid,
-    input  bc_pkg::rescan_req_t                           i_rescan,
-    output logic                                          o_rescan_ready,
-    input  logic                                          i_best_known  [FILES_PER_BANK],
-    input  logic                    [   bc_pkg::ID_W-1:0] i_best_id     [FILES_PER_BANK],
-    input  logic                    [   bc_pkg::ID_W-1:0] i_threshold   [FILES_PER_BANK],
-    input  logic                                          i_deliver_en  [FILES_PER_BANK],
-    output logic                                          o_claim_valid,
-    output logic                    [bc_pkg::LOCAL_W-1:0] o_claim_file,
-    output logic                                          o_upd_valid,
-    output bc_pkg::row_update_t                           o_upd,
-    output logic                                          o_freg_valid,
-    output bc_pkg::file_reg_write_t                       o_freg,
-    output logic                                          o_resp_valid,
-    output bc_pkg::bank_resp_t                            o_resp,
-    output logic                                          o_ecc_valid,
-    output bc_pkg::ecc_event_t                            o_ecc,
-    input  logic                                          i_inject_valid,
-    input  bc_pkg::ecc_inject_t                           i_inject,
-    output logic                                          o_inject_taken,
-    output logic                                          o_init_done,
-    input  logic                                          i_wake,
-    input  logic                    [                7:0] i_idle_limit,
-    output logic                                          o_gated,
-    output logic                                          o_sram_read,
-    output logic                                          o_sram_write,
-    output logic                                          o_busy
+    input  logic                                               i_clk,
+    input  logic                                               i_rst_n,
+    input  logic                                               i_head_valid,
+    input  bc_pkg::bank_op_t                                   i_head_op,
+    output logic                                               o_head_pop,
+    input  logic                                               i_rescan_valid,
+    input  bc_pkg::rescan_req_t                                i_rescan,
+    output logic                                               o_rescan_ready,
+    input  logic                                               i_best_known  [FILES_PER_BANK],
+    input  logic                    [        bc_pkg::ID_W-1:0] i_best_id     [FILES_PER_BANK],
+    input  logic                    [        bc_pkg::ID_W-1:0] i_threshold   [FILES_PER_BANK],
+    input  logic                                               i_deliver_en  [FILES_PER_BANK],
+    output logic                                               o_claim_valid,
+    output logic                    [     bc_pkg::LOCAL_W-1:0] o_claim_file,
+    output logic                                               o_upd_valid,
+    output bc_pkg::row_update_t                                o_upd,
+    output logic                                               o_freg_valid,
+    output bc_pkg::file_reg_write_t                            o_freg,
+    output logic                                               o_resp_valid,
+    output bc_pkg::bank_resp_t                                 o_resp,
+    output logic                                               o_ecc_valid,
+    output bc_pkg::ecc_event_t                                 o_ecc,
+    input  logic                                               i_inject_valid,
+    input  bc_pkg::ecc_inject_t                                i_inject,
+    output logic                                               o_inject_taken,
+    output logic                                               o_init_done,
+    input  logic                                               i_wake,
+    input  logic                    [bc_pkg::IDLE_LIMIT_W-1:0] i_idle_limit,
+    output logic                                               o_gated,
+    output logic                                               o_sram_read,
+    output logic                                               o_sram_write,
+    output logic                                               o_busy
 );
 
   import bc_pkg::*;
 
   localparam int ADDR_W = ROWS_PER_BANK > 1 ? $clog2(ROWS_PER_BANK) : 1;
-  localparam int IDLE_W = 8;
   localparam int WORD_SHIFT = $clog2(WORDS_PER_FILE);
   localparam logic [BANK_W-1:0] BANK_ID = BANK_W'(BANK);
 
@@ -132,100 +131,100 @@ module bc_bitmap_bank #(
   endfunction
 
   // ungated state
-  logic                         init_done_r;
-  logic          [  ADDR_W-1:0] init_row_r;
-  logic                         sleep_r;
-  logic                         sleep_nxt;
-  logic                         awake_r;
-  logic          [  IDLE_W-1:0] idle_count_r;
-  logic          [  IDLE_W-1:0] idle_count_nxt;
-  logic                         activity;
-  logic                         wake_any;
-  logic                         run;
-  logic                         gclk;
+  logic                             init_done_r;
+  logic          [      ADDR_W-1:0] init_row_r;
+  logic                             sleep_r;
+  logic                             sleep_nxt;
+  logic                             awake_r;
+  logic          [IDLE_LIMIT_W-1:0] idle_count_r;
+  logic          [IDLE_LIMIT_W-1:0] idle_count_nxt;
+  logic                             activity;
+  logic                             wake_any;
+  logic                             run;
+  logic                             gclk;
 
   // pipeline registers
-  logic                         read_valid_r;
-  read_stage_t                  read_r;
-  logic                         modify_valid_r;
-  modify_stage_t                modify_r;
-  logic                         write_valid_r;
-  write_stage_t                 write_r;
-  logic                         resp_valid_r;
-  bank_resp_t                   resp_r;
+  logic                             read_valid_r;
+  read_stage_t                      read_r;
+  logic                             modify_valid_r;
+  modify_stage_t                    modify_r;
+  logic                             write_valid_r;
+  write_stage_t                     write_r;
+  logic                             resp_valid_r;
+  bank_resp_t                       resp_r;
 
   // issue
-  logic                         head_query;
-  logic                         issue_rescan;
-  logic          [ LOCAL_W-1:0] issue_local;
-  logic                         file_known;
-  logic          [    ID_W-1:0] file_best;
-  logic          [    ID_W-1:0] file_threshold;
-  logic                         file_deliver;
-  logic                         deliverable;
-  logic                         claim_take;
-  op_info_t                     issue_op;
-  logic                         match_read;
-  logic                         match_modify;
-  logic                         match_write;
-  logic                         window_hit;
-  logic          [  DATA_W-1:0] window_pend;
-  logic          [  DATA_W-1:0] window_en;
-  logic                         row_miss;
-  logic          [   ROW_W-1:0] head_row;
-  logic          [   ROW_W-1:0] rescan_row;
-  logic                         head_in_read;
-  logic                         head_in_modify;
-  logic                         head_in_write;
-  logic                         rescan_in_read;
-  logic                         rescan_in_modify;
-  logic                         rescan_in_write;
-  logic                         window_valid       [WINDOW_ROWS];
-  logic          [   ROW_W-1:0] window_row         [WINDOW_ROWS];
-  logic                         need_read;
-  logic                         query_ready;
-  logic                         head_ready;
-  logic                         claim_ready;
-  logic                         write_now;
-  logic                         file_busy;
-  logic                         read_reply_busy;
-  logic                         issue;
-  logic                         enter_pipe;
-  logic                         query_reply;
-  logic          [  DATA_W-1:0] query_data;
+  logic                             head_query;
+  logic                             issue_rescan;
+  logic          [     LOCAL_W-1:0] issue_local;
+  logic                             file_known;
+  logic          [        ID_W-1:0] file_best;
+  logic          [        ID_W-1:0] file_threshold;
+  logic                             file_deliver;
+  logic                             deliverable;
+  logic                             claim_take;
+  op_info_t                         issue_op;
+  logic                             match_read;
+  logic                             match_modify;
+  logic                             match_write;
+  logic                             window_hit;
+  logic          [      DATA_W-1:0] window_pend;
+  logic          [      DATA_W-1:0] window_en;
+  logic                             row_miss;
+  logic          [       ROW_W-1:0] head_row;
+  logic          [       ROW_W-1:0] rescan_row;
+  logic                             head_in_read;
+  logic                             head_in_modify;
+  logic                             head_in_write;
+  logic                             rescan_in_read;
+  logic                             rescan_in_modify;
+  logic                             rescan_in_write;
+  logic                             window_valid       [WINDOW_ROWS];
+  logic          [       ROW_W-1:0] window_row         [WINDOW_ROWS];
+  logic                             need_read;
+  logic                             query_ready;
+  logic                             head_ready;
+  logic                             claim_ready;
+  logic                             write_now;
+  logic                             file_busy;
+  logic                             read_reply_busy;
+  logic                             issue;
+  logic                             enter_pipe;
+  logic                             query_reply;
+  logic          [      DATA_W-1:0] query_data;
 
   // read stage
-  logic          [  DATA_W-1:0] sram_pend;
-  logic          [  DATA_W-1:0] sram_en;
-  ecc_kind_e                    sram_pend_kind;
-  ecc_kind_e                    sram_en_kind;
-  ecc_kind_e                    sram_pend_kind_raw;
-  ecc_kind_e                    sram_en_kind_raw;
-  logic          [  DATA_W-1:0] repaired_pend;
-  logic          [  DATA_W-1:0] repaired_en;
-  logic          [  DATA_W-1:0] source_pend;
-  logic          [  DATA_W-1:0] source_en;
-  logic                         read_reply;
+  logic          [      DATA_W-1:0] sram_pend;
+  logic          [      DATA_W-1:0] sram_en;
+  ecc_kind_e                        sram_pend_kind;
+  ecc_kind_e                        sram_en_kind;
+  ecc_kind_e                        sram_pend_kind_raw;
+  ecc_kind_e                        sram_en_kind_raw;
+  logic          [      DATA_W-1:0] repaired_pend;
+  logic          [      DATA_W-1:0] repaired_en;
+  logic          [      DATA_W-1:0] source_pend;
+  logic          [      DATA_W-1:0] source_en;
+  logic                             read_reply;
 
   // modify stage
-  logic          [  DATA_W-1:0] new_pend;
-  logic          [  DATA_W-1:0] new_en;
-  logic          [ CHECK_W-1:0] new_pend_check;
-  logic          [ CHECK_W-1:0] new_en_check;
-  logic                         scan_nonzero;
-  logic                         scan_multi;
-  logic          [   BIT_W-1:0] scan_index;
-  logic                         row_changed;
+  logic          [      DATA_W-1:0] new_pend;
+  logic          [      DATA_W-1:0] new_en;
+  logic          [     CHECK_W-1:0] new_pend_check;
+  logic          [     CHECK_W-1:0] new_en_check;
+  logic                             scan_nonzero;
+  logic                             scan_multi;
+  logic          [       BIT_W-1:0] scan_index;
+  logic                             row_changed;
 
   // sram port
-  logic                         sram_ce;
-  logic                         sram_access;
-  logic                         sram_sleep;
-  logic                         sram_we;
-  logic          [  ADDR_W-1:0] sram_addr;
-  logic          [ROW_BITS-1:0] sram_wdata;
-  logic          [ROW_BITS-1:0] sram_rdata;
-  logic          [ROW_BITS-1:0] inject_mask;
+  logic                             sram_ce;
+  logic                             sram_access;
+  logic                             sram_sleep;
+  logic                             sram_we;
+  logic          [      ADDR_W-1:0] sram_addr;
+  logic          [    ROW_BITS-1:0] sram_wdata;
+  logic          [    ROW_BITS-1:0] sram_rdata;
+  logic          [    ROW_BITS-1:0] inject_mask;
 
   // clock gate and light sleep
   assign wake_any = i_wake || i_head_valid || i_rescan_valid;

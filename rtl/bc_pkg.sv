@@ -102,6 +102,11 @@ package bc_pkg;
   localparam int STATUS_INIT_DONE = 0;
   localparam int STATUS_SWAP_BUSY = 1;
 
+  // field widths of the configuration registers
+  localparam int IDLE_LIMIT_W = 8;
+  localparam int INJECT_BIT_W = 8;
+  localparam int ERR_STATUS_W = 2;
+
   // Unit windows of the configuration port. Each window holds one 32-bit
   // register per index, at the window base plus four times the index.
   localparam int CFG_WINDOW_W = 12;

@@ -147,7 +147,7 @@ module bc_top
   logic        [    APB_DATA_W-1:0] mod_cfg_rdata     [  NUM_BANKS];
   logic                             mod_cfg_error     [  NUM_BANKS];
   ecc_inject_t                      inject;
-  logic        [               7:0] idle_limit;
+  logic        [  IDLE_LIMIT_W-1:0] idle_limit;
 
   logic                             init_done;
   logic                             db_drop;
