@@ -52,9 +52,9 @@ TESTS = $(shell $(MAKE) -s --no-print-directory -C $(DV) list)
 MAKEOVERRIDES =
 unexport TOP RESET RTL_F BUILD DV TEST_TIMEOUT JOBS PLATFORM_DIR PARAMS
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants synth model clean \
+.PHONY: all lint lint-verilator lint-slang elab test coverage mutants synth model clean \
 	lint-verilator-full lint-verilator-proof lint-slang-full lint-slang-proof \
-	test-results test-build FORCE
+	test-results test-build coverage-results FORCE
 
 all: lint elab test
 
@@ -156,6 +156,61 @@ mutants:
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# coverage
+# One Verilator build with line and branch points runs every test of the list
+# that uses the harness. Each test and each of the two figures is one check.
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_WAIVERS := dv/coverage_waivers.tsv
+COVERAGE_MIN ?= 90
+COVERAGE_JOBS ?= $(JOBS)
+COVERAGE_TESTS = $(shell $(MAKE) -s --no-print-directory -C $(DV) list-harness)
+COVERAGE_DV = $(MAKE) --no-print-directory -C $(DV) COVERAGE=1 BUILD_DIR=$(abspath $(BUILD))/dv \
+	COVERAGE_RUNS=$(abspath $(COVERAGE_DIR))/runs
+
+coverage:
+	@[ -n "$(strip $(COVERAGE_TESTS))" ] || { echo "the test list is empty"; exit 1; }
+	@rm -rf $(COVERAGE_DIR)
+	@mkdir -p $(COVERAGE_DIR)
+	@start=$$(date +%s); \
+	$(COVERAGE_DV) JOBS=$(JOBS) build > $(COVERAGE_DIR)/build.log 2>&1 || \
+	  { tail -20 $(COVERAGE_DIR)/build.log; echo "0 passed, $$(( $(words $(COVERAGE_TESTS)) + 2 )) failed"; exit 1; }; \
+	echo "build $$(( $$(date +%s) - start )) s"
+	@$(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) BUILD=$(BUILD) DV=$(DV) \
+	  TEST_TIMEOUT=$(TEST_TIMEOUT) coverage-results
+	@data=$$(find $(COVERAGE_DIR)/runs -name 'coverage_*.dat' 2> /dev/null | sort); \
+	[ -n "$$data" ] && verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$data && \
+	python3 dv/coverage_report.py $(COVERAGE_DIR)/merged.dat $(COVERAGE_WAIVERS) \
+	  $(COVERAGE_DIR)/rtl.dat $(COVERAGE_DIR)/files.txt && \
+	verilator_coverage --report summary $(COVERAGE_DIR)/rtl.dat > $(COVERAGE_DIR)/summary.txt && \
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/rtl.dat > /dev/null && \
+	cat $(COVERAGE_DIR)/files.txt || { rm -f $(COVERAGE_DIR)/summary.txt; echo "no coverage figures"; }
+	@echo "slowest tests:"; sort -k3 -rn $(COVERAGE_DIR)/*.result | head -5 | awk '{ print "  " $$2, $$3 " s" }'
+	@passed=0; failed=0; \
+	for name in $(COVERAGE_TESTS); do \
+	  if grep -qs '^PASS ' $(COVERAGE_DIR)/$$name.result; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "FAIL $$name (log in $(COVERAGE_DIR)/$$name.log)"; fi; \
+	done; \
+	for kind in line branch; do \
+	  if awk -v kind=$$kind '$$1 == kind { sub(/.*\(/, ""); sub(/\).*/, ""); split($$0, count, "/"); \
+	      hit = count[1] + 0; total = count[2] + 0 } \
+	    END { printf "%s coverage %d of %d points (%.1f %%), at least $(COVERAGE_MIN) %% required\n", \
+	        kind, hit, total, total ? 100 * hit / total : 0; \
+	      exit !(total > 0 && 100 * hit >= $(COVERAGE_MIN) * total) }' $(COVERAGE_DIR)/summary.txt 2> /dev/null; \
+	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+coverage-results: $$(patsubst %,$(COVERAGE_DIR)/%.result,$$(COVERAGE_TESTS))
+
+$(COVERAGE_DIR)/%.result: FORCE
+	@start=$$(date +%s); \
+	timeout $(TEST_TIMEOUT) $(COVERAGE_DV) run T=$* > $(COVERAGE_DIR)/$*.log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 124 ]; then echo "stopped after $(TEST_TIMEOUT) s" >> $(COVERAGE_DIR)/$*.log; fi; \
+	if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+	echo "$$result $* $$(( $$(date +%s) - start ))" | tee $@
 
 # synthesis
 synth: export SYNTH_TOP = $(TOP)

@@ -778,6 +778,151 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
      - at most 16
      - 3
 
+Coverage
+--------
+
+Line and branch coverage is measured by ``make coverage``. The target builds
+the harness once with Verilator's line and branch points (``COVERAGE=1``)
+and runs every test of the list that uses the harness from that build, up to
+``COVERAGE_JOBS`` at a time. ``model_selftest`` and ``unit_bank`` do not run
+the harness and are left out. Each run writes its data file in a folder of
+its own, and the files are merged with ``verilator_coverage``. A point is
+covered when any test reaches it. Points are counted as Verilator reports
+them, so the instances of one generate loop share their points, while
+instances with different parameters (the eight banks) have their own.
+
+Before the figures are taken, the points listed in
+``dv/coverage_waivers.tsv`` are dropped. A row names a file pattern, a text
+and the reason. Every point that starts on a line containing the text is
+dropped, and a line that opens an ```ifdef`` or ```ifndef`` section takes the
+whole section with it. The text ``*`` drops the whole file. The target fails
+when a row matches no line or gives no reason. Note that a row drops both
+arms of a branch on its line.
+
+Every test and each of the two figures is one check. The figures pass at
+90 % or more of the RTL's lines and of its branches (``COVERAGE_MIN``), after
+the waivers. The target prints the table below, the five slowest runs and the
+hit count of every ``cover property``, and closes with ``N passed, N failed``.
+The table is kept in ``$(BUILD)/coverage/files.txt``, and the sources with
+every uncovered point marked are written to ``$(BUILD)/coverage/annotated``.
+
+The figures were measured by ``make coverage JOBS=2 COVERAGE_JOBS=3``, which
+printed ``94 passed, 0 failed``. Files without a branch point have a dash.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - branches
+   * - ``bc_apb_cfg.sv``
+     - 39 of 39
+     - 67 of 68
+   * - ``bc_bank_router.sv``
+     - 14 of 14
+     - 14 of 14
+   * - ``bc_bank_window.sv``
+     - 13 of 13
+     - 14 of 14
+   * - ``bc_bitmap_bank.sv``
+     - 424 of 424
+     - 464 of 464
+   * - ``bc_coalescer.sv``
+     - 11 of 11
+     - 11 of 12
+   * - ``bc_deliver.sv``
+     - 48 of 48
+     - 96 of 96
+   * - ``bc_doorbell_port.sv``
+     - 23 of 23
+     - 40 of 40
+   * - ``bc_ecc_dec.sv``
+     - 6 of 6
+     - \-
+   * - ``bc_ecc_enc.sv``
+     - 3 of 3
+     - \-
+   * - ``bc_gateway.sv``
+     - 15 of 15
+     - 21 of 22
+   * - ``bc_gateway_route.sv``
+     - 8 of 8
+     - 14 of 14
+   * - ``bc_line_router.sv``
+     - 6 of 6
+     - 4 of 4
+   * - ``bc_moderation.sv``
+     - 128 of 128
+     - 240 of 240
+   * - ``bc_pkg.sv``
+     - 6 of 6
+     - \-
+   * - ``bc_power.sv``
+     - 8 of 8
+     - 12 of 12
+   * - ``bc_reg_fifo.sv``
+     - 20 of 20
+     - 60 of 60
+   * - ``bc_reg_port.sv``
+     - 45 of 45
+     - 52 of 52
+   * - ``bc_reg_read_buffer.sv``
+     - 13 of 13
+     - 16 of 16
+   * - ``bc_remap.sv``
+     - 36 of 36
+     - 40 of 40
+   * - ``bc_select.sv``
+     - 22 of 22
+     - 40 of 40
+   * - ``bc_sram_1rw.sv``
+     - 5 of 5
+     - 2 of 2
+   * - ``bc_steering.sv``
+     - 27 of 27
+     - 38 of 38
+   * - ``bc_sync.sv``
+     - 2 of 2
+     - 2 of 2
+   * - ``bc_top.sv``
+     - 4 of 4
+     - \-
+   * - ``bc_wired_arbiter.sv``
+     - 9 of 9
+     - 8 of 8
+   * - ``bc_word_scan.sv``
+     - 5 of 5
+     - 8 of 8
+   * - total
+     - 940 of 940 (100 %)
+     - 1,263 of 1,266 (99.8 %)
+
+The waivers dropped 71 points: the assertion sections, the macro models, the
+default arms of the Q-Channel and swap state decodes, three branches of the
+file placement functions that are taken only at reduced sizes, and one test
+of the ECC report that is always true at the top level. The two ``cover property``
+statements of ``bc_remap`` were hit 35 and 6,559 times.
+
+Three branches are not reached:
+
+* ``saturate_add`` in ``bc_apb_cfg`` never saturates, because the 32-bit
+  error counters would need 2\ :sup:`32` events. A testbench of the
+  configuration port at a small ``COUNT_W`` would reach it.
+* A coalescer entry never merges more than 15 sets, so the saturation of
+  its set count in ``bc_coalescer`` is not taken. A test that keeps one bank
+  busy while 16 or more doorbells to one word arrive would reach it.
+* ``bc_gateway`` never discards a level message at its route stage. This
+  needs an APB write that disables a level source's route entry in the cycle
+  after the arbiter grants that source.
+
+From an empty build folder and without a compiler cache, the whole target
+took 927 s on 8 cores shared with other jobs, at load averages between 4 and
+23. The Verilator build took 411 s with two compiler jobs, and the 92 runs,
+three at a time, took 516 s. The longest runs were ``random_long`` (193 s)
+and ``wired_mixed_random``, ``random_init_2``, ``random_ecc_1`` and
+``random_ecc_2`` (52 s to 54 s each). An earlier run at higher load gave the
+same figures.
+
 Results
 -------
 

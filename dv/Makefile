@@ -25,12 +25,16 @@ VERILATE = $(VERILATOR)
 OBJ_DIR := $(BUILD_DIR)/verilator
 endif
 
-# COVERAGE=1 keeps a separate line and branch coverage build
+# COVERAGE=1 keeps a separate line and branch coverage build. Each of its runs
+# works in a folder of its own, where the harness leaves its data file.
 ifeq ($(COVERAGE),1)
 OBJ_DIR := $(OBJ_DIR)-coverage
 COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_RUNS ?= $(BUILD_DIR)/coverage
+RUN_DIR = $(COVERAGE_RUNS)/$(T)
 else
 COVERAGE_FLAGS :=
+RUN_DIR = $(OBJ_DIR)
 endif
 HARNESS := $(OBJ_DIR)/harness
 
@@ -55,7 +59,7 @@ VERILATE_FLAGS := --cc --exe --build -O2 --assert --x-assign unique --x-initial 
 	-CFLAGS "$(CXXFLAGS)" -MAKEFLAGS "$(CXX_OPT)" --Mdir $(OBJ_DIR) -o harness
 VERILATE_EXTRA ?=
 
-.PHONY: build list run test clean model-test FORCE
+.PHONY: build list list-harness run test clean model-test FORCE
 
 build: $(HARNESS)
 
@@ -88,6 +92,10 @@ $(HARNESS): $(RTL_SOURCES) $(TB_SOURCES) $(TB_HEADERS) $(RTL_F) $(MACRO_F) $(SOU
 list:
 	@awk '!/^#/ && NF { print $$1 }' $(TEST_LIST)
 
+# tests that run the top-level harness
+list-harness:
+	@awk '!/^#/ && NF && $$2 != "-" { print $$1 }' $(TEST_LIST)
+
 ifeq ($(T),unit_bank)
 run:
 	$(MAKE) -C unit/bank run
@@ -100,7 +108,8 @@ run: $(HARNESS)
 	@set -- $$(awk -v name='$(T)' '$$1 == name { $$1 = ""; print; exit }' $(TEST_LIST)); \
 	[ $$# -ge 2 ] || { echo "unknown test $(T)"; exit 2; }; \
 	test=$$1; seed=$$2; shift 2; \
-	cd $(OBJ_DIR) && ./harness +test=$$test +seed=$$seed +verilator+seed+$$seed "$$@"
+	rm -f $(RUN_DIR)/coverage_*.dat; mkdir -p $(RUN_DIR); \
+	cd $(RUN_DIR) && $(abspath $(HARNESS)) +test=$$test +seed=$$seed +verilator+seed+$$seed "$$@"
 endif
 
 test:
