@@ -934,6 +934,5 @@ and ``dv/known_issues.txt`` is empty. The tests took 419 s on 8 cores, and
 the whole run, with lint, elaboration and 35 mutant rows, 2,040 s.
 
 The team simulator (``SIM=team``) was not run on the whole list after the
-wired gateway came in, because its harness became 16 to 27 times slower. Line
-and branch coverage (``COVERAGE=1``) was not measured, and the formal proofs
-are not written yet.
+wired gateway came in, because its harness became 16 to 27 times slower. Line and branch coverage is given under Coverage. The formal proofs are not
+written yet.
