@@ -614,9 +614,15 @@ joined ``MUTANT_UNITS`` with the second draw, because all their rows were
 killed. ``bc_wired_arbiter`` and ``bc_steering`` joined it once M38 and M43
 were killed and M37 proved equivalent.
 
-The time of ``make mutants`` in CI was not measured. From the runs above, the
-translation by Verilator (60 to 140 s for each mutant, by load) is most of a
-mutant's cost, and a killed mutant's test stops within seconds.
+With the harness built by Verilator, its translation (60 to 140 s for each
+mutant, by load) was most of a mutant's cost, and a killed mutant's test
+stops within seconds. Since the harness is built by the team simulator, a
+mutant costs about a minute, nearly all of it the simulator's own build (the
+testbench's C++ taken from the compiler cache saved nothing). ``make
+mutants`` on the design with all rows of the three draws in
+``MUTANT_UNITS`` printed ``40 passed, 0 failed`` in 11.8 minutes on 8 cores
+at load averages near 19, with every row killed, proved equivalent (M37,
+M45) or waived (M12).
 
 Third draw
 ----------
