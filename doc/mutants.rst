@@ -622,7 +622,7 @@ testbench's C++ taken from the compiler cache saved nothing). ``make
 mutants`` on the design with all rows of the three draws in
 ``MUTANT_UNITS`` printed ``40 passed, 0 failed`` in 11.8 minutes on 8 cores
 at load averages near 19, with every row killed, proved equivalent (M37,
-M45) or waived (M12).
+M45) or waived (M12). In the last run of ``.ci/run`` it took 561 s.
 
 Third draw
 ----------

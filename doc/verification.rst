@@ -806,8 +806,9 @@ hit count of every ``cover property``, and closes with ``N passed, N failed``.
 The table is kept in ``$(BUILD)/coverage/files.txt``, and the sources with
 every uncovered point marked are written to ``$(BUILD)/coverage/annotated``.
 
-The figures were measured by ``make coverage JOBS=2 COVERAGE_JOBS=3``, which
-printed ``94 passed, 0 failed``. Files without a branch point have a dash.
+The figures were measured by ``make coverage`` in the last run of ``.ci/run``,
+which printed ``95 passed, 0 failed``. Files without a branch point have a
+dash.
 
 .. list-table::
    :header-rows: 1
@@ -825,11 +826,11 @@ printed ``94 passed, 0 failed``. Files without a branch point have a dash.
      - 13 of 13
      - 14 of 14
    * - ``bc_bitmap_bank.sv``
-     - 424 of 424
-     - 464 of 464
+     - 448 of 448
+     - 560 of 560
    * - ``bc_coalescer.sv``
-     - 11 of 11
-     - 11 of 12
+     - 19 of 19
+     - 33 of 34
    * - ``bc_deliver.sv``
      - 48 of 48
      - 96 of 96
@@ -894,10 +895,10 @@ printed ``94 passed, 0 failed``. Files without a branch point have a dash.
      - 5 of 5
      - 8 of 8
    * - total
-     - 940 of 940 (100 %)
-     - 1,263 of 1,266 (99.8 %)
+     - 972 of 972 (100 %)
+     - 1,381 of 1,384 (99.8 %)
 
-The waivers dropped 71 points: the assertion sections, the macro models, the
+The waivers dropped 87 points: the assertion sections, the macro models, the
 default arms of the Q-Channel and swap state decodes, three branches of the
 file placement functions that are taken only at reduced sizes, and one test
 of the ECC report that is always true at the top level. The two ``cover property``
@@ -915,24 +916,20 @@ Three branches are not reached:
   needs an APB write that disables a level source's route entry in the cycle
   after the arbiter grants that source.
 
-From an empty build folder and without a compiler cache, the whole target
-took 927 s on 8 cores shared with other jobs, at load averages between 4 and
-23. The Verilator build took 411 s with two compiler jobs, and the 92 runs,
-three at a time, took 516 s. The longest runs were ``random_long`` (193 s)
-and ``wired_mixed_random``, ``random_init_2``, ``random_ecc_1`` and
-``random_ecc_2`` (52 s to 54 s each). An earlier run at higher load gave the
-same figures.
+In that run the whole target took 371 s on 8 cores, of which the Verilator
+build took 167 s, and the 93 runs, eight at a time, the rest. The longest
+runs were ``random_long`` (179 s) and ``mod_random_1``,
+``wired_mixed_random``, ``mod_random_2`` and ``mod_prescale_raise`` (51 s to
+55 s each).
 
 Results
 -------
 
 The figures above come from the last run of ``.ci/run`` on a fresh clone of
-the repository, which builds the design once with Verilator, with assertions
-on, and runs every test of the list from that build. In that run every test
-of the list passed, ``unit_bank`` and both model self-tests included,
-and ``dv/known_issues.txt`` is empty. The tests took 419 s on 8 cores, and
-the whole run, with lint, elaboration and 35 mutant rows, 2,040 s.
-
-The team simulator (``SIM=team``) was not run on the whole list after the
-wired gateway came in, because its harness became 16 to 27 times slower. Line and branch coverage is given under Coverage. The formal proofs are not
-written yet.
+the repository, which builds the design once with the team simulator, with
+assertions on, and runs every test of the list from that build. In that run
+every test of the list passed, ``unit_bank`` and both model self-tests
+included, and ``dv/known_issues.txt`` is empty. The tests took 118 s on 8
+cores, the coverage step 371 s, the 40 mutant rows 561 s, and the whole run,
+with lint and elaboration, 1,142 s. Line and branch coverage is given under
+Coverage. The formal proofs are not written yet.
