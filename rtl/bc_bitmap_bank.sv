@@ -725,6 +725,7 @@ module bc_bitmap_bank #(
       .i_sleep(sram_sleep)
   );
 
+`ifndef SYNTHESIS
   // handshakes
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_pop |-> i_head_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rescan_ready |-> i_rescan_valid);
@@ -753,7 +754,6 @@ module bc_bitmap_bank #(
       read_valid_r && read_r.from_write |-> write_valid_r && write_r.row == read_r.op.row);
 
   // the picked lookups agree with a lookup of the issuing row
-`ifndef SYNTHESIS
   logic [WINDOW_ROWS-1:0] issue_entry;
   always_comb begin
     for (int e = 0; e < WINDOW_ROWS; e++) begin
@@ -767,7 +767,6 @@ module bc_bitmap_bank #(
           && match_modify == (modify_valid_r && modify_r.op.has_row
               && modify_r.op.row == issue_op.row)
           && match_write == (write_valid_r && write_r.has_row && write_r.row == issue_op.row));
-`endif
 
   // claims see no operation of their file in flight
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -780,5 +779,6 @@ module bc_bitmap_bank #(
           && (!issue_op.has_row || int'(issue_op.word) < WORDS_PER_FILE));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inject_taken |-> o_sram_write);
+`endif
 
 endmodule
