@@ -44,6 +44,8 @@ RTL_SOURCES := $(addprefix $(ROOT)/,$(strip $(file < $(RTL_F))) $(strip $(file <
 TB_SOURCES := $(filter-out %_test.cpp,$(wildcard $(CURDIR)/tb/*.cpp $(CURDIR)/model/*.cpp \
 	$(CURDIR)/tests/*.cpp))
 TB_HEADERS := $(wildcard $(CURDIR)/tb/*.h $(CURDIR)/model/*.h $(CURDIR)/tests/*.h)
+# checkers bound into the design, one file each
+BIND_SOURCES := $(sort $(wildcard $(CURDIR)/bind/*.sv))
 CXXFLAGS := -std=c++17 -I$(CURDIR)/tb -I$(CURDIR)/model -I$(CURDIR)/tests
 
 # The C++ compiler takes most of the build time. The generated model and the
@@ -79,13 +81,14 @@ SOURCE_LIST := $(OBJ_DIR)/sources.txt
 
 $(SOURCE_LIST): FORCE
 	@mkdir -p $(OBJ_DIR)
-	@echo '$(RTL_SOURCES) $(TB_SOURCES)' | cmp -s - $@ || echo '$(RTL_SOURCES) $(TB_SOURCES)' > $@
+	@echo '$(RTL_SOURCES) $(BIND_SOURCES) $(TB_SOURCES)' | cmp -s - $@ || \
+	  echo '$(RTL_SOURCES) $(BIND_SOURCES) $(TB_SOURCES)' > $@
 
 FORCE:
 
-$(HARNESS): $(RTL_SOURCES) $(TB_SOURCES) $(TB_HEADERS) $(RTL_F) $(MACRO_F) $(SOURCE_LIST)
+$(HARNESS): $(RTL_SOURCES) $(BIND_SOURCES) $(TB_SOURCES) $(TB_HEADERS) $(RTL_F) $(MACRO_F) $(SOURCE_LIST)
 	@mkdir -p $(OBJ_DIR)
-	cd $(ROOT) && $(VERILATE) $(VERILATE_FLAGS) $(COVERAGE_FLAGS) $(VERILATE_EXTRA) -f $(MACRO_F) -f $(RTL_F) $(TB_SOURCES) \
+	cd $(ROOT) && $(VERILATE) $(VERILATE_FLAGS) $(COVERAGE_FLAGS) $(VERILATE_EXTRA) -f $(MACRO_F) -f $(RTL_F) $(BIND_SOURCES) $(TB_SOURCES) \
 		> $(OBJ_DIR)/build.log 2>&1 || { tail -40 $(OBJ_DIR)/build.log; exit 1; }
 	$(if $(FORM_CHECK),$(FORM_CHECK) $(OBJ_DIR)/build.log)
 
