@@ -178,7 +178,9 @@ Reset and initialization
 From the first clock edge that samples ``i_rst_n`` low, and for as long as
 it stays low, every ready and valid output is low, ``o_irq``,
 ``o_wake_req``, ``o_err_irq``, ``o_qdeny`` and ``o_qactive`` are low,
-``o_qacceptn`` is high and ``o_apb_pready`` is low. Reset clears every pending
+``o_qacceptn`` is high and ``o_apb_pready`` is low. The ``bresp``,
+``rresp`` and ``rlast`` outputs of both AXI ports are 0 whenever their valid
+is low, in reset and after it. Reset clears every pending
 bit, enable bit, threshold, delivery enable, counter and error record, and
 abandons every transaction in progress: no response is given after reset for
 a transaction accepted before it. Reset also clears the route table, the core

@@ -280,9 +280,10 @@ module bc_doorbell_port
     end
   end
 
+  // response fields are forced while not valid, because the queue entries have no reset
   assign o_bvalid = b_count_r != '0;
   assign o_bid = b_fifo_r[b_rd_ptr_r].id;
-  assign o_bresp = b_fifo_r[b_rd_ptr_r].resp;
+  assign o_bresp = o_bvalid ? b_fifo_r[b_rd_ptr_r].resp : AXI_RESP_OKAY;
 
   // reads get error beats only
   always_ff @(posedge i_clk) begin
@@ -312,9 +313,9 @@ module bc_doorbell_port
 
   assign o_rvalid = rd_active_r;
   assign o_rid = rd_id_r;
-  assign o_rresp = rd_resp_r;
+  assign o_rresp = rd_active_r ? rd_resp_r : AXI_RESP_OKAY;
   assign o_rdata = '0;
-  assign o_rlast = rd_left_r == 8'd0;
+  assign o_rlast = rd_active_r && rd_left_r == 8'd0;
 
   assign o_error = write_error || rd_error_pending_r;
   assign o_busy = outstanding_r != '0 || w_count_r != '0 || rd_active_r || rd_error_pending_r;

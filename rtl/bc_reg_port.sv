@@ -225,9 +225,10 @@ module bc_reg_port
       .o_empty    (b_empty)
   );
 
+  // the response field is forced while not valid, because the queue entries have no reset
   assign o_bvalid = !b_empty;
   assign o_bid    = b_head.id;
-  assign o_bresp  = b_head.resp;
+  assign o_bresp  = o_bvalid ? b_head.resp : AXI_RESP_OKAY;
 
   // open transactions
   always_ff @(posedge i_clk) begin

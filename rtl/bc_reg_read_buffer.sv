@@ -100,11 +100,12 @@ module bc_reg_read_buffer
   assign o_alloc_ready = count_r != (TAG_W + 1)'(SLOTS);
   assign o_alloc_tag   = tail_r;
 
+  // response fields are forced while not valid, because the slots have no reset
   assign o_rvalid      = done_r[head_r];
   assign o_rid         = id_r[head_r];
   assign o_rdata       = data_r[head_r];
-  assign o_rresp       = resp_r[head_r];
-  assign o_rlast       = last_r[head_r];
+  assign o_rresp       = o_rvalid ? resp_r[head_r] : AXI_RESP_OKAY;
+  assign o_rlast       = o_rvalid && last_r[head_r];
 
   // allocation and fill rules
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> o_alloc_ready);
