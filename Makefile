@@ -119,7 +119,8 @@ FORCE:
 # Their tests also run once on an unchanged copy, and a row counts as passed
 # only if it was killed and its test passed there.
 MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_UNITS ?= rtl/bc_bitmap_bank.sv rtl/bc_bank_window.sv rtl/bc_word_scan.sv \
+MUTANT_UNITS ?= rtl/bc_bitmap_bank.sv rtl/bc_bank_sram.sv rtl/bc_bank_issue.sv \
+	rtl/bc_bank_rmw.sv rtl/bc_bank_window.sv rtl/bc_word_scan.sv \
 	rtl/bc_ecc_enc.sv rtl/bc_ecc_dec.sv rtl/bc_reg_port.sv rtl/bc_apb_cfg.sv \
 	rtl/bc_doorbell_port.sv rtl/bc_select.sv rtl/bc_deliver.sv rtl/bc_reg_read_buffer.sv \
 	rtl/bc_bank_router.sv rtl/bc_coalescer.sv rtl/bc_moderation.sv rtl/bc_remap.sv \

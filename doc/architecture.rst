@@ -36,7 +36,15 @@ Units
    * - ``bc_coalescer``
      - per-bank ordered operation queue that merges sets to one row
    * - ``bc_bitmap_bank``
-     - read-modify-write pipeline on the bank's SRAM with forwarding, SECDED, scrub, initialization, clock gate and light sleep
+     - one bank: the read-modify-write pipeline on the bank's SRAM with forwarding, SECDED and scrub, built from the four units below
+   * - ``bc_bank_issue``
+     - issue stage of a bank: rescan or head pick, claim interlock, forwarding lookup and the answers to queries
+   * - ``bc_bank_window``
+     - window of the last four rows of a bank, for forwarding
+   * - ``bc_bank_rmw``
+     - read, modify and write stages of a bank and its response register
+   * - ``bc_bank_sram``
+     - SRAM port of a bank with its clock gate, light sleep, initialization and error injection
    * - ``bc_ecc_enc``, ``bc_ecc_dec``
      - (72,64) SECDED encoder and decoder
    * - ``bc_select``
@@ -124,15 +132,26 @@ Bank pipeline
    :header-rows: 1
 
    * - stage
+     - unit
      - work
    * - S0 issue
+     - ``bc_bank_issue``
      - pick a rescan read or the queue head (rescan first), claim interlock, forwarding lookup, SRAM read if the row is not forwarded
    * - S1 read
+     - ``bc_bank_rmw``
      - macro data out, syndrome and correction of both words, keep and set masks of the operation
    * - S2 modify
+     - ``bc_bank_rmw``
      - apply the keep and set masks, 64-bit priority encode of pending AND enable, nonzero and multi flags, check bits
    * - S3 write
+     - ``bc_bank_rmw``
      - SRAM write if the row changed, forwarding window update, row update to the slices
+
+The SRAM port (``bc_bank_sram``) takes the S3 write, the S0 read or an
+initialization write in each cycle. It also holds the bank's clock gate and
+the idle counter that puts the SRAM into light sleep, so its state runs on
+the ungated clock, while the three stages and the window run on the gated
+one.
 
 The SRAM has one port. The write in S3 has it first, and an operation that
 needs a read waits in S0 while S3 writes. An operation takes the youngest

@@ -38,13 +38,17 @@ The rows of the first draw were committed before any of them was run. A row
 is removed only if
 its mutant does not build or its line is gone from the RTL, and the reason is
 then given below. A later draw only adds rows, and an id is never reused.
-When an edit above a row moves its line, the row's line number is updated.
+When an edit above a row moves its line, the row's line number is updated,
+and when a split of a unit moves the line into another file, its unit too.
+The rows M08, M10, M12, M14, M17 and M25 were drawn in ``bc_bitmap_bank`` and
+moved with their lines into ``bc_bank_sram`` and ``bc_bank_issue`` when the
+bank was split along its stages.
 
 Draw
 ----
 
 ``dv/mutants/draw.py`` draws the rows. The units are the files of
-``rtl/bc_top.f`` other than the package and the wrappers (``bc_sram_1rw``,
+``rtl/bc_top.f`` other than the packages and the wrappers (``bc_sram_1rw``,
 ``bc_clock_gate``, ``bc_sync``, ``bc_edge_catch``). A line of logic is a
 statement line of a module body. Port lists, declarations, type definitions,
 instance connections, ``begin`` and ``end`` lines, loop headers, comments and
@@ -111,8 +115,9 @@ Tests
 -----
 
 A row in a file that the bank's unit bench compiles (``bc_bitmap_bank``,
-``bc_bank_window``, ``bc_word_scan``, ``bc_ecc_enc``, ``bc_ecc_dec``) was drawn
-with ``unit_bank`` as its test. Every other row was drawn with ``random_1``,
+``bc_bank_issue``, ``bc_bank_rmw``, ``bc_bank_sram``, ``bc_bank_window``,
+``bc_word_scan``, ``bc_ecc_enc``, ``bc_ecc_dec``) was drawn with ``unit_bank``
+as its test. Every other row was drawn with ``random_1``,
 because random traffic reaches every built unit. A row that survives its test
 gets a new test aimed at it, and its ``test`` column then names that test. A
 survivor whose change cannot alter any output of its unit is instead proved
@@ -300,13 +305,13 @@ configuration of the bank bench.
      - killed
      - doorbell port B id 0x9, expected 0x9a
    * - M08
-     - ``bc_bitmap_bank``
+     - ``bc_bank_sram``
      - control
      - ``unit_bank``
      - killed
      - cycle 39, response data ``fffffffffffffffe``, expected ``0000000000000006``
    * - M10
-     - ``bc_bitmap_bank``
+     - ``bc_bank_sram``
      - control
      - ``unit_bank``
      - killed
@@ -318,13 +323,13 @@ configuration of the bank bench.
      - killed
      - register port R id 0x0, expected 0xc9
    * - M12
-     - ``bc_bitmap_bank``
+     - ``bc_bank_sram``
      - control
      - ``unit_bank``
      - survived, waived
      - none (waived, see below)
    * - M14
-     - ``bc_bitmap_bank``
+     - ``bc_bank_issue``
      - data
      - ``unit_bank``
      - killed
@@ -342,7 +347,7 @@ configuration of the bank bench.
      - killed
      - assertion in ``bc_bank_router``, bank 0 granted twice
    * - M17
-     - ``bc_bitmap_bank``
+     - ``bc_bank_sram``
      - data
      - ``unit_bank``
      - killed
@@ -390,7 +395,7 @@ configuration of the bank bench.
      - killed
      - ``ERR_CE_COUNT`` read 12, expected 1
    * - M25
-     - ``bc_bitmap_bank``
+     - ``bc_bank_issue``
      - data
      - ``unit_bank``
      - killed

@@ -14,6 +14,10 @@ rtl/bc_gateway.sv
 rtl/bc_steering.sv
 rtl/bc_bank_router.sv
 rtl/bc_coalescer.sv
+rtl/bc_bank_pkg.sv
+rtl/bc_bank_sram.sv
+rtl/bc_bank_issue.sv
+rtl/bc_bank_rmw.sv
 rtl/bc_bitmap_bank.sv
 rtl/bc_select.sv
 rtl/bc_moderation.sv

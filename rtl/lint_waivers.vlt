@@ -15,4 +15,4 @@ lint_off -rule VARHIDDEN -file "*rtl/bc_*.sv" -match "*upper scope: 'WINDOW_ROWS
 
 // The register-port mark of an operation matters only while it waits in its
 // bank queue, so the bank pipeline does not read it.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bc_bitmap_bank.sv" -match "*'i_head_op'[0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bc_bank_issue.sv" -match "*'i_head_op'[0]*"

@@ -16,10 +16,11 @@ COLUMNS = ["id", "unit", "line", "class", "old", "new", "test"]
 
 TOTAL = 30
 SEED = "bushchat-mutants-1"
-NOT_UNITS = {"bc_pkg", "bc_sram_1rw", "bc_clock_gate", "bc_sync", "bc_edge_catch"}
+NOT_UNITS = {"bc_pkg", "bc_bank_pkg", "bc_sram_1rw", "bc_clock_gate", "bc_sync", "bc_edge_catch"}
 
 # files compiled by the bank bench
-BANK_FILES = {"bc_bitmap_bank", "bc_bank_window", "bc_ecc_enc", "bc_ecc_dec", "bc_word_scan"}
+BANK_FILES = {"bc_bitmap_bank", "bc_bank_sram", "bc_bank_issue", "bc_bank_rmw", "bc_bank_window",
+              "bc_ecc_enc", "bc_ecc_dec", "bc_word_scan"}
 
 # Other units are caught at the top level. Random traffic reaches every built
 # unit, so it is the test of their rows.

@@ -16,8 +16,9 @@ MACROS := $(ROOT)/dv/macros
 WRAPPERS ?= $(RTL)/bc_sram_1rw.sv $(RTL)/bc_clock_gate.sv $(MACROS)/bc_fakeram_model.sv \
 	$(MACROS)/fakeram_256x128.sv $(MACROS)/fakeram_256x64.sv $(MACROS)/fakeram7_256x32.sv \
 	$(MACROS)/ICGx1_ASAP7_75t_R.sv
-SOURCES := $(RTL)/bc_pkg.sv $(RTL)/bc_ecc_enc.sv $(RTL)/bc_ecc_dec.sv $(RTL)/bc_word_scan.sv \
-	$(RTL)/bc_bank_window.sv $(WRAPPERS) $(RTL)/bc_bitmap_bank.sv bank_tb.sv
+SOURCES := $(RTL)/bc_pkg.sv $(RTL)/bc_bank_pkg.sv $(RTL)/bc_ecc_enc.sv $(RTL)/bc_ecc_dec.sv \
+	$(RTL)/bc_word_scan.sv $(RTL)/bc_bank_window.sv $(WRAPPERS) $(RTL)/bc_bank_sram.sv \
+	$(RTL)/bc_bank_issue.sv $(RTL)/bc_bank_rmw.sv $(RTL)/bc_bitmap_bank.sv bank_tb.sv
 SEED ?= 1
 CONFIGS := small full
 
