@@ -321,6 +321,93 @@ module bc_bank_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       enter_pipe |-> int'(issue_op.local_file) < FILES_PER_BANK
           && (!issue_op.has_row || int'(issue_op.word) < WORDS_PER_FILE));
+
+  // youngest copy of an issuing row
+  logic take_read;
+  logic take_modify;
+  logic take_write;
+  logic take_window;
+  logic set_issue;
+
+  assign take_read = enter_pipe && issue_op.has_row && match_read;
+  assign take_modify = enter_pipe && issue_op.has_row && !match_read && match_modify;
+  assign take_write = enter_pipe && issue_op.has_row && !match_read && !match_modify && match_write;
+  assign take_window = enter_pipe && issue_op.has_row && !match_read && !match_modify
+      && !match_write && window_hit;
+  assign set_issue = issue_op.sets != '0;
+
+  // An entry counts as corrected from a fill by a write stage that carried a
+  // single-bit error until its next fill. The fill target is known only inside
+  // the window, so the entry is found by its row in the cycle after the fill.
+  logic                   fill_valid_r;
+  logic                   fill_corrected_r;
+  logic [      ROW_W-1:0] fill_row_r;
+  logic [WINDOW_ROWS-1:0] entry_corrected_r;
+  logic [WINDOW_ROWS-1:0] entry_corrected;
+
+  always_ff @(posedge i_gclk) begin
+    if (!i_rst_n) begin
+      fill_valid_r <= 1'b0;
+    end else begin
+      fill_valid_r <= i_write_stage.valid && i_write_stage.has_row;
+    end
+    fill_corrected_r <= i_write_stage.corrected;
+    fill_row_r <= i_write_stage.row;
+  end
+
+  always_comb begin
+    for (int e = 0; e < WINDOW_ROWS; e++) begin
+      entry_corrected[e] = entry_corrected_r[e];
+      if (fill_valid_r && window_valid[e] && window_row[e] == fill_row_r)
+        entry_corrected[e] = fill_corrected_r;
+    end
+  end
+
+  always_ff @(posedge i_gclk) begin
+    if (!i_rst_n) entry_corrected_r <= '0;
+    else entry_corrected_r <= entry_corrected;
+  end
+
+  // back-to-back sets to one row in each stage
+  cp_set_on_set_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_read && set_issue && i_read_stage.set);
+  cp_set_on_set_modify :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_modify && set_issue && i_modify_stage.set);
+  cp_set_on_set_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_write && set_issue && i_write_stage.set);
+
+  // corrected rows under forwarding, by source
+  cp_ecc_forward_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) take_read && i_read_stage.corrected);
+  cp_ecc_forward_modify :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) take_modify && i_modify_stage.corrected);
+  cp_ecc_forward_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) take_write && i_write_stage.corrected);
+  cp_ecc_forward_window :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_window && |(window_select & entry_corrected));
+
+  // Window hits by entry. Coverage merges the points of a generate loop into
+  // one, so each entry has a line of its own.
+  if (WINDOW_ROWS != 4) begin : g_window_cover_check
+    $error("the window cover points name four entries");
+  end
+
+  cp_window_hit_0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_window && window_valid[0] && window_select[0]);
+  cp_window_hit_1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_window && window_valid[1] && window_select[1]);
+  cp_window_hit_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_window && window_valid[2] && window_select[2]);
+  cp_window_hit_3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_window && window_valid[3] && window_select[3]);
 `endif
 
 endmodule

@@ -45,10 +45,13 @@ package bc_bank_pkg;
     logic [DATA_W-1:0] capture_en;
   } read_stage_t;
 
-  // row and file of an operation in S1, S2 or S3
+  // Row and file of an operation in S1, S2 or S3, for the forwarding lookup and
+  // the claim interlock. The set and corrected flags feed cover points only.
   typedef struct packed {
     logic valid;
     logic has_row;
+    logic set;
+    logic corrected;
     logic [LOCAL_W-1:0] local_file;
     logic [ROW_W-1:0] row;
   } flight_t;

@@ -312,18 +312,24 @@ module bc_bank_rmw
   assign o_read_stage = '{
           valid: read_valid_r,
           has_row: read_r.op.has_row,
+          set: read_r.op.sets != '0,
+          corrected: sram_pend_kind == ECC_SINGLE || sram_en_kind == ECC_SINGLE,
           local_file: read_r.op.local_file,
           row: read_r.op.row
       };
   assign o_modify_stage = '{
           valid: modify_valid_r,
           has_row: modify_r.op.has_row,
+          set: modify_r.op.sets != '0,
+          corrected: modify_r.pend_err == ECC_SINGLE || modify_r.en_err == ECC_SINGLE,
           local_file: modify_r.op.local_file,
           row: modify_r.op.row
       };
   assign o_write_stage = '{
           valid: write_valid_r,
           has_row: write_r.has_row,
+          set: write_r.sets != '0,
+          corrected: write_r.pend_err == ECC_SINGLE || write_r.en_err == ECC_SINGLE,
           local_file: write_r.local_file,
           row: write_r.row
       };
