@@ -147,11 +147,11 @@ Bank pipeline
      - ``bc_bank_rmw``
      - SRAM write if the row changed, forwarding window update, row update to the slices
 
-The SRAM port (``bc_bank_sram``) takes the S3 write, the S0 read or an
-initialization write in each cycle. It also holds the bank's clock gate and
-the idle counter that puts the SRAM into light sleep, so its state runs on
-the ungated clock, while the three stages and the window run on the gated
-one.
+The SRAM port (``bc_bank_sram``) drives the macro with an initialization
+write, the S3 write or the S0 read, in that order of precedence. It also
+holds the bank's clock gate, the idle counter and the light sleep control.
+Their state runs on the ungated clock, while S1 to S3, the response
+register and the window run on the gated clock.
 
 The SRAM has one port. The write in S3 has it first, and an operation that
 needs a read waits in S0 while S3 writes. An operation takes the youngest
