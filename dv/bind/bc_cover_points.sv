@@ -1,0 +1,225 @@
+module bc_cover_points #(
+    parameter int NUM_BANKS = 8,
+    parameter int FILES_PER_BANK = 64,
+    parameter int QUEUE_STORE = 7
+) (
+    input logic i_clk,
+    input logic i_rst_n
+);
+
+`ifndef SYNTHESIS
+  import bc_pkg::*;
+
+  // state encodings of the units read here
+  localparam logic [1:0] MODERATION_OPEN = 2'd1;
+  localparam logic [1:0] MODERATION_RELEASED = 2'd2;
+  localparam logic [2:0] SWAP_IDLE = 3'd0;
+  localparam logic [2:0] Q_RUN = 3'd0;
+  localparam logic [2:0] Q_HOLD = 3'd1;
+  localparam logic [2:0] Q_DECIDE = 3'd2;
+  localparam logic [2:0] Q_STOPPED = 3'd3;
+  localparam int SOURCE_DOORBELL = 0;
+  localparam int SOURCE_REGISTER = 1;
+
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // claim and doorbell of one file at the bank router in one cycle
+  // The claim's tag is kept until its bank answers, and the point is hit when
+  // the claim returns the identity that the doorbell sets.
+  logic claim_meets_doorbell;
+  logic meet_pending_r;
+  logic [BANK_W-1:0] meet_bank_r;
+  logic [TAG_W-1:0] meet_tag_r;
+  logic [WORD_W-1:0] meet_word_r;
+  logic [DATA_W-1:0] meet_mask_r;
+  logic meet_answered;
+  logic [ID_W-1:0] meet_result;
+  bank_req_t doorbell_req;
+  bank_req_t register_req;
+
+  assign doorbell_req = bc_top.req[SOURCE_DOORBELL];
+  assign register_req = bc_top.req[SOURCE_REGISTER];
+  assign claim_meets_doorbell = bc_top.req_valid[SOURCE_DOORBELL]
+      && bc_top.req_valid[SOURCE_REGISTER] && register_req.op.kind == OP_CLAIM
+      && doorbell_req.bank == register_req.bank
+      && doorbell_req.op.local_file == register_req.op.local_file;
+
+  always_comb begin
+    meet_answered = 1'b0;
+    meet_result   = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (meet_bank_r == BANK_W'(b) && bc_top.bank_resp_valid[b]
+          && bc_top.bank_resp[b].tag == meet_tag_r) begin
+        meet_answered = 1'b1;
+        meet_result   = bc_top.bank_resp[b].data[CLAIM_ID_LSB+:ID_W];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meet_pending_r <= 1'b0;
+    end else if (claim_meets_doorbell) begin
+      meet_pending_r <= 1'b1;
+      meet_bank_r <= register_req.bank;
+      meet_tag_r <= register_req.op.tag;
+      meet_word_r <= doorbell_req.op.word;
+      meet_mask_r <= doorbell_req.op.data;
+    end else if (meet_answered) begin
+      meet_pending_r <= 1'b0;
+    end
+  end
+
+  cp_claim_meets_doorbell :
+  cover property (meet_pending_r && meet_answered && meet_result[BIT_W+:WORD_W] == meet_word_r
+                  && meet_mask_r == DATA_W'(1) << meet_result[BIT_W-1:0]);
+
+  // bank queues
+  logic [NUM_BANKS-1:0] queue_full;
+  logic [NUM_BANKS-1:0] queue_merge;
+  logic [NUM_BANKS-1:0] queue_sets_max;
+  logic [NUM_BANKS-1:0] queue_holds_set;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_queue
+    logic [QUEUE_STORE-1:0] store_set;
+
+    for (genvar i = 0; i < QUEUE_STORE; i++) begin : g_entry
+      assign store_set[i] = bc_top.g_bank[b].u_coalescer.store_valid_r[i]
+          && bc_top.g_bank[b].u_coalescer.store_r[i].op.kind == OP_SET;
+    end
+
+    assign queue_full[b] = bc_top.g_bank[b].u_coalescer.full_r;
+    assign queue_merge[b] = bc_top.g_bank[b].u_coalescer.merge;
+    assign queue_sets_max[b] = bc_top.g_bank[b].u_coalescer.head_valid_r
+        && bc_top.g_bank[b].u_coalescer.head_r.op.kind == OP_SET
+        && bc_top.g_bank[b].u_coalescer.head_r.op.sets == '1;
+    assign queue_holds_set[b] = store_set != '0 || (bc_top.g_bank[b].u_coalescer.head_valid_r
+        && bc_top.g_bank[b].u_coalescer.head_r.op.kind == OP_SET);
+  end
+
+  cp_queue_full : cover property (queue_full != '0);
+  cp_queue_merge : cover property (queue_merge != '0);
+  cp_queue_sets_max : cover property (queue_sets_max != '0);
+
+  // guest file swap
+  cp_swap_sets_every_bank :
+  cover property (bc_top.u_remap.state_r != SWAP_IDLE && queue_holds_set == '1);
+
+  // quiescence request and doorbell
+  // A doorbell shown from the sampled request to the decision must be denied.
+  // One shown after the acceptance waits for the exit.
+  logic doorbell_shown;
+  logic request_open;
+  logic request_met_r;
+
+  assign doorbell_shown = bc_top.i_db_awvalid || bc_top.i_db_wvalid;
+  assign request_open = (bc_top.u_power.state_r == Q_RUN && !bc_top.i_qreqn)
+      || bc_top.u_power.state_r == Q_HOLD || bc_top.u_power.state_r == Q_DECIDE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) request_met_r <= 1'b0;
+    else if (!request_open) request_met_r <= 1'b0;
+    else if (doorbell_shown) request_met_r <= 1'b1;
+  end
+
+  cp_qreq_doorbell_deny :
+  cover property (bc_top.u_power.state_r == Q_DECIDE && !bc_top.u_power.accept
+                  && (request_met_r || doorbell_shown));
+  cp_qreq_doorbell_accept : cover property (bc_top.u_power.state_r == Q_STOPPED && doorbell_shown);
+
+  // error responses
+  cp_db_write_slverr :
+  cover property (bc_top.o_db_bvalid && bc_top.i_db_bready && bc_top.o_db_bresp == AXI_RESP_SLVERR);
+  cp_db_write_decerr :
+  cover property (bc_top.o_db_bvalid && bc_top.i_db_bready && bc_top.o_db_bresp == AXI_RESP_DECERR);
+  cp_db_read_slverr :
+  cover property (bc_top.o_db_rvalid && bc_top.i_db_rready && bc_top.o_db_rresp == AXI_RESP_SLVERR);
+  cp_db_read_decerr :
+  cover property (bc_top.o_db_rvalid && bc_top.i_db_rready && bc_top.o_db_rresp == AXI_RESP_DECERR);
+  cp_reg_write_slverr :
+  cover property (bc_top.o_rg_bvalid && bc_top.i_rg_bready && bc_top.o_rg_bresp == AXI_RESP_SLVERR);
+  cp_reg_write_decerr :
+  cover property (bc_top.o_rg_bvalid && bc_top.i_rg_bready && bc_top.o_rg_bresp == AXI_RESP_DECERR);
+  cp_reg_read_slverr :
+  cover property (bc_top.o_rg_rvalid && bc_top.i_rg_rready && bc_top.o_rg_rresp == AXI_RESP_SLVERR);
+  cp_reg_read_decerr :
+  cover property (bc_top.o_rg_rvalid && bc_top.i_rg_rready && bc_top.o_rg_rresp == AXI_RESP_DECERR);
+
+  logic apb_error;
+  assign apb_error = bc_top.i_apb_psel && bc_top.i_apb_penable && bc_top.o_apb_pready
+      && bc_top.o_apb_pslverr;
+
+  cp_apb_write_error : cover property (apb_error && bc_top.i_apb_pwrite);
+  cp_apb_read_error : cover property (apb_error && !bc_top.i_apb_pwrite);
+
+  // moderation releases
+  logic [NUM_BANKS-1:0][FILES_PER_BANK-1:0] release_count;
+  logic [NUM_BANKS-1:0][FILES_PER_BANK-1:0] release_timer;
+  logic [NUM_BANKS-1:0][FILES_PER_BANK-1:0] release_urgent;
+  logic [NUM_BANKS-1:0][FILES_PER_BANK-1:0] release_unlimited;
+  logic [NUM_BANKS-1:0][FILES_PER_BANK-1:0] window_closed;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_moderation
+    for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_file
+      logic released;
+      logic unmoderated;
+
+      assign unmoderated = bc_top.g_bank[b].u_deliver.u_moderation.unmoderated[f];
+      assign released = bc_top.g_bank[b].u_deliver.u_moderation.state_r[f] != MODERATION_RELEASED
+          && bc_top.g_bank[b].u_deliver.u_moderation.g_file[f].state_nxt == MODERATION_RELEASED;
+
+      assign release_unlimited[b][f] = released && unmoderated;
+      assign release_count[b][f] = released && !unmoderated
+          && bc_top.g_bank[b].u_deliver.u_moderation.g_file[f].count_hit;
+      assign release_timer[b][f] = released && !unmoderated
+          && !bc_top.g_bank[b].u_deliver.u_moderation.g_file[f].count_hit
+          && bc_top.g_bank[b].u_deliver.u_moderation.g_file[f].timer_hit;
+      assign window_closed[b][f] =
+          bc_top.g_bank[b].u_deliver.u_moderation.state_r[f] == MODERATION_OPEN
+          && bc_top.g_bank[b].u_deliver.u_moderation.g_file[f].closing;
+
+      // the line rises on urgency alone while the file is held
+      assign release_urgent[b][f] = bc_top.g_bank[b].u_deliver.i_best_known[f]
+          && bc_top.g_bank[b].u_deliver.deliverable[f] && bc_top.g_bank[b].u_deliver.urgent[f]
+          && !bc_top.g_bank[b].u_deliver.released[f] && !bc_top.g_bank[b].u_deliver.level_r[f];
+    end
+  end
+
+  cp_release_count : cover property (release_count != '0);
+  cp_release_timer : cover property (release_timer != '0);
+  cp_release_urgency : cover property (release_urgent != '0);
+  cp_release_no_limit : cover property (release_unlimited != '0);
+  cp_window_closed_held : cover property (window_closed != '0);
+
+  // steering picks, taken as a steered message enters the candidate stage
+  logic steer_enter;
+  logic steer_empty;
+  logic steer_awake;
+  logic steer_waking;
+
+  assign steer_enter = bc_top.u_steering.in_valid_r && bc_top.u_steering.cand_ready
+      && bc_top.u_steering.in_msg_r.steer;
+  assign steer_empty = bc_top.u_steering.in_row_r == '0;
+  assign steer_awake = bc_top.u_steering.awake_members != '0;
+  assign steer_waking = bc_top.u_steering.waking_members != '0;
+
+  cp_steer_awake_member : cover property (steer_enter && steer_awake);
+  cp_steer_waking_member : cover property (steer_enter && !steer_awake && steer_waking);
+  cp_steer_woken_core : cover property (steer_enter && !steer_empty && !steer_awake && !steer_waking);
+  cp_steer_empty_set : cover property (steer_enter && steer_empty);
+
+  // level source completion
+  cp_level_complete_match : cover property (bc_top.u_gateway.complete_hit_r != '0);
+`endif
+
+endmodule
+
+bind bc_top bc_cover_points #(
+    .NUM_BANKS     (NUM_BANKS),
+    .FILES_PER_BANK(FILES_PER_BANK)
+) u_cover_points (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n)
+);
