@@ -163,6 +163,9 @@ mutants:
 # that uses the harness. Each test and each of the two figures is one check.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_WAIVERS := dv/coverage_waivers.tsv
+# every cp_ label of these files is a cover point that must be hit or excluded
+COVER_SOURCES = $(sort $(wildcard rtl/*.sv dv/bind/*.sv))
+COVER_EXCLUSIONS := dv/cover_exclusions.tsv
 COVERAGE_MIN ?= 90
 COVERAGE_JOBS ?= $(JOBS)
 COVERAGE_TESTS = $(shell $(MAKE) -s --no-print-directory -C $(DV) list-harness)
@@ -175,7 +178,7 @@ coverage:
 	@mkdir -p $(COVERAGE_DIR)
 	@start=$$(date +%s); \
 	$(COVERAGE_DV) JOBS=$(JOBS) build > $(COVERAGE_DIR)/build.log 2>&1 || \
-	  { tail -20 $(COVERAGE_DIR)/build.log; echo "0 passed, $$(( $(words $(COVERAGE_TESTS)) + 2 )) failed"; exit 1; }; \
+	  { tail -20 $(COVERAGE_DIR)/build.log; echo "0 passed, $$(( $(words $(COVERAGE_TESTS)) + 3 )) failed"; exit 1; }; \
 	echo "build $$(( $$(date +%s) - start )) s"
 	@$(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) BUILD=$(BUILD) DV=$(DV) \
 	  TEST_TIMEOUT=$(TEST_TIMEOUT) coverage-results
@@ -186,6 +189,11 @@ coverage:
 	verilator_coverage --report summary $(COVERAGE_DIR)/rtl.dat > $(COVERAGE_DIR)/summary.txt && \
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/rtl.dat > /dev/null && \
 	cat $(COVERAGE_DIR)/files.txt || { rm -f $(COVERAGE_DIR)/summary.txt; echo "no coverage figures"; }
+	@[ -s $(COVERAGE_DIR)/merged.dat ] && \
+	python3 dv/coverage_report.py --covers $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/runs \
+	  $(COVER_EXCLUSIONS) \
+	  $(COVERAGE_DIR)/covers.txt $(COVER_SOURCES) && touch $(COVERAGE_DIR)/covers.pass; \
+	cat $(COVERAGE_DIR)/covers.txt 2> /dev/null || echo "no cover point table"
 	@echo "slowest tests:"; sort -k3 -rn $(COVERAGE_DIR)/*.result | head -5 | awk '{ print "  " $$2, $$3 " s" }'
 	@passed=0; failed=0; \
 	for name in $(COVERAGE_TESTS); do \
@@ -200,6 +208,8 @@ coverage:
 	      exit !(total > 0 && 100 * hit >= $(COVERAGE_MIN) * total) }' $(COVERAGE_DIR)/summary.txt 2> /dev/null; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
+	if [ -f $(COVERAGE_DIR)/covers.pass ]; then passed=$$((passed + 1)); \
+	else failed=$$((failed + 1)); echo "FAIL cover points (table in $(COVERAGE_DIR)/covers.txt)"; fi; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
