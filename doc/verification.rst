@@ -243,69 +243,58 @@ R channels of both ports are held off at random.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 44 38
 
    * - test
      - what it covers
-     - cover points
    * - ``smoke``
      - two doorbells claimed in priority order, line rises and falls
-     - claim results checked directly
    * - ``reg_map``
      - every register of the slot page on six slots, identities 0 and above
        ``NUM_IDS - 1``, ``COMPLETE``, bit 0 of word 0, save and restore
-     - every offset read and written legally
    * - ``reg_errors``
      - every error rule of the register port: address space, unmapped
        offsets, size, length, burst type, bursts that leave their array, reads
        of write-only and writes of read-only registers, a bad strobe within a
        legal burst, ``REG_ERR_COUNT``
-     - DECERR and SLVERR, zero data on every beat
    * - ``db_errors``
      - 300 illegal doorbell port accesses of every kind, dropped identities,
        legal doorbells, ``DB_ERR_COUNT`` and ``DB_DROP_COUNT``
-     - every kind of illegal access
    * - ``apb_map``
      - reset values, writes and clears of every configuration register,
        unmapped addresses with ``PSLVERR``
-     - every mapped and ten unmapped addresses
    * - ``array_bursts``
      - 200 bursts of 1 to 16 beats on the four arrays of four slots, INCR and
        single-beat FIXED, with doorbells in between
-     - every array, every length
    * - ``outstanding``
      - 40 doorbells with B held off: exactly 32 are accepted. The register
        port with B and R held off holds 8 reads and 8 writes
-     - 32 writes unanswered
    * - ``bank_full``
      - doorbells at one a cycle to eight files of one bank with claims
-     - address held off by a full bank queue
    * - ``same_cycle``
      - a doorbell and a claim of the same identity, offset by -3 to +3 cycles
-     - both handshakes in one cycle
    * - ``same_word``
      - 200 back-to-back doorbells to one word, then 400 more with claims.
        ``TAKE`` must return every identity set
-     - repeated identity, every bit of the word
+   * - ``queue_merge_limit``
+     - 20 edge sources routed to one word of a file fire during
+       initialization, while the banks take nothing from their queues, so
+       their sets merge in one queue entry past its largest count of 15.
+       Every identity must be claimed once, best first
    * - ``claim_pipeline``
      - claim pairs on one file in consecutive cycles, then claims under
        back-pressure. No pair returns one identity twice
-     - two claims accepted in consecutive cycles
    * - ``claim_races``
      - a claim whose address follows at once the response of a set of a
        better identity, of a ``CLEAR_EN`` of the best, and of threshold writes
        at and just above the best
-     - each of the four cases on twelve files
    * - ``claim_empty_word``
      - a claim that empties a word, followed at once by ``CLEAR_PEND``,
        ``CLEAR_EN``, a ``PENDING`` write or an ``ENABLE`` write of the next
        word. The next claim must return the identity in the word after
-     - each kind of clear, in the same and in the next cycle
    * - ``save_restore``
      - eight saves with ``TAKE`` and restores with ``RESTORE`` of one file
        under doorbell traffic. Every doorbell answered OKAY must be pending at
        the end
-     - bursts of every length split at random points
    * - ``ecc_single``, ``ecc_double``
      - an error injected through ``INJECT`` into the pending or the enable
        word, found by each kind of operation: doorbell, ``CLEAR_PEND``,
@@ -314,116 +303,91 @@ R channels of both ports are held off at random.
        pushed out of the forwarding window by writes to five other rows of
        the bank. After a final read each error must be counted once with the
        right ``ERR_LOC`` and ``ERR_STATUS``, and ``o_err_irq`` must follow
-     - 13 kinds, 2 words, data and check bits
    * - ``ecc_double_twice``
      - a double-bit error read twice and once more, counted once
-     - through ``TOP`` and through array reads
    * - ``ecc_forward``
      - a single-bit error written into a row that the next two operations
        find in the pipeline or the window. It may be overwritten before it is
        read, and is counted at most once
-     - pending and enable word
    * - ``init_access``
      - a doorbell, a claim and a write shown from the first cycle after
        reset are accepted no later than the cycle after ``STATUS.INIT_DONE``
        reads 1, and no ready is seen before
-     - address handshake in the first cycle
    * - ``reset_traffic``
      - five resets of 2 to 11 cycles in the middle of doorbells, claims,
        completions, ``TAKE`` bursts and armed injections, each followed by the
        first-cycle accesses of ``init_access``
-     - reset with every channel busy
    * - ``random_1`` to ``random_3``
      - 30,000 cycles of every register operation, doorbells, dropped and
        illegal accesses, claims, completions, configuration reads and
        ``BANK_IDLE`` changes on 24 files with back-pressure
-     - seeds 101 to 103
    * - ``random_ecc_1``, ``random_ecc_2``, ``random_long``
      - the same traffic with errors injected at random into the pending words
        of random banks, for 30,000 and 120,000 cycles
-     - seeds 111, 112 and 104
    * - ``random_init_1``, ``random_init_2``
      - the random test from random initial state
-     - seeds 201 and 202
    * - ``power_traffic``
      - toggles of disabled wired sources, cores falling asleep and 40
        Q-Channel requests under doorbells and claims, with quiet stretches in
        which a request can be accepted and the clock stopped
-     - at least one request denied
    * - ``take_behind_set``
      - ``TAKE[0]`` whose address follows a doorbell's response by 1 to 7
        cycles must hold the set, and a doorbell racing ``TAKE[0]`` is either
        in the taken word or pending afterwards, never both and never lost
-     - every distance from B to AR
    * - ``read_behind_rescan``
      - a claim that empties a word, followed by a ``PENDING`` read, a
        ``PENDING`` burst or ``TOP`` of the rescanned word, some with a racing
        doorbell
-     - claim to read distances of 1 to 7 cycles
    * - ``rescan_superseded``
      - ``CLEAR_PEND`` 70, a set of 200 and ``CLEAR_PEND`` 200 at gaps of 0 to
        8 cycles, the set sent both as ``SET_PEND`` and as a doorbell, each
        followed by a claim that must return 330
-     - every write spacing
    * - ``claim_file_number``
      - the file number in bits 24:16 of the claim result on 20 slots, and
        ``COMPLETE`` answered OKAY with no effect
-     - host and guest slots at both ends of the slot range
    * - ``err_irq_enable``
      - ``ERR_CTRL`` read after reset, and a double-bit error with
        ``ERR_CTRL.UE_IRQ`` clear and then set, which ``o_err_irq`` must follow
-     - both values of ``UE_IRQ``
    * - ``err_loc_word``
      - single-bit errors injected into the enable word and the pending word of
        random rows, each read out of the SRAM, then ``ERR_STATUS``, ``ERR_LOC``
        and ``ERR_CE_COUNT`` read and cleared
-     - four errors in each word
    * - ``bank_idle_writes``
      - ``BANK_IDLE`` read back after its own write and after writes to other
        registers, then a doorbell, an idle time and ``BANK_STATUS``
-     - six values, among them 0 and one above 8 bits
    * - ``claim_pair_latency``
      - two claims to one file in consecutive cycles, each emptying the best
        word, must answer within 10 cycles
-     - from a running and from a stopped bank, best words with one and two
-       identities
    * - ``mod_count``
      - count release with ``COUNT`` 1, 2, 5 and 15 in a quiet bank, and bursts
        of ``COUNT - 1`` and ``COUNT`` sets to one row behind a backlog in the
        same bank, so that the queue merges them. The line stays low for 300
        cycles one set short and rises within 16 cycles of the last set
-     - merged sets counted one by one
    * - ``mod_timer``
      - timer release at seven ``PRESCALE`` and ``TIMER`` pairs, six rounds
        each at random tick phases. The line must rise after
        ``A + (T - 1) * (P + 1) + 1`` and by ``A + 16 + T * (P + 1) + 64``
-     - both edges of the bound
    * - ``mod_openers``
      - a held file made deliverable with no doorbell, by ``SET_EN``, a
        ``THRESHOLD`` drop, a ``DELIVER`` write, ``RESTORE`` and a ``PENDING``
        write, released by its timer within the bound. ``RESTORE`` with
        ``COUNT`` 1 releases at once
-     - five kinds of opening write
    * - ``mod_limits``
      - a count-only file held for 3,000 cycles one set short, a file that
        returns to held and opens a new window, a timer-only file held through
        21 sets, and both limits with the count first and then the timer first
-     - count only, timer only, both
    * - ``mod_urgency``
      - an urgent identity asserts a held line, its claim drops the line again
        with a non-urgent identity left, ``URGENCY`` written above and below the
        held best, and 32 urgent doorbells measured against the 16-cycle bound
-     - urgency bypass and its end
    * - ``mod_apb_write``
      - ``MODERATION`` written during an open window: a lower ``COUNT``, a
        lower ``TIMER`` after 400 ticks, both limits to 0, stricter limits on a
        released file, and ``MOD_PRESCALE`` changed from 1,000 to 0
-     - each kind of write
    * - ``mod_random_1``, ``mod_random_2``
      - 24 files with random urgency, count and timer, rewritten every 300 to
        600 cycles, under doorbells and claims that follow the lines; at the
        end moderation is turned off and every line must settle
-     - seeds 67 and 68
    * - ``mod_prescale_edge``
      - ``MOD_PRESCALE`` lowered from 1,000 to 0 with the transfer in each of
        the last three cycles of a period, and raised from its reset value to
@@ -433,54 +397,49 @@ R channels of both ports are held off at random.
        the new ``P``. A write in the first cycle of a period must run the old
        length once more. A design that takes every ``MOD_PRESCALE`` write one
        cycle late passes, because the phase is known only from earlier writes
-     - last cycle of a period, first write after reset
    * - ``swap_errors``
      - every refusal of ``SWAP`` (host slot first or second, same slot, a
        swap in progress) with ``PSLVERR``, bits outside the slot fields
        ignored, ``STATUS.SWAP_BUSY`` and ``SWAP`` read during a swap held open
        by late write data, and no register port address accepted meanwhile
-     - every refusal but a slot at or above ``NUM_FILES``, which 9-bit fields
-       cannot name at full size
    * - ``swap_lines``
      - 34 swaps of two guest files in different banks with a doorbell raising
        one line at -4 to +12 cycles around the ``SWAP`` transfer. Both lines
        keep their levels during the swap and show their new files within 16
        cycles after it
-     - doorbell in the swap cycle
    * - ``swap_queued``
      - 24 swaps with the doorbell port backed up into every bank and a
        ``SET_PEND`` and ``TOP`` of the two slots just ahead of each. Every set
        is claimed through the file's new slot at the end
-     - sets queued in every bank
+   * - ``swap_queued_init``
+     - an edge to a guest file in each bank fires during initialization, and
+       two of these files swap slots while their sets wait in the queues. The
+       lines and the claims through both slots, file numbers included, must
+       show the moved files
    * - ``swap_claims``
      - six claims posted around each of 40 swaps, each result checked against
        the model replayed in address order, and each ``COMPLETE`` written with
        the claim result through the slot that holds the file afterwards
-     - claims before and after the swap
    * - ``swap_duration``
      - 64 swaps with register writes and reads in flight (no ``CLAIM`` or
        ``TOP``), no other traffic and no back-pressure, array bursts of 2 to
        16 beats in every other one. The last read of
        ``STATUS.SWAP_BUSY`` as 1 must come within 64 cycles of the ``SWAP``
        transfer, plus 3 cycles for each array beat accepted before it
-     - measured against the bound
    * - ``swap_reset``
      - six resets in the middle of a swap held open by late write data, then
        a ``TOP`` and a doorbell shown from the first cycle after reset,
        ``SLOT_FILE``, ``STATUS`` and ``SWAP`` read back, and a claim through
        the reset map
-     - reset in mid-swap
    * - ``swap_moderation``
      - 16 swaps of a file held at two of three sets and a file with a running
        timer. The timer releases on the new slot within its bound, or 16
        cycles after the swap ends, and the third set releases the other file
        on its new slot within 16 cycles. ``MODERATION`` reads back by file
-     - settings and open windows moving with the file
    * - ``swap_random_1``, ``swap_random_2``
      - legal and illegal swaps among 26 slots every 150 to 450 cycles with
        random moderation, doorbells, claims and completions. Every value comes
        from the scoreboard
-     - seeds 77 and 78
    * - ``swap_bound_load``
      - 16 swaps written right after the last data beat of eight 16-beat
        array writes, with eight reads released 0 to 12 beats earlier: 16-beat
@@ -492,7 +451,6 @@ R channels of both ports are held off at random.
        its file accepted by then. Claim results are checked against the model
        replayed in address order, then the map, both lines and claims through
        both slots
-     - reads on both sides of the transfer
    * - ``swap_bound_stretch``
      - 8 swaps held by a master: ``rready`` low behind array reads or behind
        claims, ``bready`` low behind array writes, and write data withheld.
@@ -501,7 +459,6 @@ R channels of both ports are held off at random.
        Doorbells reach the file that moves into the first slot during the
        swap, both lines must keep their levels until it ends, and the map,
        lines and claims through both slots are checked afterwards
-     - each kind of back-pressure
    * - ``swap_line_backlog``
      - 16 swaps of two files in different banks while a doorbell to every
        other file of both banks runs through the end of the swap, in turn or
@@ -510,28 +467,23 @@ R channels of both ports are held off at random.
        doorbells still have their lines low when the swap ends. Both lines
        keep their levels during the swap and must show their new files 16
        cycles after the first read of ``STATUS.SWAP_BUSY`` as 0
-     - a set held in the swap, lines rising and falling
    * - ``wired_route_map``
      - 600 random ``ROUTE`` writes, refused ones among them, 200 ``CORE_SET``
        writes, every entry read back, indices out of range and misaligned
        addresses of both windows, ``WIRED_DROP_COUNT`` cleared
-     - ``PSLVERR`` on an enabled identity 0
    * - ``wired_edge_all``
      - all 256 edge sources rise in one cycle, each to its own file, and each
        identity is claimed exactly once with no line rising again afterwards.
        Then 16 single edges, half of them shorter than a cycle, measured
        against the 28-cycle bound
-     - 256 messages through the arbiter at once
    * - ``wired_level_rearm``
      - a level source claimed and completed six times while its input stays
        high (half the completions written to another slot's page), three
        completions that match nothing, two sources with one identity ended by
        one ``COMPLETE``, a ``ROUTE`` write and a disable that end a message
-     - re-arm after ``COMPLETE``
    * - ``wired_disabled_inverted``
      - toggles and sub-cycle pulses on 32 disabled sources, an inverted edge
        source enabled with its input high, an inverted level source
-     - disabled, inverted edge and inverted level
    * - ``wired_route_traffic``
      - ``ROUTE`` of one source rewritten every 60 cycles on average among
        three files and a core set while the source and four others fire, with
@@ -540,45 +492,37 @@ R channels of both ports are held off at random.
        checks that no claim mixes two entries and that every edge with no
        write from 1 cycle before to 40 cycles after it is claimed from its
        own target
-     - old or new entry, never a mix
    * - ``wired_drop``
      - edge and level messages steered to an empty core set, counted in
        ``WIRED_DROP_COUNT``, and the dropped level source raised again only by
        its ``ROUTE`` write
-     - dropped messages
    * - ``wired_swap_complete``
      - a level message claimed from a guest slot, the files swapped, and the
        completion written on the old slot's page with the claim result. The
        source, still high, raises its next message into the moved file
-     - completion after a swap
    * - ``wired_mixed_random``
      - 48 edge, level and steered sources with doorbells and claims on 24
        slots for 30,000 cycles with back-pressure, one steered source per
        core set. Besides the scoreboard, a ledger flags every set made after
        the last claim of its identity that is not pending at the end
-     - seed 69
    * - ``steer_burst_wake``
      - eight steered edges in one cycle to a set of four sleeping cores. All
        reach one core and exactly one wake handshake runs
-     - burst to a sleeping set
    * - ``steer_round_robin``
      - 19 messages of one steered source: round robin over four awake and
        over two awake members, the picked core kept with none awake, and two
        waking cores served in turn from the pointer
-     - each step of the pick
    * - ``steer_sleep_race``
      - the protocol models' case: every member falls asleep as the line of
        the first message stands, before its wake request, and the next
        message of the same source follows at once. It must go to the sleeping
        core with the line, and only that core is woken
-     - four rounds, each starting from a different pointer
    * - ``steer_membership_backlog``
      - six steered edges to an empty core set during initialization, behind
        48 fixed-file messages that fill one bank's queue while the banks take
        nothing from their queues, and the set's members written before
        initialization ends. Each message must be claimed once from a new
        member or dropped, and ``WIRED_DROP_COUNT`` must equal the drops
-     - membership written while a message waits
    * - ``wake_handshake``
      - four wake handshakes, one with the line falling and one with the core
        waking before the acknowledge, measured against the 2-cycle bounds.
@@ -586,63 +530,51 @@ R channels of both ports are held off at random.
        after it, and no request until the old acknowledge falls, and a
        request withdrawn by a reset that the power controller acknowledges
        after it
-     - reset in mid-handshake
    * - ``q_race_doorbell``
      - a quiescence request with a doorbell shown from 4 cycles before to 4
        cycles after the acceptance seen in a quiet system. The doorbell is
        accepted once and claimed, before or after the quiescence
-     - every offset around the acceptance
    * - ``q_sleep_after_accept``
      - quiescence accepted with an asserted line on an awake core, which then
        falls asleep with the clock stopped. ``o_qactive`` restarts the clock,
        and the wake request follows the exit
-     - sleep while quiescent
    * - ``q_line_race``
      - the protocol models' case: a quiescence request sampled from 3 cycles
        before to 3 cycles after the line of a sleeping core rises. Every
        request must be denied, and the core is woken
-     - request in the cycle of the line's rise
    * - ``q_level_race``
      - an enabled level source rising in each cycle from 4 before to 4 after
        the acceptance, with a clock controller that samples ``o_qactive`` only
        after clock edges. The line must rise within 60 cycles of the input
-     - the rise that the controller misses
    * - ``q_swap_race``
      - a quiescence request 0 to 7 cycles after a ``SWAP`` transfer. The
        request right after the transfer must be denied, and the lines must
        show the swap
-     - swap before request
    * - ``q_count_window``
      - quiescence accepted with a count-only window open and denied with a
        running timer, then the count release
-     - both kinds of window
    * - ``q_stopped_edge``
      - edge pulses of one cycle and of less than a cycle while the clock is
        stopped. Each raises ``o_qactive`` and is delivered after the restart
        within the 28-cycle bound
-     - edge caught without a clock
    * - ``q_stopped_gap``
      - ``o_qactive`` in every cycle from the input change or the first cycle
        of the transfer's valid until the line has the level that the model
        gives: edge and level sources while quiescent with the clock running,
        a doorbell, ``THRESHOLD`` and ``DELIVER`` writes that move the line,
        and the doorbell that brings a moderated file to its ``COUNT``
-     - the cycle between a row update and the line
    * - ``idle_bank_min``
      - ``BANK_IDLE`` 1 with wired messages and claims that empty their words
        in a quiet system, so each rescan starts in a stopped bank
-     - rescan after a stop
    * - ``idle_all_units``
      - traffic of every kind (doorbells, claims, edge, level and steered
        messages, a moderated file, a swap and sleeping cores), then the idle
        measurement and a quiescence request that must be accepted
-     - idle with every unit present
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step
        of the pick, drops, and scripted port sequences the checker must pass
        or flag
-     - one allowed and one forbidden case of each rule
    * - ``model_selftest``
      - the reference model and the scoreboard on their own, without the
        design: decoding, claims, memory errors, moderation windows, the slot
@@ -650,10 +582,137 @@ R channels of both ports are held off at random.
        sequences that the scoreboard must accept or flag, among them reads
        racing the beats of a write burst and writes answered between the
        address and data of another write
-     - every ordering rule with one allowed and one forbidden value
    * - ``unit_bank``
      - the bitmap bank's own testbench, run by ``make -C dv/unit/bank run``
      -
+
+Cover points
+------------
+
+The corner cases of the test plan are written as labeled ``cover property``
+statements, and every label starts with ``cp_``. Points that read more than
+one unit are kept in the checker ``bc_cover_points`` in ``dv/bind/``, which is
+bound to ``bc_top`` and reads the units' nets by hierarchical name. A point
+that reads one unit only may also be placed at the end of that unit. Both
+kinds sit in ```ifndef SYNTHESIS`` sections, like the assertions, and every
+file of ``dv/bind/`` is built into the harness by both simulators.
+
+``make coverage`` counts the points. Verilator's ``--coverage-user`` records
+each ``cover property`` as a user point that carries its label and the
+hierarchy of its instance, bound checkers included. The check takes every
+``cp_`` label from the files of ``rtl/`` and ``dv/bind/``, so a new point is
+counted without a list being edited, and sums the hits of each label over its
+instances in the merged data. A point fails the check when it has no hit or
+is missing from the data, unless ``dv/cover_exclusions.tsv`` names it with a
+reason. A row of that file that names no point of the sources or gives no
+reason also fails the check. The table printed by the target gives each
+point's hits, the number of tests that hit it and the first three of them,
+read from the data file of each run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 48 22
+
+   * - point
+     - event
+     - hit by
+   * - ``cp_claim_meets_doorbell``
+     - A doorbell and a claim of one file wait at the bank router in the same
+       cycle, and the claim returns the doorbell's identity
+     - ``same_cycle``, ``claim_pipeline``
+   * - ``cp_queue_full``
+     - A bank queue holds 8 entries and holds off the router
+     - ``bank_full``
+   * - ``cp_queue_merge``
+     - A set merges into a queued set entry of its word
+     - ``same_word``, ``bank_full``
+   * - ``cp_queue_sets_max``
+     - The head of a bank queue is a set entry whose count is 15, its largest
+       value
+     - ``queue_merge_limit``
+   * - ``cp_swap_sets_every_bank``
+     - A swap is in progress while each of the eight bank queues holds a set
+     - ``swap_queued_init``
+   * - ``cp_qreq_doorbell_deny``
+     - A doorbell address or data valid is shown between the sampled Q-Channel
+       request and its decision, and the request is denied
+     - ``q_race_doorbell``
+   * - ``cp_qreq_doorbell_accept``
+     - A doorbell address or data valid is shown after the request was
+       accepted, while the block is quiescent
+     - ``q_race_doorbell``
+   * - ``cp_db_write_slverr``
+     - A doorbell port write response with SLVERR
+     - ``db_errors``
+   * - ``cp_db_write_decerr``
+     - A doorbell port write response with DECERR
+     - ``db_errors``
+   * - ``cp_db_read_slverr``
+     - A doorbell port read beat with SLVERR
+     - ``db_errors``
+   * - ``cp_db_read_decerr``
+     - A doorbell port read beat with DECERR
+     - ``db_errors``
+   * - ``cp_reg_write_slverr``
+     - A register port write response with SLVERR
+     - ``reg_errors``
+   * - ``cp_reg_write_decerr``
+     - A register port write response with DECERR
+     - ``reg_errors``
+   * - ``cp_reg_read_slverr``
+     - A register port read beat with SLVERR
+     - ``reg_errors``
+   * - ``cp_reg_read_decerr``
+     - A register port read beat with DECERR
+     - ``reg_errors``
+   * - ``cp_apb_write_error``
+     - An APB write answered with ``PSLVERR``
+     - ``apb_map``
+   * - ``cp_apb_read_error``
+     - An APB read answered with ``PSLVERR``
+     - ``apb_map``
+   * - ``cp_release_count``
+     - A moderation window is released because ``COUNT`` sets have arrived
+     - ``mod_count``
+   * - ``cp_release_timer``
+     - A moderation window is released by its timer
+     - ``mod_timer``
+   * - ``cp_release_urgency``
+     - The line of a held file rises because its best identity is below
+       ``URGENCY``
+     - ``mod_urgency``
+   * - ``cp_release_no_limit``
+     - A window opens on a file with ``COUNT`` and ``TIMER`` both 0 and is
+       released at once
+     - ``smoke``
+   * - ``cp_window_closed_held``
+     - An open window closes, because its file is no longer deliverable, before
+       it is released
+     - ``mod_urgency``
+   * - ``cp_steer_awake_member``
+     - A steered message finds an awake member in its core set
+     - ``steer_round_robin``
+   * - ``cp_steer_waking_member``
+     - A steered message finds no awake member but one that is being woken or
+       has an asserted line
+     - ``steer_round_robin``
+   * - ``cp_steer_woken_core``
+     - A steered message finds neither, so a sleeping member is picked and
+       woken
+     - ``steer_burst_wake``
+   * - ``cp_steer_empty_set``
+     - A steered message finds its core set empty and is dropped
+     - ``wired_drop``
+   * - ``cp_level_complete_match``
+     - A ``COMPLETE`` write matches the outstanding message of a level source
+     - ``wired_level_rearm``
+
+``dv/cover_exclusions.tsv`` holds no row. The table was read from Verilator
+coverage runs of the harness with the checker: 27 tests of a ``make coverage``
+run that was stopped before the list was through, ten moderation, steering,
+wired, swap and Q-Channel tests run one at a time from that build, and the
+two tests ``queue_merge_limit`` and ``swap_queued_init`` from a build that
+includes them. Each test named in the table hit its point in those runs.
 
 Measurements
 ------------
@@ -799,12 +858,15 @@ whole section with it. The text ``*`` drops the whole file. The target fails
 when a row matches no line or gives no reason. Note that a row drops both
 arms of a branch on its line.
 
-Every test and each of the two figures is one check. The figures pass at
-90 % or more of the RTL's lines and of its branches (``COVERAGE_MIN``), after
-the waivers. The target prints the table below, the five slowest runs and the
-hit count of every ``cover property``, and closes with ``N passed, N failed``.
-The table is kept in ``$(BUILD)/coverage/files.txt``, and the sources with
-every uncovered point marked are written to ``$(BUILD)/coverage/annotated``.
+Every test, each of the two figures and the cover point check (see Cover
+points) is one check. The figures pass at 90 % or more of the RTL's lines and
+of its branches (``COVERAGE_MIN``), after the waivers. The waivers also drop
+the checker files of ``dv/bind/``, whose lines are not RTL. The target prints
+the table below, the five slowest runs and the cover point table, and closes
+with ``N passed, N failed``. The tables are kept in
+``$(BUILD)/coverage/files.txt`` and ``$(BUILD)/coverage/covers.txt``, and the
+sources with every uncovered point marked are written to
+``$(BUILD)/coverage/annotated``.
 
 The figures were measured by ``make coverage`` in the last run of ``.ci/run``,
 which printed ``95 passed, 0 failed``. Files without a branch point have a
@@ -910,8 +972,9 @@ Three branches are not reached:
   error counters would need 2\ :sup:`32` events. A testbench of the
   configuration port at a small ``COUNT_W`` would reach it.
 * A coalescer entry never merges more than 15 sets, so the saturation of
-  its set count in ``bc_coalescer`` is not taken. A test that keeps one bank
-  busy while 16 or more doorbells to one word arrive would reach it.
+  its set count in ``bc_coalescer`` is not taken. ``queue_merge_limit``,
+  which was added after that run, merges 20 sets into one entry and took the
+  branch 5 times in a run from the coverage build.
 * ``bc_gateway`` never discards a level message at its route stage. This
   needs an APB write that disables a level source's route entry in the cycle
   after the arbiter grants that source.
