@@ -159,8 +159,9 @@ mutants:
 	[ $$failed -eq 0 ]
 
 # coverage
-# One Verilator build with line and branch points runs every test of the list
-# that uses the harness. Each test and each of the two figures is one check.
+# One Verilator build with line, branch and cover points runs every test of the
+# list that uses the harness. Each test, each of the two figures and the cover
+# point table is one check.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_WAIVERS := dv/coverage_waivers.tsv
 # every cp_ label of these files is a cover point that must be hit or excluded

@@ -108,8 +108,8 @@ module bc_cover_points #(
   cover property (bc_top.u_remap.state_r != SWAP_IDLE && queue_holds_set == '1);
 
   // quiescence request and doorbell
-  // A doorbell shown from the sampled request to the decision must be denied.
-  // One shown after the acceptance waits for the exit.
+  // The deny point counts a doorbell shown from the request to its decision,
+  // and the accept point one shown while the block is quiescent.
   logic doorbell_shown;
   logic request_open;
   logic request_met_r;
