@@ -707,12 +707,14 @@ read from the data file of each run.
      - A ``COMPLETE`` write matches the outstanding message of a level source
      - ``wired_level_rearm``
 
-``dv/cover_exclusions.tsv`` holds no row. The table was read from Verilator
-coverage runs of the harness with the checker: 27 tests of a ``make coverage``
-run that was stopped before the list was through, ten moderation, steering,
-wired, swap and Q-Channel tests run one at a time from that build, and the
-two tests ``queue_merge_limit`` and ``swap_queued_init`` from a build that
-includes them. Each test named in the table hit its point in those runs.
+``dv/cover_exclusions.tsv`` holds no row. No whole ``make coverage`` run of
+the list with this check has finished yet, so the table was read from runs of
+its coverage build instead: 29 tests of a ``make coverage`` run that was
+stopped before the list was through, and ten moderation, steering, wired,
+swap and Q-Channel tests and the two tests ``queue_merge_limit`` and
+``swap_queued_init`` run alone. The check passed on the merged data of these
+41 runs, with every one of the 27 points hit, and each test named in the
+table hit its point.
 
 Measurements
 ------------
