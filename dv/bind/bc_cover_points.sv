@@ -99,9 +99,12 @@ module bc_cover_points #(
         && bc_top.g_bank[b].u_coalescer.head_r.op.kind == OP_SET);
   end
 
-  cp_queue_full : cover property (queue_full != '0);
-  cp_queue_merge : cover property (queue_merge != '0);
-  cp_queue_sets_max : cover property (queue_sets_max != '0);
+  cp_queue_full :
+  cover property (queue_full != '0);
+  cp_queue_merge :
+  cover property (queue_merge != '0);
+  cp_queue_sets_max :
+  cover property (queue_sets_max != '0);
 
   // guest file swap
   cp_swap_sets_every_bank :
@@ -127,7 +130,8 @@ module bc_cover_points #(
   cp_qreq_doorbell_deny :
   cover property (bc_top.u_power.state_r == Q_DECIDE && !bc_top.u_power.accept
                   && (request_met_r || doorbell_shown));
-  cp_qreq_doorbell_accept : cover property (bc_top.u_power.state_r == Q_STOPPED && doorbell_shown);
+  cp_qreq_doorbell_accept :
+  cover property (bc_top.u_power.state_r == Q_STOPPED && doorbell_shown);
 
   // error responses
   cp_db_write_slverr :
@@ -151,8 +155,10 @@ module bc_cover_points #(
   assign apb_error = bc_top.i_apb_psel && bc_top.i_apb_penable && bc_top.o_apb_pready
       && bc_top.o_apb_pslverr;
 
-  cp_apb_write_error : cover property (apb_error && bc_top.i_apb_pwrite);
-  cp_apb_read_error : cover property (apb_error && !bc_top.i_apb_pwrite);
+  cp_apb_write_error :
+  cover property (apb_error && bc_top.i_apb_pwrite);
+  cp_apb_read_error :
+  cover property (apb_error && !bc_top.i_apb_pwrite);
 
   // moderation releases
   logic [NUM_BANKS-1:0][FILES_PER_BANK-1:0] release_count;
@@ -187,11 +193,16 @@ module bc_cover_points #(
     end
   end
 
-  cp_release_count : cover property (release_count != '0);
-  cp_release_timer : cover property (release_timer != '0);
-  cp_release_urgency : cover property (release_urgent != '0);
-  cp_release_no_limit : cover property (release_unlimited != '0);
-  cp_window_closed_held : cover property (window_closed != '0);
+  cp_release_count :
+  cover property (release_count != '0);
+  cp_release_timer :
+  cover property (release_timer != '0);
+  cp_release_urgency :
+  cover property (release_urgent != '0);
+  cp_release_no_limit :
+  cover property (release_unlimited != '0);
+  cp_window_closed_held :
+  cover property (window_closed != '0);
 
   // steering picks, taken as a steered message enters the candidate stage
   logic steer_enter;
@@ -205,13 +216,18 @@ module bc_cover_points #(
   assign steer_awake = bc_top.u_steering.awake_members != '0;
   assign steer_waking = bc_top.u_steering.waking_members != '0;
 
-  cp_steer_awake_member : cover property (steer_enter && steer_awake);
-  cp_steer_waking_member : cover property (steer_enter && !steer_awake && steer_waking);
-  cp_steer_woken_core : cover property (steer_enter && !steer_empty && !steer_awake && !steer_waking);
-  cp_steer_empty_set : cover property (steer_enter && steer_empty);
+  cp_steer_awake_member :
+  cover property (steer_enter && steer_awake);
+  cp_steer_waking_member :
+  cover property (steer_enter && !steer_awake && steer_waking);
+  cp_steer_woken_core :
+  cover property (steer_enter && !steer_empty && !steer_awake && !steer_waking);
+  cp_steer_empty_set :
+  cover property (steer_enter && steer_empty);
 
   // level source completion
-  cp_level_complete_match : cover property (bc_top.u_gateway.complete_hit_r != '0);
+  cp_level_complete_match :
+  cover property (bc_top.u_gateway.complete_hit_r != '0);
 `endif
 
 endmodule
