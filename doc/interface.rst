@@ -84,9 +84,10 @@ Ports
 
 There is one clock, ``i_clk``, and one synchronous active-low reset,
 ``i_rst_n``. Every input is sampled and every output changes on the rising
-edge of ``i_clk``, with two exceptions. ``o_qactive`` follows its inputs
-combinationally, and a wired source catches an edge without the clock (see
-Wired sources and Q-Channel).
+edge of ``i_clk``, with three exceptions. ``o_qactive`` follows its inputs
+combinationally, a wired source catches an edge without the clock (see
+Wired sources and Q-Channel), and the wired sources and the power inputs are
+asynchronous to ``i_clk`` (see Asynchronous inputs).
 
 .. list-table::
    :header-rows: 1
@@ -171,6 +172,25 @@ in which the write addresses were accepted, and read data in the order in
 which the read addresses were accepted, whatever the IDs. The ports take the
 beat count from ``awlen`` and ``arlen``. A ``wlast`` that does not match is a
 protocol error of the master and is not checked.
+
+Asynchronous inputs
+~~~~~~~~~~~~~~~~~~~
+
+``i_qreqn``, ``i_wake_ack`` and ``i_core_awake`` may be driven from other
+clock domains, and by controllers that keep running while ``i_clk`` is
+stopped. Each bit passes a two-stage synchronizer, and the block acts on its
+*view*, which at a clock edge is the value that the input had at the clock
+edge two edges earlier. A change that is first sampled at edge ``E`` reaches
+the view at edge ``E + 2``, and outputs that depend on it change at that
+edge at the earliest. In hardware a change close to edge ``E`` can also be
+taken at ``E + 1``. The bounds of this document count from the first edge
+that samples the new value, which in simulation is exact.
+
+While ``i_rst_n`` is low the view of ``i_qreqn`` is high, the view of
+``i_wake_ack`` is high and the view of ``i_core_awake`` is low. The first
+edge that samples ``i_rst_n`` high also samples these inputs, so the views
+follow them from the second edge after it. The wired sources have
+synchronizers of their own (see Wired sources).
 
 Reset and initialization
 ------------------------
@@ -414,8 +434,16 @@ line is deasserted at most 16 cycles after the address handshake of a read,
 or the last data handshake of a write, that leaves the file with nothing
 deliverable. When the bank has a backlog these bounds grow by the time spent
 in the queue, or in the port behind earlier transactions of the same port.
-Every line equals its file's deliverable state once no
-operation has been accepted for 64 cycles.
+Every line equals its file's deliverable state once no operation has been
+accepted for 64 cycles.
+
+Each bank sends at most one line change a cycle to the lines. A file has a
+line change waiting from the cycle its line level changes, or it moves to
+another slot, until the change is sent, and it has at most one at a time, so
+a level that changes and changes back before it is sent still takes one.
+When several files of a bank have a change waiting, the file with the lowest
+local index (``f >> log2(NUM_BANKS)``) is sent first, and each change sent
+ahead of a file's own delays its line by one more cycle.
 
 A claim, with no other operation of its file in the bank, answers at most 10
 cycles after its address handshake when ``rready`` is high. This holds also
@@ -556,10 +584,21 @@ that the register port accepted before the transfer adds 3 cycles, because
 it must still reach the old file. Each ``CLAIM`` or ``TOP`` accepted before
 the transfer that follows another operation of its file adds 10 cycles. With
 a backlog in a bank, the time that those operations wait in its queue is
-added as well. Within 16 cycles after it ends each of the two lines shows the
-state of its new file. A ``SLOT_FILE`` read whose transfer completes during
-the swap may return the entry before or after it, and a read that starts
-after ``STATUS.SWAP_BUSY`` has read 0 returns the entry after it.
+added as well.
+
+Within ``16 + n`` cycles after the swap ends each of the two lines shows the
+state of its new file. Both moved files have a line change waiting when the
+swap ends (see Interrupt lines). ``n`` is the number of line changes that the
+bank of the moved file sends for files with a lower local index after the
+swap ends and before its own. It is 0 when no other file of the bank has a
+change waiting, and at most the number of files of the bank with a lower
+local index, plus one for each level change or move of such a file after the
+swap ends. When both moved files sit in one bank, the one with the higher
+local index therefore counts the other in ``n``.
+
+A ``SLOT_FILE`` read whose transfer completes during the swap may return
+the entry before or after it, and a read that starts after
+``STATUS.SWAP_BUSY`` has read 0 returns the entry after it.
 
 Moderation settings, the open window, its count and its ticks move with the
 file. A reset in mid-swap ends it like any reset: every slot holds its reset
@@ -892,7 +931,7 @@ Each set has a pointer, the core it picked last, which resets to
 number, starting after the pointer and wrapping, with the pointer's own core
 last. It picks:
 
-#. the first member whose ``i_core_awake`` is high,
+#. the first member whose ``i_core_awake`` view is high,
 #. with no awake member, the first member that will be woken anyway, because
    its ``o_wake_req`` is high or a line of one of its slots is asserted,
 #. with neither, the pointer's core if it is a member, and otherwise the first
@@ -912,10 +951,12 @@ A steered message whose core set has no member is dropped and counted in
 outstanding, and raises no further message, until its ``ROUTE`` register is
 written or it is disabled.
 
-With no back-pressure from the bank queue, the pick uses ``i_core_awake``
-and the wake state as they stood at some cycle at most 4 cycles before the
-message enters its bank queue. Under back-pressure they can be older. The
-pick uses membership written at least one cycle before the trigger changed.
+With no back-pressure from the bank queue, the pick uses the view of
+``i_core_awake`` and the wake state (``o_wake_req`` and the lines) as they
+stood at some cycle at most 4 cycles before the message enters its bank
+queue, so ``i_core_awake`` itself is taken at most 6 cycles before. Under
+back-pressure they can be older. The pick uses membership written at least
+one cycle before the trigger changed.
 A membership write after the trigger changed may or may not apply to the
 message, because under back-pressure the message can wait in the gateway
 before its core is picked.
@@ -929,7 +970,9 @@ Wake handshake
 Each core has a four-phase handshake with the power controller, made of
 ``o_wake_req[c]`` and ``i_wake_ack[c]``. ``i_core_awake[c]`` is high while
 the core runs. The power controller raises it when the core has woken and
-lowers it when the core goes to sleep, independently of the handshake.
+lowers it when the core goes to sleep, independently of the handshake. The
+handshake uses the views of ``i_wake_ack[c]`` and ``i_core_awake[c]`` (see
+Asynchronous inputs) and the lines of the core as they stand.
 
 .. list-table::
    :header-rows: 1
@@ -938,27 +981,35 @@ lowers it when the core goes to sleep, independently of the handshake.
      - condition
      - ``o_wake_req[c]``
    * - request
-     - a line of core ``c`` is asserted, ``i_core_awake[c]`` is low and
-       ``i_wake_ack[c]`` is low
+     - a line of core ``c`` is asserted, and the views of ``i_core_awake[c]``
+       and ``i_wake_ack[c]`` are low
      - rises within 2 cycles
    * - wait
-     - ``o_wake_req[c]`` is high and ``i_wake_ack[c]`` is low
+     - ``o_wake_req[c]`` is high and the view of ``i_wake_ack[c]`` is low
      - stays high, also when the line falls or the core wakes
    * - release
-     - ``i_wake_ack[c]`` is high
+     - the view of ``i_wake_ack[c]`` is high
      - falls within 2 cycles
    * - end
-     - ``i_wake_ack[c]`` is still high
-     - stays low until ``i_wake_ack[c]`` is low
+     - the view of ``i_wake_ack[c]`` is still high
+     - stays low until the view of ``i_wake_ack[c]`` is low
 
 A condition that holds for less than 2 cycles may or may not raise a request.
+Counted from the inputs, a request therefore rises within 4 cycles of the
+edge that first samples ``i_core_awake[c]`` low while a line of the core is
+asserted, and falls within 4 cycles of the edge that first samples
+``i_wake_ack[c]`` high. Because the views lag, a request can also rise for a
+core whose ``i_core_awake[c]`` rose in the 2 cycles before its line.
+
 The power controller raises ``i_wake_ack[c]`` only while ``o_wake_req[c]`` is
-high and lowers it after ``o_wake_req[c]`` has fallen.
+high and lowers it after ``o_wake_req[c]`` has fallen. It may lower it in the
+cycle after ``o_wake_req[c]`` falls. A new request of the core then waits
+until the view of the acknowledge is low.
 
 ``o_wake_req`` is low during reset. A request that a reset withdrew may still
 be acknowledged after the reset, with ``o_wake_req[c]`` low, and this is not
 an error of the power controller. After reset a core whose ``i_wake_ack`` is
-high gets no request until its acknowledge falls.
+high gets no request until the view of its acknowledge is low.
 
 Q-Channel
 ---------
@@ -998,17 +1049,21 @@ quiescent.
      - 1
      - 1
 
-A request is answered within 4 cycles of the first clock edge that samples
-``i_qreqn`` low. It is accepted by lowering ``o_qacceptn`` or denied by
-raising ``o_qdeny``. From the cycle after that edge until the request is
-denied or the block has exited, every ready output is low (``awready``,
-``wready`` and ``arready`` of both AXI ports and ``o_apb_pready``) and no
-transfer is accepted. The acceptance and the last accepted transfer therefore
-never fall in one cycle.
+Let ``Q`` be the first clock edge that samples ``i_qreqn`` low. The block
+takes the request at edge ``Q + 2``, when the view of ``i_qreqn`` falls, and
+answers it within 6 cycles of edge ``Q``. It is accepted by lowering
+``o_qacceptn`` or denied by raising ``o_qdeny``. Transfers can still be
+accepted at edges ``Q + 1`` and ``Q + 2``. From the cycle after edge ``Q + 2``
+until the request is denied or the block has exited, every ready output is
+low (``awready``, ``wready`` and ``arready`` of both AXI ports and
+``o_apb_pready``) and no transfer is accepted. A transfer accepted at edge
+``Q + 2`` or before counts in the conditions below, so the acceptance and the
+last accepted transfer never fall in one cycle.
 
 A request is accepted only when all of these hold, and ``o_qactive`` has been
-low in at least one of the two cycles before the acceptance unless an enabled
-wired input changed in the 4 cycles before it:
+low in at least one of the two cycles before the acceptance unless, in the 4
+cycles before it, an enabled wired input changed or ``i_core_awake`` fell for
+a core with an asserted line:
 
 * initialization has ended,
 * every bank queue and pipeline is empty and no rescan waits,
@@ -1016,19 +1071,21 @@ wired input changed in the 4 cycles before it:
 * no moderation window with a running timer is open,
 * no wired message waits, no edge is held, and the gateway and steering are
   empty,
-* no ``o_wake_req`` and no ``i_wake_ack`` is high,
+* no ``o_wake_req`` is high and no view of ``i_wake_ack`` is high,
+* no core with an asserted line has its ``i_core_awake`` view low,
 * no guest file swap is in progress and no line change is unsent.
 
-Otherwise it is denied. A denied request keeps ``o_qdeny`` high until
-``i_qreqn`` rises, and ``o_qdeny`` falls within 2 cycles after that. The
-ports accept transfers again once ``o_qdeny`` has risen.
+Otherwise it is denied. A denied request keeps ``o_qdeny`` high until the
+view of ``i_qreqn`` rises, and ``o_qdeny`` falls within 4 cycles of the first
+edge that samples ``i_qreqn`` high. The ports accept transfers again once
+``o_qdeny`` has risen.
 
 While ``o_qacceptn`` is low the clock controller may stop ``i_clk``, and it
-must run the clock again before it raises ``i_qreqn``. ``i_qreqn`` rising
-raises ``o_qacceptn`` within 2 cycles, and the ports accept transfers again
-no later than the cycle after ``o_qacceptn`` rises. An edge caught while the clock was
-stopped meets the latency bounds of its message counted from the first clock
-edge after the clock restarts.
+must run the clock again before it raises ``i_qreqn``. ``o_qacceptn`` rises
+within 4 cycles of the first edge that samples ``i_qreqn`` high, and the
+ports accept transfers again no later than the cycle after ``o_qacceptn``
+rises. An edge caught while the clock was stopped meets the latency bounds
+of its message counted from the first clock edge after the clock restarts.
 
 ``o_qactive`` is high, also while the clock is stopped, whenever
 
@@ -1036,7 +1093,7 @@ edge after the clock restarts.
   or ``i_apb_psel`` is high,
 * a wired input of an enabled source differs from its synchronized value, an
   edge is held, or a wired message is on its way in the gateway or steering,
-* a core with an asserted line has ``i_core_awake`` low,
+* a core with an asserted line has ``i_core_awake`` or its view low,
 * the block is not idle by its own state: initialization has not ended, a
   bank queue, bank pipeline or rescan holds work, an AXI transaction is open,
   a moderation window with a running timer is open, a guest file swap is in
@@ -1047,8 +1104,11 @@ during reset. A wired change therefore keeps ``o_qactive`` high from the input u
 its message has reached its line, and the clock controller ends the
 quiescence when it sees ``o_qactive`` high. A wired input that changes in the
 last cycles before the answer need not deny the request. It is then seen
-after the acceptance, through ``o_qactive``. An ``i_qreqn`` that is low when
-reset ends is a new request.
+after the acceptance, through ``o_qactive``. The same holds for a core that
+falls asleep with an asserted line: ``o_qactive`` rises at once from
+``i_core_awake``, while the acceptance sees it only through the view. An
+``i_qreqn`` that is low when reset ends is a new request, taken two edges
+after the first edge that samples ``i_rst_n`` high.
 
 Idle
 ----
