@@ -1,6 +1,7 @@
 module bc_sync #(
-    parameter int WIDTH  = 1,
-    parameter int STAGES = 2
+    parameter int               WIDTH       = 1,
+    parameter int               STAGES      = 2,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
@@ -12,7 +13,7 @@ module bc_sync #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_r <= '0;
+      stage_r <= {STAGES{RESET_VALUE}};
     end else begin
       stage_r[0] <= i_d;
       for (int s = 1; s < STAGES; s++) stage_r[s] <= stage_r[s-1];

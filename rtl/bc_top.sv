@@ -191,6 +191,7 @@ module bc_top
   logic                             gateway_active;
   logic                             steering_idle;
   logic        [     NUM_CORES-1:0] core_line;
+  logic        [     NUM_CORES-1:0] core_awake_view;
   logic                             block_idle;
   logic                             block_active;
   logic                             bus_active;
@@ -358,7 +359,7 @@ module bc_top
       .o_valid      (steered_valid),
       .o_msg        (steered_msg),
       .i_ready      (steered_ready),
-      .i_core_awake (i_core_awake),
+      .i_core_awake (core_awake_view),
       .i_core_waking(o_wake_req | core_line),
       .o_idle       (steering_idle)
   );
@@ -631,6 +632,7 @@ module bc_top
       .o_hold      (power_hold),
       .i_wake_ack  (i_wake_ack),
       .i_core_awake(i_core_awake),
+      .o_core_awake(core_awake_view),
       .o_wake_req  (o_wake_req),
       .i_qreqn     (i_qreqn),
       .o_qacceptn  (o_qacceptn),
