@@ -21,5 +21,10 @@ set_output_delay -min $output_min -clock i_clk [all_outputs]
 # restart the clock.
 set_false_path -from [get_ports {i_wired[*]}]
 
+# The power inputs come from the clock, power and core domains, which are
+# asynchronous to i_clk. They reach logic only through two-flop synchronizers,
+# and i_core_awake reaches o_qactive only as a request to restart the clock.
+set_false_path -from [get_ports {i_qreqn i_wake_ack[*] i_core_awake[*]}]
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
