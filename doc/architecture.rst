@@ -58,7 +58,7 @@ Units
    * - ``bc_steering``
      - core sets, ``CORE_SET`` registers and the round-robin pick of a core for steered wired messages
    * - ``bc_power``
-     - per-core wake handshake, Q-Channel and the hold of the ready outputs
+     - synchronizers of the power inputs, per-core wake handshake, Q-Channel and the hold of the ready outputs
    * - ``bc_sram_1rw``, ``bc_clock_gate``, ``bc_sync``
      - wrappers of the SRAM macros, the clock gate cell and the synchronizer
 
@@ -243,9 +243,13 @@ deliverable when it is known and not none, the delivery enable is set, and
 the threshold is 0 or above the identity. The file's level is high when the
 best is deliverable and either below the file's ``URGENCY`` or the file is
 released. While the best is unknown the line keeps its level. A file whose
-level changes is marked. One marked file per cycle is chosen, and in the
-next cycle its line event (slot, level) leaves for the line router. The
-choice and the slot select are split over two stages for timing.
+level changes is marked. The lowest-numbered marked file is chosen each
+cycle, and in the next cycle its line event (slot, level) leaves for the line
+router, which sets ``o_irq`` at the end of that cycle. The choice and the
+slot select are split over two stages for timing. A file therefore waits one
+cycle for every marked file below it, and files below it that are marked
+again keep it waiting, so the choice gives no bound of its own under a
+steady stream of level changes in the slice.
 
 Moderation
 ~~~~~~~~~~
@@ -547,7 +551,7 @@ the end of the ``i_cfg_valid`` cycle.
    * - entry
      - register the message and the membership row of its set
    * - candidate
-     - AND the row with ``i_core_awake`` and with the waking vector, keep the first non-empty of awake members, waking members and all members, and register it with its lowest core and a flag for the last case
+     - AND the row with the awake view and with the waking vector, keep the first non-empty of awake members, waking members and all members, and register it with its lowest core and a flag for the last case
    * - pick
      - read the set's pointer, pick the lowest candidate above the pointer, or the lowest candidate when none is above it, and write the pick back to the pointer as the message moves to the output register
    * - output
@@ -571,9 +575,12 @@ own stage keeps the membership multiplexer and the awake reduction out of it.
 A dropped message moves no pointer.
 
 The awake and waking state is read in the cycle the message moves into the
-candidate register. With no back-pressure behind steering, the message
-enters its bank queue three cycles later. Under back-pressure it waits with
-the decision already made.
+candidate register. The awake vector is the synchronized view from
+``bc_power``, two edges behind ``i_core_awake``, and the waking vector is
+current. With no back-pressure behind steering, the message enters its bank
+queue three cycles later, so the pick rests on ``i_core_awake`` as it stood
+five cycles before the push. Under back-pressure it waits with the decision
+already made.
 
 Guest file remap
 ----------------
@@ -646,6 +653,17 @@ swap. A merge in the coalescer keeps the mark of either entry. An operation
 that has left its queue needs no wait, because it already names its bank
 and local file.
 
+Each slot write marks its file, so the first file is marked from D + 1 and
+the second from D + 2, the first cycle after the swap, in which both are
+also out of the freeze. With nothing else marked in their slices both are
+chosen in D + 2, and each line shows its new file from D + 5. A moved file
+waits one more cycle for each event that its slice chooses ahead of it,
+which is one for every lower-numbered file of the slice that is marked in
+D + 2 or marked again before the moved file is chosen. When both files sit
+in one slice, the higher-numbered one waits for the other. The
+specification's bound of 16 cycles plus the events sent ahead holds with
+13 cycles to spare.
+
 A reset in mid-swap returns the map, the slot fields, the hold and the
 freeze to their reset values in the same cycle, so no swap state survives
 it.
@@ -675,15 +693,51 @@ A bank whose queue and pipeline have been empty, with no rescan waiting, for
 sleep. A push to its queue or a waiting rescan opens the gate, and the
 light-sleep exit takes one cycle.
 
+Synchronizers
+~~~~~~~~~~~~~
+
+``i_qreqn``, ``i_wake_ack`` and ``i_core_awake`` come from the clock
+controller, the power controller and the cores, which all run on clocks of
+their own. Each passes a two-flop ``bc_sync`` inside ``bc_power``, and only
+the synchronized views (``qreqn_view``, ``wake_ack_view`` and
+``core_awake_view``) reach flops. The views reset to no request, acknowledge
+high and core asleep, so the first two cycles after reset start nothing.
+Steering takes ``core_awake_view`` from ``bc_power``. The timing constraints
+cut the paths from these ports, as they do for the wired sources, because
+the two flops are the only capture.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - view reset
+     - used by
+   * - ``i_qreqn``
+     - 1
+     - Q-Channel state machine
+   * - ``i_wake_ack``
+     - all 1
+     - wake request flops, quiet check
+   * - ``i_core_awake``
+     - all 0
+     - wake request flops, quiet check, steering candidates, and ``o_qactive``
+       together with the pin
+
 Wake handshake
 ~~~~~~~~~~~~~~
 
 ``bc_power`` holds one request flop per core, loaded with
-``~i_wake_ack & (o_wake_req | core_line & ~i_core_awake)``. The request
-rises in the cycle after a line of a sleeping core is first seen with the
-acknowledge low, stays high until the acknowledge is seen, and falls in the
-cycle after. Because the acknowledge masks the whole term, a new request
-waits until the acknowledge of the last one has fallen, also after reset.
+``~wake_ack_view & (o_wake_req | core_line & ~core_awake_view)``. The
+request rises in the cycle after a line of a sleeping core is first seen
+with the acknowledge view low, stays high until the acknowledge view is
+high, and falls in the cycle after. Counted from the pins, a core that falls
+asleep with a line asserted is requested in the third cycle after the edge
+that samples the fall, and the request falls in the third cycle after the
+edge that samples the acknowledge. Because the acknowledge view masks the
+whole term, a new request waits until the view of the last acknowledge has
+fallen, also after reset. The view stays high for two cycles after the pin
+falls, so the handshake never looks closed while the acknowledge is still
+in the synchronizer.
 Assertions check each phase, including the power controller's side. After a
 reset the controller may still acknowledge a request that the reset
 withdrew, so that check allows one acknowledge without a request until the
@@ -707,7 +761,7 @@ from the next state, so they do not glitch towards the clock controller.
      - 0
      - 1
      - 0
-     - hold when ``i_qreqn`` is sampled low
+     - hold when the view of ``i_qreqn`` is low
    * - hold
      - 1
      - 1
@@ -722,30 +776,38 @@ from the next state, so they do not glitch towards the clock controller.
      - 1
      - 0
      - 0
-     - run when ``i_qreqn`` is sampled high
+     - run when the view of ``i_qreqn`` is high
    * - denied
      - 0
      - 1
      - 1
-     - run when ``i_qreqn`` is sampled high
+     - run when the view of ``i_qreqn`` is high
 
 ``o_hold`` disables both AXI ports and holds ``o_apb_pready`` low, so no
 transfer is accepted in hold, decide or stopped. A transfer accepted at the
-edge that sampled the request is already counted as busy in hold. In hold
-the quiet state is registered, and in decide the request is accepted when
-that register is set and the block is still quiet. Quiet means the idle term,
-no AXI valid input or ``i_apb_psel``, no asserted line on a sleeping core and
-no wake request or acknowledge. All of these come from flops or from
-synchronous inputs. The wired pins and the capture cells are asynchronous, so
-they reach only ``o_qactive`` and never a flop of the state machine. A wired
-change that arrives during hold or decide is seen through its synchronizer
-after the decision, and ``o_qactive`` then asks for the exit. The answer
-appears in the third cycle after the sampling edge, and the exit takes one
-cycle.
+edge that moves the machine to hold is already counted as busy in hold. In
+hold the quiet state is registered, and in decide the request is accepted
+when that register is set and the block is still quiet. Quiet means the idle
+term, no AXI valid input or ``i_apb_psel``, no asserted line on a core whose
+awake view is low, and no wake request or acknowledge view. All of these
+come from flops, the synchronizer views included. The wired pins, the
+capture cells and the power pins are asynchronous, so they reach only
+``o_qactive`` and never a flop of the state machine. A wired change that
+arrives during hold or decide is seen through its synchronizer after the
+decision, and ``o_qactive`` then asks for the exit. The answer appears in
+the third cycle after the view of the request falls, and the exit takes one
+cycle after the view rises.
 
-``i_qreqn`` is sampled without a synchronizer, because two synchronizer
-stages would not fit in the 4-cycle answer. The clock controller must drive
-it from ``i_clk``.
+The state machine runs on ``qreqn_view``, so every step above comes two
+cycles after the edge that samples the pin. The ports stay open for those
+two cycles, the hold starts in the cycle after the view falls, and the
+answer appears in the fifth cycle after the edge that samples the request,
+against the 6 cycles of the specification. The exit and the end of a denial
+take three cycles from the edge that samples ``i_qreqn`` high. A transfer
+accepted while the request is still in the synchronizer makes its port busy,
+which the first held cycle sees, so a request that meets a doorbell is
+denied. An acknowledge that the view still holds keeps the handshake open,
+so a request that meets the end of a wake handshake is denied as well.
 
 Quiescence
 ~~~~~~~~~~
@@ -772,13 +834,22 @@ The top level gathers the acceptance conditions into two terms.
    * - no guest file swap, no line change unsent
      - remap ``o_busy``, delivery ``o_unsent`` (both also in ``i_active``)
    * - no wake request or acknowledge
-     - ``o_wake_req`` and ``i_wake_ack`` inside ``bc_power``
+     - ``o_wake_req`` and ``wake_ack_view`` inside ``bc_power``
 
 ``o_qactive`` is the OR of the AXI valid inputs and ``i_apb_psel``,
-``i_active``, any core whose line is asserted while its ``i_core_awake`` is
-low, and the inverse of ``i_idle``. It is combinational, so it works while
-the clock is stopped, and ``i_rst_n`` masks it directly, so it is low from
-the start of a reset and follows its terms again in the first cycle after.
+``i_active``, any core whose line is asserted while its ``i_core_awake`` or
+its view is low, and the inverse of ``i_idle``. It is combinational, so it
+works while the clock is stopped, and ``i_rst_n`` masks it directly, so it
+is low from the start of a reset and follows its terms again in the first
+cycle after.
+
+The pin term of a sleeping core lets a core that falls asleep while the
+clock is stopped ask for the clock, because its view does not move without
+one. The view term covers a core that has woken again before its view has
+caught up, whose line the quiet check still counts as sleeping. A core that
+falls asleep in the two cycles before the decision is missed by the quiet
+check and seen through ``o_qactive`` after the acceptance, like a late wired
+change.
 
 The ``i_idle`` term keeps ``o_qactive`` high for as long as any work is inside
 the block. While quiescent with the clock still running, the gateway can take

@@ -230,8 +230,10 @@ and the text after it is the proposed fix.
        specification adds 3 cycles for each array beat and 10 for each
        ``CLAIM`` or ``TOP`` that follows another operation of its file, and
        the queue time of a backlog. The line event choice stays lowest file
-       first, so the 16 cycles for the lines after the swap are not yet
-       qualified for a slice with a backlog of marked files.
+       first, and the specification bounds the lines after the swap by 16
+       cycles plus one for each line change that the bank sends ahead of the
+       moved file, which it limits by the number of lower-numbered files of
+       the bank and their later level changes.
      - ``swap_duration`` checks the bound with no other traffic,
        ``swap_bound_load`` behind array beats, a ``TOP`` and claims accepted
        just before the transfer, and ``swap_bound_stretch`` under held
@@ -436,12 +438,13 @@ The third review found no fault in these cases:
 * A burst reaches a sleeping set, an awake member falls asleep before its
   line rises, a member wakes between two messages, or the pointer's core
   leaves the set, and each burst wakes at most one core.
-* A wake request rises and falls one cycle after its condition, also with an
-  acknowledge still high after reset or a reset of the power controller alone.
-* A quiescence request is answered in the third cycle after its sampling edge,
+* A wake request rises and falls one cycle after its condition on the
+  synchronized views, also with an acknowledge still high after reset or a
+  reset of the power controller alone.
+* A quiescence request is answered in the third cycle after its view falls,
   and it is denied for a transfer, a ``SWAP``, ``ROUTE`` or ``MODERATION``
   write completed at that edge, and for a line change that appears in decide.
 * A count-only window allows quiescence, a running timer denies it, and exit
-  and denial each end in one cycle.
+  and denial each end in one cycle after the view rises.
 * The configuration windows answer within 8 cycles, also with a Q-Channel
   hold during the access.
