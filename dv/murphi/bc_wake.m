@@ -30,6 +30,14 @@ var
   in_flight : array [core_t] of boolean;
   swap_busy : boolean;
 
+  -- synchronizer stages and views of the power inputs
+  qreqn_stage : boolean;
+  qreqn_view : boolean;
+  ack_stage : array [core_t] of boolean;
+  ack_view : array [core_t] of boolean;
+  awake_stage : array [core_t] of boolean;
+  awake_view : array [core_t] of boolean;
+
   -- q-channel of the block
   q_state : q_state_t;
   quiet_r : boolean;
@@ -55,16 +63,18 @@ begin
        & (forall c : core_t do !in_flight[c] & change[c] = NO_CHANGE endforall);
 end;
 
+-- the quiet check sees the awake view only
 function sleeping_line() : boolean;
 begin
-  return exists c : core_t do line[c] & !awake[c] endexists;
+  return exists c : core_t do line[c] & !awake_view[c] endexists;
 end;
 
--- the wired pin compare reaches only this output
+-- the wired pin compare and the awake pins reach only this output
 function qactive() : boolean;
 begin
   return doorbell_valid | swap_request | edge_held | level_pin != level_stage2
-       | sleeping_line() | !idle();
+       | (exists c : core_t do line[c] & !(awake[c] & awake_view[c]) endexists)
+       | !idle();
 end;
 
 -- work that needs the clock, by an independent count; a level pulse that has
@@ -79,7 +89,7 @@ end;
 
 function handshake_open() : boolean;
 begin
-  return exists c : core_t do wake_req[c] | wake_ack[c] endexists;
+  return exists c : core_t do wake_req[c] | ack_view[c] endexists;
 end;
 
 function will_wake(c : core_t) : boolean;
@@ -95,7 +105,7 @@ begin
   target := pointer;
   for k : 1..NUM_CORES do
     c := (pointer + k) % NUM_CORES;
-    if !found & awake[c] then
+    if !found & awake_view[c] then
       target := c;
       found := true;
     end;
@@ -128,7 +138,13 @@ begin
     power[c] := PC_IDLE;
     sleep_pick[c] := false;
     in_flight[c] := false;
+    ack_stage[c] := true;
+    ack_view[c] := true;
+    awake_stage[c] := false;
+    awake_view[c] := false;
   end;
+  qreqn_stage := true;
+  qreqn_view := true;
   doorbell_valid := false;
   swap_request := false;
   edge_held := false;
@@ -306,7 +322,7 @@ begin
   accept := quiet_r & quiet;
 
   for c : core_t do
-    wake_req[c] := !wake_ack[c] & (wake_req[c] | (line[c] & !awake[c]));
+    wake_req[c] := !ack_view[c] & (wake_req[c] | (line[c] & !awake_view[c]));
   end;
 
   for c : core_t do
@@ -338,7 +354,7 @@ begin
 
   switch q_state
   case Q_RUN:
-    if !qreqn then q_state := Q_HOLD; end;
+    if !qreqn_view then q_state := Q_HOLD; end;
   case Q_HOLD:
     q_state := Q_DECIDE;
   case Q_DECIDE:
@@ -353,10 +369,19 @@ begin
       q_state := Q_DENIED;
     end;
   case Q_STOPPED, Q_DENIED:
-    if qreqn then q_state := Q_RUN; end;
+    if qreqn_view then q_state := Q_RUN; end;
   endswitch;
 
   quiet_r := quiet;
+
+  qreqn_view := qreqn_stage;
+  qreqn_stage := qreqn;
+  for c : core_t do
+    ack_view[c] := ack_stage[c];
+    ack_stage[c] := wake_ack[c];
+    awake_view[c] := awake_stage[c];
+    awake_stage[c] := awake[c];
+  end;
 end;
 
 invariant "request never falls before its acknowledge"
