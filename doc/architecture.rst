@@ -738,7 +738,9 @@ whole term, a new request waits until the view of the last acknowledge has
 fallen, also after reset. The view stays high for two cycles after the pin
 falls, so the handshake never looks closed while the acknowledge is still
 in the synchronizer.
-Assertions check each phase, including the power controller's side. After a
+
+Assertions check each phase on the views, each view against its pin two
+edges earlier, and the power controller's side on the pins. After a
 reset the controller may still acknowledge a request that the reset
 withdrew, so that check allows one acknowledge without a request until the
 core's next request.
@@ -808,6 +810,9 @@ accepted while the request is still in the synchronizer makes its port busy,
 which the first held cycle sees, so a request that meets a doorbell is
 denied. An acknowledge that the view still holds keeps the handshake open,
 so a request that meets the end of a wake handshake is denied as well.
+Assertions time the hold, the answer, the exit and the end of a denial from
+the pin, and check that the clock controller keeps the pin low until the
+answer.
 
 Quiescence
 ~~~~~~~~~~
