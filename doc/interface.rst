@@ -955,8 +955,9 @@ With no back-pressure from the bank queue, the pick uses the view of
 ``i_core_awake`` and the wake state (``o_wake_req`` and the lines) as they
 stood at some cycle at most 4 cycles before the message enters its bank
 queue, so ``i_core_awake`` itself is taken at most 6 cycles before. Under
-back-pressure they can be older. The pick uses membership written at least
-one cycle before the trigger changed.
+back-pressure they can be older. They are never taken from before the first
+clock edge that samples the trigger's rise. The pick uses membership written
+at least one cycle before the trigger changed.
 A membership write after the trigger changed may or may not apply to the
 message, because under back-pressure the message can wait in the gateway
 before its core is picked.
