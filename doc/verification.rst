@@ -467,6 +467,18 @@ R channels of both ports are held off at random.
        doorbells still have their lines low when the swap ends. Both lines
        keep their levels during the swap and must show their new files 16
        cycles after the first read of ``STATUS.SWAP_BUSY`` as 0
+   * - ``swap_claim_clear``
+     - 16 swaps written right after eight ``CLAIM`` reads alternating with
+       eight ``CLEAR_PEND`` writes on one slot, each claim emptying its word
+       and each clear the word after it, so that every claim waits for a
+       second rescan. The pattern runs on one slot with both files in two
+       banks or in one, on both slots, and with the transfer landing before
+       the last pair. With no other traffic and no back-pressure the last
+       read of ``STATUS.SWAP_BUSY`` as 1 must come within 64 cycles of the
+       transfer plus 10 for each claim behind another operation of its file.
+       Each claim result is checked by the scoreboard, and a ledger checks
+       that every identity was claimed at most once and is pending afterwards
+       exactly when it was neither claimed nor cleared
    * - ``wired_route_map``
      - 600 random ``ROUTE`` writes, refused ones among them, 200 ``CORE_SET``
        writes, every entry read back, indices out of range and misaligned
@@ -832,6 +844,11 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
        behind array reads, write data withheld)
      - inside the bound
      - 14 and 36
+   * - ``swap_claim_clear``
+     - latest read of ``STATUS.SWAP_BUSY`` as 1 after the ``SWAP`` transfer,
+       behind eight claims alternating with eight ``CLEAR_PEND`` writes
+     - inside the bound
+     - longest 68, bound 134
    * - ``swap_line_backlog``
      - latest change of a swapped slot's line after the first read of
        ``STATUS.SWAP_BUSY`` as 0, with doorbells to 118 other files of the

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <map>
 #include <string>
 
 #include "bc_model.h"
@@ -1253,5 +1254,170 @@ BC_TEST(swap_line_backlog, 3000000) {
   bench.measure("line after the swap, past the first idle read", double(worst_from_idle),
                 double(LINE_BOUND_CYCLES), true);
 }
+
+// claims alternating with CLEAR_PEND writes on one slot just before the SWAP
+// transfer, each claim emptying its word and each clear the next one
+BC_TEST(swap_claim_clear, 3000000) {
+  start(bench, 100);
+  tight(bench);
+  Swapper test(bench);
+  const char *const variants[] = {"one slot, two banks", "one slot, one bank",
+                                  "both slots, two banks", "transfer before the last pair"};
+  uint64_t longest[4] = {};
+  uint64_t longest_bound[4] = {};
+  double worst_excess = -1e9;
+  unsigned measured = 0;
+  unsigned past_base = 0;
+  unsigned claims_seen = 0;
+
+  for (unsigned round = 0; round < 16; ++round) {
+    const unsigned variant = round % 4;
+    const unsigned bank_a = unsigned(bench.rng() % NUM_BANKS);
+    const unsigned bank_b =
+        variant == 1 ? bank_a : (bank_a + 1 + unsigned(bench.rng() % (NUM_BANKS - 1))) % NUM_BANKS;
+    const unsigned slot_a = guest_for_bank(bench, test.model, bank_a, {});
+    const unsigned slot_b = guest_for_bank(bench, test.model, bank_b, {slot_a});
+    test.prepare(slot_a);
+    test.prepare(slot_b);
+
+    // one identity alone in each word of the files that run the pattern
+    std::vector<unsigned> pattern_slots{slot_a};
+    if (variant == 2) pattern_slots.push_back(slot_b);
+    std::map<unsigned, std::vector<uint32_t>> planted;
+    for (unsigned slot : pattern_slots) {
+      const unsigned file = test.model.file_in_slot(slot);
+      for (unsigned word = 0; word < WORDS; ++word) {
+        const uint32_t identity = 64 * word + 1 + unsigned(bench.rng() % 63);
+        planted[file].push_back(identity);
+        test.ring(file, identity);
+      }
+    }
+    if (variant != 2) test.ring(test.model.file_in_slot(slot_b), 1 + unsigned(bench.rng() % 900));
+    bench.drain();
+    bench.step(40);
+
+    // claim k at base + 2k and the clear of word 2k + 1 in the cycle after
+    const uint64_t base = bench.cycle + 4;
+    std::vector<TxnPtr> traffic;
+    std::vector<std::pair<unsigned, TxnPtr>> claims;
+    std::map<unsigned, std::vector<uint32_t>> cleared;
+    for (unsigned pair = 0; pair < WORDS / 2; ++pair)
+      for (unsigned slot : pattern_slots) {
+        const unsigned file = test.model.file_in_slot(slot);
+        const uint64_t at = base + 2 * pair;
+        TxnPtr claim = bench.rg_read(slot, reg::CLAIM, 0, 2, BURST_INCR, at);
+        claims.emplace_back(file, claim);
+        traffic.push_back(claim);
+        const uint32_t identity = planted[file][2 * pair + 1];
+        traffic.push_back(post_write(bench, slot, reg::CLEAR_PEND, {identity}, at + 1, at + 1));
+        cleared[file].push_back(identity);
+      }
+
+    // the transfer follows the last address, or lands before the last pair in variant 3
+    const TxnPtr &last = variant == 3 ? traffic[traffic.size() - 3] : traffic.back();
+    bench.run_until([&] { return last->addr_done; }, 400, "pattern addresses");
+    bench.step(unsigned(bench.rng() % 2));
+    ApbPtr swap = test.post(slot_a, slot_b);
+    bench.wait(swap);
+    bench.check(!swap->slverr, "SWAP of %u and %u refused", slot_a, slot_b);
+    const uint64_t transfer = swap->done_cycle;
+    Freeze freeze{bench, slot_a, slot_b, transfer + 4};
+    bench.monitors.push_back([&](uint64_t cycle) { freeze(cycle); });
+    const SwapEnd end = test.wait_end(4000);
+    bench.monitors.pop_back();
+    test.model.apb_write(cfg::SWAP, swap->wdata);
+    test.model.swap_end();
+    for (const TxnPtr &txn : traffic) bench.wait(txn);
+
+    const Load load = load_before(traffic, transfer);
+    const uint64_t busy = end.last_busy > transfer ? end.last_busy - transfer : 0;
+    if (load.data_given) {
+      bench.check(busy <= load.bound(),
+                  "round %u (%s): swap of %u and %u busy %llu cycles after its transfer, bound "
+                  "%llu (%u claims behind another operation)",
+                  round, variants[variant], slot_a, slot_b, (unsigned long long)busy,
+                  (unsigned long long)load.bound(), load.claims);
+      ++measured;
+      past_base += busy > SWAP_BOUND_CYCLES;
+      worst_excess = std::max(worst_excess, double(busy) - double(load.bound()));
+      if (busy >= longest[variant]) {
+        longest[variant] = busy;
+        longest_bound[variant] = load.bound();
+      }
+    }
+    bench.check(freeze.changed == 0 || freeze.changed + 1 >= end.last_busy,
+                "round %u: a line of slot %u or %u changed at %llu during the swap (busy at %llu)",
+                round, slot_a, slot_b, (unsigned long long)freeze.changed,
+                (unsigned long long)end.last_busy);
+    test.check_map(slot_a);
+    test.check_map(slot_b);
+
+    // a claim accepted after the transfer reaches the file that moved into its slot
+    const unsigned file_a = test.model.file_in_slot(slot_b);
+    const unsigned file_b = test.model.file_in_slot(slot_a);
+    for (auto &claim : claims) {
+      const uint32_t result = uint32_t(claim.second->rdata[0]);
+      const unsigned expected =
+          claim.second->addr_cycle <= transfer ? claim.first : claim.first == file_a ? file_b : file_a;
+      bench.check(result == 0 || result >> 16 == expected,
+                  "claim on slot %u accepted at %llu (SWAP at %llu) returned 0x%08x, expected a "
+                  "result of file %u",
+                  claim.second->addr / PAGE_BYTES, (unsigned long long)claim.second->addr_cycle,
+                  (unsigned long long)transfer, result, expected);
+      ++claims_seen;
+    }
+
+    // Whether a clear goes before or after the next claim is free, so the
+    // scoreboard checks each result. The ledger checks that every planted
+    // identity was claimed at most once, and is pending afterwards exactly
+    // when it was neither claimed nor cleared.
+    bench.drain();
+    bench.step(LINE_BOUND_CYCLES + 2);
+    for (auto &entry : planted) {
+      const unsigned file = entry.first;
+      std::map<uint32_t, unsigned> taken;
+      for (auto &claim : claims) {
+        const uint32_t result = uint32_t(claim.second->rdata[0]);
+        if (result != 0 && result >> 16 == file) ++taken[result & 0x3FF];
+      }
+      std::map<uint32_t, unsigned> left;
+      for (unsigned n = 0; n <= WORDS; ++n) {
+        const uint32_t result = claim_now(bench, test.model.slot_of(file));
+        if (result == 0) break;
+        ++left[result & 0x3FF];
+      }
+      for (uint32_t identity : entry.second) {
+        const bool was_cleared = std::count(cleared[file].begin(), cleared[file].end(), identity);
+        bench.check(taken[identity] <= 1, "file %u: identity %u claimed %u times", file, identity,
+                    taken[identity]);
+        const bool expect_left = taken[identity] == 0 && !was_cleared;
+        bench.check(left[identity] == unsigned(expect_left),
+                    "file %u: identity %u %s afterwards (claimed %u times, %s)", file, identity,
+                    left[identity] ? "pending" : "not pending", taken[identity],
+                    was_cleared ? "cleared" : "not cleared");
+      }
+    }
+
+    // the other file's identity, then both files empty for the next round
+    for (unsigned slot : {slot_a, slot_b})
+      for (unsigned n = 0; n < 4; ++n)
+        if (claim_now(bench, slot) == 0) break;
+    for (unsigned slot : {slot_a, slot_b})
+      for (unsigned word = 0; word < WORDS; ++word)
+        test.model.execute(test.model.file_in_slot(slot), FileOp{OpKind::WritePend, word, 0});
+    bench.drain();
+  }
+  bench.drain();
+  bench.check(measured > 0, "no swap had every write's data in before its transfer");
+  bench.note("%u swaps measured, %u of them busy past %llu cycles, %u claims checked by the "
+             "scoreboard and the ledger",
+             measured, past_base, (unsigned long long)SWAP_BOUND_CYCLES, claims_seen);
+  for (unsigned variant = 0; variant < 4; ++variant)
+    bench.note("%s: longest swap busy %llu cycles after its transfer, bound %llu",
+               variants[variant], (unsigned long long)longest[variant],
+               (unsigned long long)longest_bound[variant]);
+  bench.measure("swap busy past its bound, worst round", worst_excess, 0, true);
+}
+
 
 }  // namespace bc
