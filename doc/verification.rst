@@ -466,7 +466,20 @@ R channels of both ports are held off at random.
        data holds the swap open toggle eight more lines. Up to 15 accepted
        doorbells still have their lines low when the swap ends. Both lines
        keep their levels during the swap and must show their new files 16
-       cycles after the first read of ``STATUS.SWAP_BUSY`` as 0
+       cycles after the first read of ``STATUS.SWAP_BUSY`` as 0, plus one
+       cycle for each line change of a file of the same bank with a lower
+       local index seen from the last busy read until the moved line shows
+   * - ``swap_line_queue``
+     - 8 swaps of the file of one bank with the highest local index among
+       guest files, with a file of another bank or a lower file of the same
+       bank. The swap is held open by late write data until timer releases
+       of 30 held files of that bank (``TIMER`` 150, ``PRESCALE`` 0) and
+       doorbells to 31 more, all with lower local indices, raise their lines
+       together. Each moved line must show its new file within 16 cycles of
+       the first read of ``STATUS.SWAP_BUSY`` as 0 plus one for each line
+       change of a lower file of its bank seen from the last busy read until
+       it shows. Counting seen changes from the last busy read counts those
+       sent just before the end as well, which loosens the bound by those
    * - ``swap_claim_clear``
      - 16 swaps written right after eight ``CLAIM`` reads alternating with
        eight ``CLEAR_PEND`` writes on one slot, each claim emptying its word
@@ -851,10 +864,17 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
      - longest 68, bound 134
    * - ``swap_line_backlog``
      - latest change of a swapped slot's line after the first read of
-       ``STATUS.SWAP_BUSY`` as 0, with doorbells to 118 other files of the
-       two banks in flight
-     - at most 16
-     - 3
+       ``STATUS.SWAP_BUSY`` as 0, past 16 cycles plus one for each line
+       change of a lower file of its bank seen ahead of it, with doorbells to
+       118 other files of the two banks in flight
+     - at most 0
+     - -14, with up to 4 changes ahead
+   * - ``swap_line_queue``
+     - the same behind timer releases and doorbells of 61 lower files of one
+       bank
+     - at most 0
+     - -15, with up to 53 changes ahead and the line up to 51 cycles after
+       the swap
 
 Coverage
 --------

@@ -1076,6 +1076,84 @@ BC_TEST(swap_bound_stretch, 3000000) {
   bench.measure("swap busy past its bound from the lift", worst_excess, 0, true);
 }
 
+namespace {
+// every change of a slot's line from a given cycle on
+struct LineLog {
+  struct Change {
+    uint64_t cycle;
+    unsigned slot;
+    bool level;
+  };
+
+  Bench &bench;
+  std::vector<bool> initial;
+  std::vector<bool> level;
+  std::vector<Change> changes;
+
+  explicit LineLog(Bench &bench_in) : bench(bench_in), level(NUM_FILES) {
+    for (unsigned slot = 0; slot < NUM_FILES; ++slot) level[slot] = bench.irq(slot);
+    initial = level;
+  }
+
+  bool level_before(unsigned slot, uint64_t cycle) const {
+    bool value = initial[slot];
+    for (const Change &change : changes)
+      if (change.slot == slot && change.cycle < cycle) value = change.level;
+    return value;
+  }
+
+  void operator()(uint64_t cycle) {
+    for (unsigned slot = 0; slot < NUM_FILES; ++slot)
+      if (bench.irq(slot) != level[slot]) {
+        level[slot] = bench.irq(slot);
+        changes.push_back({cycle, slot, level[slot]});
+      }
+  }
+};
+
+unsigned local_of(unsigned file) { return file / NUM_BANKS; }
+
+// A moved file's line shows its new state within 16 + n cycles after the swap
+// ends, where n counts the line changes that its bank sends ahead of it for
+// files with a lower local index. Those are counted here as the changes seen
+// on their lines from the last busy read until the moved line shows its level,
+// which is generous by the changes sent just before the end.
+struct MovedLine {
+  unsigned file = 0;
+  unsigned slot = 0;
+  bool level = false;
+  uint64_t shown = 0;
+  unsigned ahead = 0;
+  uint64_t due = 0;
+};
+
+MovedLine moved_line(const LineLog &log, const Model &model, unsigned file, bool level,
+                     const SwapEnd &end) {
+  MovedLine moved;
+  moved.file = file;
+  moved.slot = model.slot_of(file);
+  moved.level = level;
+  moved.due = end.first_idle + LINE_BOUND_CYCLES + 1;
+  if (log.level_before(moved.slot, end.last_busy) == level) {
+    moved.shown = end.last_busy;
+    return moved;
+  }
+  for (const LineLog::Change &change : log.changes) {
+    if (change.cycle < end.last_busy) continue;
+    if (change.slot == moved.slot && change.level == level) {
+      moved.shown = change.cycle;
+      break;
+    }
+    const unsigned other = model.file_in_slot(change.slot);
+    if (other != file && bank_of(other) == bank_of(file) && local_of(other) < local_of(file))
+      ++moved.ahead;
+  }
+  moved.due = end.first_idle + LINE_BOUND_CYCLES + moved.ahead + 1;
+  return moved;
+}
+
+}  // namespace
+
 // line updates of the swapped files behind doorbells to every other file of
 // their banks and eight THRESHOLD writes whose late data holds the swap open
 BC_TEST(swap_line_backlog, 3000000) {
@@ -1108,6 +1186,8 @@ BC_TEST(swap_line_backlog, 3000000) {
 
   uint64_t worst_delay = 0;
   uint64_t worst_from_idle = 0;
+  double worst_margin = -1e9;
+  unsigned most_ahead = 0;
   uint64_t most_doorbells_after = 0;
   unsigned held_open = 0;
   unsigned changes = 0;
@@ -1174,8 +1254,10 @@ BC_TEST(swap_line_backlog, 3000000) {
     uint64_t last_change[2] = {0, 0};
     bool level[2] = {bench.irq(slot_a), bench.irq(slot_b)};
     std::vector<unsigned> waiting;
+    LineLog log(bench);
     bench.monitors.push_back([&](uint64_t cycle) {
       freeze(cycle);
+      log(cycle);
       unsigned count = 0;
       for (size_t n = 0; n < doorbells.size(); ++n)
         count += doorbells[n]->addr_done && doorbells[n]->data_done &&
@@ -1204,10 +1286,24 @@ BC_TEST(swap_line_backlog, 3000000) {
     if (end.last_busy > transfer && end.last_busy - transfer < waiting.size())
       most_waiting = std::max(most_waiting, waiting[end.last_busy - transfer]);
 
-    // the swap ended after its last busy read and no later than the first idle one
-    const uint64_t deadline = end.first_idle + LINE_BOUND_CYCLES;
-    bench.run_until([&] { return bench.cycle > deadline; }, 100, "line deadline");
-    check_lines(bench, test, {slot_a, slot_b}, "16 cycles after the swap");
+    // The swap ended after its last busy read and no later than the first idle
+    // one. Each moved line is due 16 cycles after that, plus one for each line
+    // change of a lower file of its bank sent ahead of it.
+    bench.run_until([&] { return bench.cycle > end.first_idle + 3 * LINE_BOUND_CYCLES; }, 200,
+                    "line deadline");
+    for (unsigned file : {file_a, file_b}) {
+      const MovedLine moved =
+          moved_line(log, test.model, file, test.model.line(test.model.slot_of(file)), end);
+      bench.check(moved.shown != 0 && moved.shown <= moved.due,
+                  "round %u: o_irq[%u] showed file %u at cycle %llu, due by %llu (swap ended by "
+                  "%llu, %u changes of lower files went ahead)",
+                  round, moved.slot, file, (unsigned long long)moved.shown,
+                  (unsigned long long)moved.due, (unsigned long long)end.first_idle, moved.ahead);
+      if (moved.shown != 0)
+        worst_margin = std::max(worst_margin, double(moved.shown) - double(moved.due));
+      most_ahead = std::max(most_ahead, moved.ahead);
+    }
+    check_lines(bench, test, {slot_a, slot_b}, "48 cycles after the swap");
     bench.monitors.pop_back();
     for (uint64_t changed : last_change) {
       if (changed <= transfer + 4) continue;
@@ -1251,9 +1347,10 @@ BC_TEST(swap_line_backlog, 3000000) {
   bench.note("%u line changes of the swapped slots, the latest %llu cycles after the last busy "
              "read and %llu cycles after the first idle one",
              changes, (unsigned long long)worst_delay, (unsigned long long)worst_from_idle);
-  bench.measure("line after the swap, past the first idle read", double(worst_from_idle),
-                double(LINE_BOUND_CYCLES), true);
+  bench.note("up to %u line changes of lower files sent ahead of a moved file", most_ahead);
+  bench.measure("moved line past 16 + n after the swap", worst_margin, 0, true);
 }
+
 
 // claims alternating with CLEAR_PEND writes on one slot just before the SWAP
 // transfer, each claim emptying its word and each clear the next one
@@ -1417,6 +1514,147 @@ BC_TEST(swap_claim_clear, 3000000) {
                variants[variant], (unsigned long long)longest[variant],
                (unsigned long long)longest_bound[variant]);
   bench.measure("swap busy past its bound, worst round", worst_excess, 0, true);
+}
+
+
+// The bank of one swapped file sends line changes of lower files without a
+// gap when the swap ends: timer releases of held files, each compared once in
+// a sweep of the bank, and a stream of doorbells that raise the lines of other
+// files. Each moved line must show its new file within 16 + n cycles.
+BC_TEST(swap_line_queue, 4000000) {
+  start(bench, 100);
+  tight(bench);
+  Swapper test(bench);
+  const unsigned bank_x = unsigned(bench.rng() % NUM_BANKS);
+  const unsigned bank_y = (bank_x + 1 + unsigned(bench.rng() % (NUM_BANKS - 1))) % NUM_BANKS;
+  unsigned bank_z = 0;
+  while (bank_z == bank_x || bank_z == bank_y) ++bank_z;
+  const unsigned timer = 150;
+
+  // the moved file of bank x with the highest local index, and partners in banks y and x
+  std::vector<unsigned> files_x;
+  for (unsigned file = 0; file < NUM_FILES; ++file)
+    if (bank_of(file) == bank_x) files_x.push_back(file);
+  std::sort(files_x.begin(), files_x.end(),
+            [](unsigned a, unsigned b) { return local_of(a) < local_of(b); });
+  unsigned high = 0, partner_x = 0, partner_y = 0;
+  for (unsigned file : files_x)
+    if (guest(file)) high = file;
+  for (unsigned file : files_x)
+    if (guest(file) && local_of(file) >= local_of(high) / 2) {
+      partner_x = file;
+      break;
+    }
+  for (unsigned file = NUM_FILES; file-- > 0;)
+    if (guest(file) && bank_of(file) == bank_y) {
+      partner_y = file;
+      break;
+    }
+  const unsigned parked = host_in_bank(bench, bank_z, {});
+
+  // lower files of bank x, every other one held by a timer window, the rest unmoderated
+  std::vector<unsigned> timed, rung;
+  for (unsigned file : files_x) {
+    if (file == high || file == partner_x || local_of(file) > local_of(high)) continue;
+    (local_of(file) % 2 ? timed : rung).push_back(file);
+  }
+  for (unsigned file : files_x) {
+    const unsigned slot = test.model.slot_of(file);
+    bench.rg_write(slot, reg::ENABLE, std::vector<uint64_t>(WORDS, ~0ull), 3);
+    bench.rg_write32(slot, reg::DELIVER, 1);
+  }
+  for (unsigned file : {partner_y, parked}) {
+    bench.rg_write(file, reg::ENABLE, std::vector<uint64_t>(WORDS, ~0ull), 3);
+    bench.rg_write32(file, reg::DELIVER, 1);
+  }
+  bench.drain();
+  ModerationSettings held;
+  held.timer = timer;
+  for (unsigned file : timed)
+    bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * file), held.to_register()),
+                "MODERATION of file %u refused", file);
+  bench.check(bench.apb_write(cfg::MOD_PRESCALE, 0), "MOD_PRESCALE refused");
+  bench.step(40);
+
+  unsigned most_ahead = 0, rounds = 0;
+  uint64_t worst_late = 0, latest_past_16 = 0;
+  double worst_margin = -1e9;
+  for (unsigned round = 0; round < 8; ++round) {
+    const unsigned partner = round % 2 ? partner_x : partner_y;
+    const unsigned slot_high = test.model.slot_of(high);
+    const unsigned slot_partner = test.model.slot_of(partner);
+
+    // the high file deliverable and its partner empty, then the timer windows opened
+    test.ring(high, 5);
+    bench.drain();
+    bench.check(wait_line(bench, slot_high, true, 40), "round %u: line of file %u not asserted",
+                round, high);
+    bench.step(40);
+    const uint64_t opened = bench.cycle;
+    for (unsigned file : timed) test.ring(file, 7);
+
+    // the swap is held open by late write data until the middle of the release sweep
+    TxnPtr stalled = post_write(bench, parked, reg::THRESHOLD, {0}, 0, UINT64_MAX);
+    bench.run_until([&] { return stalled->addr_done; }, 200, "stalled write address");
+    ApbPtr swap = test.post(slot_high, slot_partner);
+    bench.wait(swap);
+    bench.check(!swap->slverr, "SWAP of %u and %u refused", slot_high, slot_partner);
+    const uint64_t release = opened + timer + 24 + 8 * (round % 4);
+    stalled->data_not_before = release;
+    for (size_t n = 0; n < rung.size(); ++n) test.ring(rung[n], 9, release - 12);
+
+    LineLog log(bench);
+    bench.monitors.push_back([&](uint64_t cycle) { log(cycle); });
+    const SwapEnd end = test.wait_end(4000);
+    test.model.apb_write(cfg::SWAP, swap->wdata);
+    test.model.swap_end();
+    const uint64_t settled = end.first_idle + LINE_BOUND_CYCLES + 2 * NUM_FILES / NUM_BANKS + 40;
+    bench.run_until([&] { return bench.cycle > settled; }, 400, "line queue");
+    bench.monitors.pop_back();
+
+    const MovedLine moved[2] = {moved_line(log, test.model, high, true, end),
+                                moved_line(log, test.model, partner, false, end)};
+    for (const MovedLine &line : moved) {
+      bench.check(line.shown != 0 && line.shown <= line.due,
+                  "round %u: o_irq[%u] showed file %u at cycle %llu, the swap ended by %llu and "
+                  "%u changes of lower files of bank %u went ahead, so it is due by %llu",
+                  round, line.slot, line.file, (unsigned long long)line.shown,
+                  (unsigned long long)end.first_idle, line.ahead, bank_of(line.file),
+                  (unsigned long long)line.due);
+      if (line.shown == 0) continue;
+      most_ahead = std::max(most_ahead, line.ahead);
+      worst_margin = std::max(worst_margin, double(line.shown) - double(line.due));
+      if (line.shown > end.first_idle)
+        worst_late = std::max(worst_late, line.shown - end.first_idle);
+      if (line.shown > end.first_idle + LINE_BOUND_CYCLES + 1)
+        latest_past_16 = std::max(latest_past_16, line.shown - end.first_idle - 1);
+    }
+    bench.note("round %u: swap ended by %llu, file %u shown %llu cycles later behind %u changes, "
+               "file %u shown %llu cycles later behind %u",
+               round, (unsigned long long)end.first_idle, high,
+               (unsigned long long)(moved[0].shown - std::min(moved[0].shown, end.first_idle)),
+               moved[0].ahead, partner,
+               (unsigned long long)(moved[1].shown - std::min(moved[1].shown, end.first_idle)),
+               moved[1].ahead);
+
+    // every file emptied again, which closes the windows
+    bench.wait(stalled);
+    bench.drain();
+    for (unsigned file : files_x) claim_now(bench, test.model.slot_of(file));
+    for (unsigned file : timed) test.model.execute(file, FileOp{OpKind::ClearPend, 0, 7});
+    for (unsigned file : rung) test.model.execute(file, FileOp{OpKind::ClearPend, 0, 9});
+    test.model.execute(high, FileOp{OpKind::ClearPend, 0, 5});
+    bench.drain();
+    bench.step(80);
+    ++rounds;
+  }
+  bench.check(bench.apb_write(cfg::MOD_PRESCALE, 0), "MOD_PRESCALE refused");
+  bench.note("%u swaps, %zu held files and %zu rung files below file %u in bank %u; up to %u line "
+             "changes sent ahead of a moved file, which showed up to %llu cycles after the swap "
+             "ended (%llu past 16)",
+             rounds, timed.size(), rung.size(), high, bank_x, most_ahead,
+             (unsigned long long)worst_late, (unsigned long long)latest_past_16);
+  bench.measure("moved line past 16 + n after the swap", worst_margin, 0, true);
 }
 
 
