@@ -191,7 +191,11 @@ Bus-functional models
 The wired model takes the route and core set writes from the configuration
 port, raises the messages of the sources from the device inputs and the
 completions, and makes the steering pick when a message is raised, from
-``i_core_awake``, ``o_wake_req`` and the lines as they stand then. Each message
+``i_core_awake``, ``o_wake_req`` and the lines as they stand then. Because the
+pick may take ``i_core_awake`` up to 6 cycles before the message enters its
+bank queue, a member whose input changed in the 6 cycles before the message
+was raised counts as awake and as asleep, and every pick that gives is a
+possible target. Each message
 is handed to the scoreboard as a set that may be ordered from the cycle it is
 raised, and is taken as ordered 40 cycles later (600 cycles in the tests with
 many sources at once). A test that checks a pick keeps the steering inputs
@@ -212,21 +216,28 @@ model takes a ``COMPLETE`` once its address and last data beat have been
 accepted, so the next message of a level source still high may be ordered
 from then on, before the master accepts the response.
 
-The power checker runs in every test. In every cycle it checks that
-``o_qactive`` is high while a valid input or ``PSEL`` is high, a watched
-wired input (one of an enabled source) differs from its last sample, or a
-line of a sleeping core is asserted, also with the clock stopped. It follows
-each Q-Channel request through its states: an answer within 4 cycles, no
-ready output high from the cycle after the request is sampled until it is
-denied or ended, no acceptance with a transaction open, a wake handshake open
-or ``o_qactive`` high in both of the two cycles before (unless a watched wired
-input changed in the 4 cycles before), ``o_qdeny`` held until ``i_qreqn``
-rises and dropped within 2 cycles, and ``o_qacceptn`` raised within 2 cycles
-of the exit. For
-each core it checks that ``o_wake_req`` rises only after an asserted line on
-the sleeping core with no acknowledge, within 2 cycles once that has held for
-2 cycles, never falls before the acknowledge, and is low once the acknowledge
-has been high for 2 cycles.
+The power checker runs in every test. It takes ``i_qreqn``, ``i_wake_ack``
+and ``i_core_awake`` as the clock edge samples them and derives from them the
+views that the block acts on, each the value sampled two edges earlier, which
+hold while the clock is stopped. In every cycle it checks that ``o_qactive``
+is high while a valid input or ``PSEL`` is high, a watched wired input (one of
+an enabled source) differs from its last sample, or a line of a core whose
+``i_core_awake`` or its view is low is asserted, also with the clock stopped.
+It follows each Q-Channel request through its states, counted from the edge
+``Q`` that first samples ``i_qreqn`` low: no answer before the cycle after edge
+``Q + 2`` and an answer within 6 cycles of edge ``Q``, no ready output high
+from the cycle after edge ``Q + 2`` until the request is denied or ended, no
+acceptance with a transaction open, a wake request or acknowledge view high,
+an asserted line of a core whose awake view is low, or ``o_qactive`` high in
+both of the two cycles before (unless a watched wired input changed or a core
+with an asserted line fell asleep in the 4 cycles before), ``o_qdeny`` held
+until the view of ``i_qreqn`` rises and dropped within 4 cycles of the edge
+that samples it high, and ``o_qacceptn`` raised likewise, neither of them
+before that view rises. For each core it checks that ``o_wake_req`` rises
+only after an asserted line on a core whose awake and acknowledge views are
+low, within 2 cycles once that has held for 2 cycles, never falls before the
+acknowledge view is high, and is low once that view has been high for 2
+cycles.
 
 Reset checks run in the harness for every test. From the second cycle of a
 reset every ready and valid output, ``o_irq``, ``o_wake_req``, ``o_err_irq``,
@@ -817,9 +828,10 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
      - 20
    * - ``wake_handshake``
      - cycles from an asserted line on a sleeping core to ``o_wake_req``, and
-       from ``i_wake_ack`` to ``o_wake_req`` falling
-     - at most 2
-     - 1 and 1
+       edges from the edge that samples ``i_wake_ack`` high to the edge at
+       which ``o_wake_req`` falls
+     - at most 2 and at most 4
+     - 1 and 2
    * - ``idle_all_units``
      - after traffic through every unit and 128 idle cycles: SRAM reads and
        writes in 500 cycles, banks running, cycles with ``o_qactive`` high

@@ -28,6 +28,8 @@ PowerChecker::PowerChecker(unsigned num_cores) : num_cores_(num_cores) { reset()
 void PowerChecker::reset() {
   seen_ = false;
   history_.clear();
+  sleep_seen_ = false;
+  prev_awake_.clear();
   state_ = QState::Running;
   ack_since_rise_.assign(num_cores_, false);
   condition_run_.assign(num_cores_, 0);
@@ -45,16 +47,34 @@ void PowerChecker::check(bool condition, const char* format, ...) {
   errors_.push_back(text);
 }
 
+const PowerSample* PowerChecker::back(size_t cycles) const {
+  return cycles <= history_.size() ? &history_[history_.size() - cycles] : nullptr;
+}
+
+// The view in the cycle that is the given number back from the current one.
+// Both stages hold their values while the clock is stopped, and only running
+// cycles enter the history, so the same count serves a stopped cycle.
+bool PowerChecker::awake_view(size_t cycles, unsigned core, bool missing) const {
+  const PowerSample* old = back(cycles + power::VIEW_LAG);
+  return old ? bool(old->awake[core]) : missing;
+}
+
+bool PowerChecker::ack_view(size_t cycles, unsigned core, bool missing) const {
+  const PowerSample* old = back(cycles + power::VIEW_LAG);
+  return old ? bool(old->wake_ack[core]) : missing;
+}
+
 void PowerChecker::cycle(const PowerSample& sample) {
   if (!sample.rst_n) {
     reset();
     return;
   }
 
-  // o_qactive must follow the conditions that the ports show, also with the clock stopped
+  // o_qactive must follow the conditions that the ports show, also with the clock stopped;
+  // a line of a core whose input or view is low counts
   bool sleeping_line = false;
   for (unsigned core = 0; core < num_cores_ && core < sample.line.size(); ++core)
-    sleeping_line |= sample.line[core] && !sample.awake[core];
+    sleeping_line |= sample.line[core] && (!sample.awake[core] || !awake_view(0, core, true));
   if (sample.any_valid || sample.wired_changed || sleeping_line)
     check(sample.qactive,
           "cycle %llu: o_qactive low with%s%s%s",
@@ -66,6 +86,12 @@ void PowerChecker::cycle(const PowerSample& sample) {
     wired_change_ = sample.cycle;
     wired_seen_ = true;
   }
+  for (unsigned core = 0; core < num_cores_ && core < prev_awake_.size(); ++core)
+    if (sample.line[core] && !sample.awake[core] && prev_awake_[core]) {
+      sleep_fall_ = sample.cycle;
+      sleep_seen_ = true;
+    }
+  prev_awake_ = sample.awake;
 
   if (!sample.clock_running) {
     check(state_ == QState::Quiescent, "cycle %llu: clock stopped in Q-Channel state %s",
@@ -79,7 +105,7 @@ void PowerChecker::cycle(const PowerSample& sample) {
   }
   seen_ = true;
   history_.push_back(sample);
-  if (history_.size() > 4) history_.erase(history_.begin());
+  if (history_.size() > 4 + power::VIEW_LAG) history_.erase(history_.begin());
 }
 
 void PowerChecker::check_wake(const PowerSample& sample) {
@@ -89,11 +115,13 @@ void PowerChecker::check_wake(const PowerSample& sample) {
     bool request = sample.wake_req[core];
     bool before = last.wake_req[core];
 
-    // a request rises only after its condition and stays until acknowledged
+    // a request rises only after its condition and stays until acknowledged; the
+    // acknowledge view of a cycle not seen since reset counts as high
     if (request && !before) {
       bool cause = false;
-      for (const PowerSample& old : history_)
-        cause |= old.line[core] && !old.awake[core] && !old.wake_ack[core];
+      for (size_t cycles = 1; cycles <= 4 && cycles <= history_.size(); ++cycles)
+        cause |= back(cycles)->line[core] && !awake_view(cycles, core, false) &&
+                 !ack_view(cycles, core, true);
       check(cause, "cycle %llu: o_wake_req[%u] rose without an asserted line on a sleeping core",
             at, core);
       ++wake_requests_;
@@ -110,10 +138,11 @@ void PowerChecker::check_wake(const PowerSample& sample) {
     check(ack_run_[core] <= power::WAKE_FALL || !request,
           "cycle %llu: o_wake_req[%u] high %u cycles into i_wake_ack", at, core, ack_run_[core]);
 
-    bool condition = sample.line[core] && !sample.awake[core] && !sample.wake_ack[core];
+    const bool ack = ack_view(0, core, true);
+    bool condition = sample.line[core] && !awake_view(0, core, false) && !ack;
     condition_run_[core] = condition ? condition_run_[core] + 1 : 0;
-    ack_run_[core] = sample.wake_ack[core] ? ack_run_[core] + 1 : 0;
-    if (request && sample.wake_ack[core]) ack_since_rise_[core] = true;
+    ack_run_[core] = ack ? ack_run_[core] + 1 : 0;
+    if (request && ack) ack_since_rise_[core] = true;
   }
 }
 
@@ -135,29 +164,56 @@ void PowerChecker::check_qchannel(const PowerSample& sample) {
       break;
 
     case QState::Request:
+      // the view of i_qreqn falls at edge Q + 2, so no answer shows before the cycle after it
+      if (!sample.qacceptn || sample.qdeny)
+        check(edge - request_edge_ > power::VIEW_LAG,
+              "cycle %llu: request sampled in cycle %llu answered before its view fell", at,
+              (unsigned long long)request_edge_);
       if (!sample.qacceptn) {
         check(!sample.qdeny, "cycle %llu: o_qacceptn low and o_qdeny high together", at);
         check(!last.transactions_open, "cycle %llu: quiescence accepted with a transaction open",
               at);
+
+        // the acceptance changed at the closing edge of the last cycle, from the views there
         bool wake = false;
-        for (unsigned core = 0; core < num_cores_; ++core)
-          wake |= last.wake_req[core] || last.wake_ack[core];
+        bool sleeping = false;
+        for (unsigned core = 0; core < num_cores_; ++core) {
+          wake |= last.wake_req[core] || ack_view(1, core, true);
+          sleeping |= last.line[core] && !awake_view(1, core, false);
+        }
         check(!wake, "cycle %llu: quiescence accepted with a wake handshake open", at);
-        // a wired change in the last cycles may be seen only after the acceptance
-        bool quiet = wired_seen_ && sample.cycle - wired_change_ <= power::Q_ANSWER;
-        for (size_t back = 1; back <= 2 && back <= history_.size(); ++back)
-          quiet |= !history_[history_.size() - back].qactive;
+        check(!sleeping, "cycle %llu: quiescence accepted with a line of a core whose awake view is low",
+              at);
+
+        // a wired change or a core falling asleep in the last cycles may be seen only after
+        // the acceptance
+        bool quiet = wired_seen_ && sample.cycle - wired_change_ <= power::Q_WIRED_WINDOW;
+        quiet |= sleep_seen_ && sample.cycle - sleep_fall_ <= power::Q_WIRED_WINDOW;
+        for (size_t cycles = 1; cycles <= 2 && cycles <= history_.size(); ++cycles)
+          quiet |= !back(cycles)->qactive;
         check(quiet, "cycle %llu: quiescence accepted while o_qactive was high", at);
         check(!sample.any_ready, "cycle %llu: a ready output high when quiescence is accepted",
               at);
         state_ = QState::Quiescent;
         ++accepted_;
+
+        // a controller may raise i_qreqn in the first cycle that shows the answer
+        if (sample.qreqn) {
+          state_ = QState::Exit;
+          exit_edge_ = edge;
+        }
       } else if (sample.qdeny) {
         check(!expect_accept, "cycle %llu: quiescence denied in an idle system", at);
         state_ = QState::Denied;
         ++denied_;
+        if (sample.qreqn) {
+          state_ = QState::DenyEnd;
+          deny_end_edge_ = edge;
+        }
       } else {
-        check(!sample.any_ready, "cycle %llu: a ready output high while a request waits", at);
+        // transfers may still be accepted at edges Q + 1 and Q + 2
+        if (edge - request_edge_ > power::VIEW_LAG)
+          check(!sample.any_ready, "cycle %llu: a ready output high while a request waits", at);
         check(edge - request_edge_ <= power::Q_ANSWER,
               "cycle %llu: request sampled in cycle %llu not answered", at,
               (unsigned long long)request_edge_);
@@ -178,6 +234,9 @@ void PowerChecker::check_qchannel(const PowerSample& sample) {
 
     case QState::Exit:
       if (sample.qacceptn) {
+        check(edge - exit_edge_ > power::VIEW_LAG,
+              "cycle %llu: o_qacceptn rose before the view of i_qreqn, sampled high in cycle %llu",
+              at, (unsigned long long)exit_edge_);
         state_ = QState::Running;
         break;
       }
@@ -200,6 +259,9 @@ void PowerChecker::check_qchannel(const PowerSample& sample) {
 
     case QState::DenyEnd:
       if (!sample.qdeny) {
+        check(edge - deny_end_edge_ > power::VIEW_LAG,
+              "cycle %llu: o_qdeny fell before the view of i_qreqn, sampled high in cycle %llu",
+              at, (unsigned long long)deny_end_edge_);
         state_ = QState::Running;
         if (!sample.qreqn) {
           state_ = QState::Request;

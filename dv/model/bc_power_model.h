@@ -7,15 +7,19 @@
 namespace bc {
 
 namespace power {
+// i_qreqn, i_wake_ack and i_core_awake act through two synchronizer stages
+constexpr unsigned VIEW_LAG = 2;
 constexpr unsigned WAKE_RISE = 2;
 constexpr unsigned WAKE_FALL = 2;
-constexpr unsigned Q_ANSWER = 4;
-constexpr unsigned Q_DENY_FALL = 2;
-constexpr unsigned Q_EXIT = 2;
+constexpr unsigned Q_ANSWER = 6;
+constexpr unsigned Q_DENY_FALL = 4;
+constexpr unsigned Q_EXIT = 4;
+constexpr unsigned Q_WIRED_WINDOW = 4;
 constexpr unsigned IDLE_CYCLES = 128;
 }  // namespace power
 
-// inputs as the closing clock edge samples them, outputs as shown during the cycle
+// inputs as the closing clock edge samples them, outputs as shown during the cycle;
+// the block acts on the view of a power input, its value VIEW_LAG edges earlier
 struct PowerSample {
   uint64_t cycle = 0;
   bool rst_n = true;
@@ -61,6 +65,10 @@ class PowerChecker {
   void check(bool condition, const char* format, ...);
   void check_wake(const PowerSample& sample);
   void check_qchannel(const PowerSample& sample);
+  // the sample back cycles before the current one, or null before it was seen
+  const PowerSample* back(size_t cycles) const;
+  bool awake_view(size_t cycles, unsigned core, bool missing) const;
+  bool ack_view(size_t cycles, unsigned core, bool missing) const;
 
   unsigned num_cores_;
   bool seen_ = false;
@@ -71,6 +79,9 @@ class PowerChecker {
   uint64_t deny_end_edge_ = 0;
   uint64_t wired_change_ = 0;
   bool wired_seen_ = false;
+  uint64_t sleep_fall_ = 0;
+  bool sleep_seen_ = false;
+  std::vector<bool> prev_awake_;
   std::vector<bool> ack_since_rise_;
   std::vector<unsigned> condition_run_;
   std::vector<unsigned> ack_run_;

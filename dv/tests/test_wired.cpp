@@ -200,28 +200,30 @@ BC_TEST(wired_model_selftest, 10000) {
   steer.apb_write(wired::DROP_COUNT, 0);
   expect_true(steer.drop_count() == 0, "WIRED_DROP_COUNT cleared by a write");
 
-  // power checker: a clean wake handshake and Q-Channel denial raise nothing
+  // power checker: a clean wake handshake and Q-Channel denial raise nothing. The
+  // block acts on views of the power inputs two cycles old.
   PowerScript clean;
   clean.run(3);
   clean.sample.line[1] = true;
   clean.sample.awake[1] = false;
   clean.sample.qactive = true;
-  clean.run(2);
+  clean.run(4);
   clean.sample.wake_req[1] = true;
   clean.run(5);
   clean.sample.wake_ack[1] = true;
   clean.sample.awake[1] = true;
+  clean.run(2);
   clean.sample.qactive = false;
   clean.run(1);
   clean.sample.wake_req[1] = false;
   clean.run(2);
   clean.sample.wake_ack[1] = false;
   clean.sample.qreqn = false;
-  clean.run(2);
+  clean.run(3);
   clean.sample.qdeny = true;
   clean.run(3);
   clean.sample.qreqn = true;
-  clean.run(1);
+  clean.run(3);
   clean.sample.qdeny = false;
   clean.run(3);
   expect_true(clean.errors() == 0 && clean.checker.denied() == 1 &&
@@ -234,6 +236,18 @@ BC_TEST(wired_model_selftest, 10000) {
   stray.sample.wake_req[2] = true;
   stray.run(1);
   expect_true(stray.errors() == 1, "request without a cause flagged");
+
+  // the view of i_core_awake is still high one cycle after the input fell
+  PowerScript early;
+  early.run(3);
+  early.sample.line[2] = true;
+  early.sample.qactive = true;
+  early.run(1);
+  early.sample.awake[2] = false;
+  early.run(1);
+  early.sample.wake_req[2] = true;
+  early.run(1);
+  expect_true(early.errors() == 1, "request ahead of the awake view flagged");
 
   PowerScript stuck;
   stuck.sample.line[0] = true;
@@ -248,6 +262,7 @@ BC_TEST(wired_model_selftest, 10000) {
   eager.sample.qreqn = false;
   eager.run(1);
   eager.sample.any_ready = true;
+  eager.run(2);
   eager.run(1);
   eager.sample.any_ready = false;
   eager.sample.qacceptn = false;
@@ -255,12 +270,34 @@ BC_TEST(wired_model_selftest, 10000) {
   eager.sample.qactive = false;
   eager.sample.any_valid = true;
   eager.run(1);
-  expect_true(eager.errors() == 3, "ready during a request, a hasty accept and o_qactive low");
+  expect_true(eager.errors() == 3,
+              "ready after edge Q + 2 of a request, a hasty accept and o_qactive low");
+
+  PowerScript hasty;
+  hasty.run(2);
+  hasty.sample.qreqn = false;
+  hasty.run(2);
+  hasty.sample.qdeny = true;
+  hasty.run(1);
+  expect_true(hasty.errors() == 1, "denial before the view of i_qreqn fell flagged");
+
+  // i_qreqn raised in the first cycle that shows the acceptance
+  PowerScript quick;
+  quick.run(2);
+  quick.sample.qreqn = false;
+  quick.run(3);
+  quick.sample.qacceptn = false;
+  quick.sample.qreqn = true;
+  quick.run(3);
+  quick.sample.qacceptn = true;
+  quick.run(2);
+  expect_true(quick.errors() == 0 && quick.checker.accepted() == 1,
+              "exit requested with the acceptance passes");
 
   PowerScript silent;
   silent.run(2);
   silent.sample.qreqn = false;
-  silent.run(6);
+  silent.run(8);
   expect_true(silent.errors() == 1, "unanswered request flagged once");
 
   bench.note("%u checks of route decoding, refusals, edge and level sources, completion, "
