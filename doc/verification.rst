@@ -181,6 +181,10 @@ Bus-functional models
        the core with the acknowledge, drops the acknowledge once the request
        has fallen, lets cores fall asleep at random or on command, and can
        hold an acknowledge through a reset
+   * - power inputs inside the cycle
+     - a test can place a change of any input at an eighth of the clock
+       period after the rising edge, with the clock running or stopped. The
+       design settles after each change and the next rising edge samples it
    * - Q-Channel controller
      - lowers ``i_qreqn`` on request and raises it once denied. Once accepted
        it stops ``i_clk``, and restarts it and ends the quiescence when
@@ -503,6 +507,18 @@ R channels of both ports are held off at random.
        Each claim result is checked by the scoreboard, and a ledger checks
        that every identity was claimed at most once and is pending afterwards
        exactly when it was neither claimed nor cleared
+     - claims and clears of one file racing its rescans
+   * - ``power_input_phase``
+     - ``i_core_awake``, ``i_wake_ack`` and ``i_qreqn`` changed at a random
+       eighth of the clock period: 24 wake handshakes, half of them with the
+       line falling before the acknowledge and the acknowledge dropped in
+       the cycle after the request falls, and 24 Q-Channel requests, 16 in a
+       quiet system that must be accepted (8 stopping the clock, 4 of them
+       with a core that has an asserted line falling asleep while it is
+       stopped) and 8 behind a stream of doorbells that must be denied.
+       ``o_qactive`` is checked right after each fall of ``i_core_awake``
+       with a line asserted, and every response is counted in edges from the
+       edge that first samples its input
    * - ``wired_route_map``
      - 600 random ``ROUTE`` writes, refused ones among them, 200 ``CORE_SET``
        writes, every entry read back, indices out of range and misaligned
@@ -832,6 +848,14 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
        which ``o_wake_req`` falls
      - at most 2 and at most 4
      - 1 and 2
+   * - ``power_input_phase``
+     - edges from the edge that samples a change of ``i_core_awake``,
+       ``i_wake_ack`` or ``i_qreqn``, placed at random within the cycle, to
+       the edge at which the output answers: ``o_wake_req`` rising and
+       falling, the Q-Channel answer, ``o_qacceptn`` rising at the exit and
+       ``o_qdeny`` falling
+     - at most 4, 4, 6, 4 and 4, none below 2
+     - 2, 2 to 3, 4, 2 and 2
    * - ``idle_all_units``
      - after traffic through every unit and 128 idle cycles: SRAM reads and
        writes in 500 cycles, banks running, cycles with ``o_qactive`` high
@@ -1038,6 +1062,12 @@ runs were ``random_long`` (179 s) and ``mod_random_1``,
 
 Results
 -------
+
+The tests ``swap_claim_clear``, ``swap_line_queue`` and
+``power_input_phase`` were added after the run below, and their figures come
+from single runs of ``make -C dv run``. Those of ``power_input_phase`` and
+``wake_handshake`` were measured on the design with the synchronizers of the
+power inputs.
 
 The figures above come from the last run of ``.ci/run`` on a fresh clone of
 the repository, which builds the design once with the team simulator, with

@@ -1,5 +1,6 @@
 #include "bench.h"
 
+#include <algorithm>
 #include <cstdarg>
 #include <cstdio>
 
@@ -69,9 +70,11 @@ void Bench::step(unsigned cycles) {
       apb.drive(cycle);
     }
 
+    changes_until(3);
     top->i_clk = 0;
     top->eval();
     context->timeInc(1);
+    changes_until(7);
 
     if (reset_low_) check_reset_outputs();
     db.sample(cycle);
@@ -90,11 +93,28 @@ void Bench::step(unsigned cycles) {
   }
 }
 
+void Bench::within_cycle(unsigned eighth, std::function<void()> change) {
+  changes_.emplace(std::min(std::max(eighth, 1u), 7u), std::move(change));
+}
+
+// the high half of the period ends at eighth 4, when the clock falls
+void Bench::changes_until(unsigned eighth) {
+  while (!changes_.empty() && changes_.begin()->first <= eighth) {
+    const unsigned at = changes_.begin()->first;
+    std::function<void()> change = std::move(changes_.begin()->second);
+    changes_.erase(changes_.begin());
+    change();
+    top->eval();
+    if (after_change) after_change(at);
+  }
+}
+
 void Bench::stopped_step() {
   for (Agent *agent : agents) agent->drive(cycle);
   db.drive(cycle);
   rg.drive(cycle);
   top->eval();
+  changes_until(7);
   context->timeInc(2);
   check_power(false);
   for (auto &monitor : monitors) monitor(cycle);

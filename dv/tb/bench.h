@@ -105,6 +105,13 @@ class Bench : public AxiObserver, public ApbObserver {
   // per-cycle hooks run after sampling, for test-local monitors
   std::vector<std::function<void(uint64_t)>> monitors;
 
+  // An input change placed inside the next cycle, in eighths of the period
+  // after the rising edge that opens it (1 to 7). The design settles after
+  // each one, also with the clock stopped, and the next rising edge samples
+  // it. after_change runs after each of these settles.
+  void within_cycle(unsigned eighth, std::function<void()> change);
+  std::function<void(unsigned eighth)> after_change;
+
  private:
   void axi_addr(int port, AxiTxn &txn, uint64_t cycle) override;
   void axi_wbeat(int port, AxiTxn &txn, unsigned beat, uint64_t cycle) override;
@@ -114,6 +121,9 @@ class Bench : public AxiObserver, public ApbObserver {
   void check_reset_outputs();
   void stopped_step();
   void check_power(bool running);
+  void changes_until(unsigned eighth);
+
+  std::multimap<unsigned, std::function<void()>> changes_;
 
   uint64_t cycle_limit_;
   bool reset_low_ = false;

@@ -848,4 +848,217 @@ BC_TEST(q_stopped_gap, 400000) {
              longest);
 }
 
+namespace {
+
+// cycles from an edge to the edge at which an output changed, fewest and most
+struct Latency {
+  uint64_t fewest = UINT64_MAX;
+  uint64_t most = 0;
+  unsigned count = 0;
+
+  void add(uint64_t value) {
+    fewest = std::min(fewest, value);
+    most = std::max(most, value);
+    ++count;
+  }
+};
+
+template <typename Pins>
+void set_bit(Pins &pins, unsigned bit, bool value) {
+  if (value)
+    pins[bit / 32] |= 1u << (bit % 32);
+  else
+    pins[bit / 32] &= ~(1u << (bit % 32));
+}
+
+}  // namespace
+
+// i_qreqn, i_wake_ack and i_core_awake changed at random points inside the cycle,
+// with the responses counted from the edge that first samples each change
+BC_TEST(power_input_phase, 800000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned core = 77, slot = core * FILES_PER_CORE + 1, busy_slot = 200;
+  enable_slots(bench, {slot, busy_slot});
+  auto *top = bench.top;
+  auto eighth = [&] { return 1 + unsigned(bench.rng() % 7); };
+  unsigned placed[8] = {};
+
+  // the change goes in somewhere inside the current cycle, whose closing edge samples it
+  auto change = [&](std::function<void()> apply) {
+    const uint64_t sampled = bench.cycle;
+    const unsigned at = eighth();
+    ++placed[at];
+    bench.within_cycle(at, std::move(apply));
+    bench.step();
+    return sampled;
+  };
+  // the edge at which a response appeared, counted from the sampling edge
+  auto response = [&](const std::function<bool()> &seen, uint64_t sampled, unsigned limit,
+                      const char *what) -> uint64_t {
+    for (unsigned n = 0; n < limit && !seen(); ++n) bench.step();
+    bench.check(seen(), "cycle %llu: %s not seen within %u cycles of the edge that sampled its input",
+                (unsigned long long)bench.cycle, what, limit);
+    return bench.cycle - 1 - sampled;
+  };
+  auto request = [&] { return bool((top->o_wake_req[core / 32] >> (core % 32)) & 1); };
+
+  // o_qactive follows i_core_awake at once, also with the clock stopped
+  bool sleep_with_line = false;
+  unsigned active_checks = 0;
+  bench.after_change = [&](unsigned at) {
+    if (!sleep_with_line) return;
+    sleep_with_line = false;
+    ++active_checks;
+    bench.check(top->o_qactive, "cycle %llu, eighth %u: o_qactive low right after i_core_awake "
+                "fell with a line of the core asserted%s",
+                (unsigned long long)bench.cycle, at, bench.clock_stopped ? ", clock stopped" : "");
+  };
+
+  // wake handshakes, with every edge of i_core_awake and i_wake_ack inside a cycle
+  Latency wake_rise, wake_fall;
+  for (unsigned round = 0; round < 24; ++round) {
+    bench.wait(bench.doorbell(slot, 10 + round));
+    bench.check(wait_line(bench, slot, true, 40), "round %u: line not asserted", round);
+    bench.step(unsigned(bench.rng() % 4));
+
+    const uint64_t asleep = change([&] {
+      set_bit(top->i_core_awake, core, false);
+      sleep_with_line = true;
+    });
+    const uint64_t rise = response(request, asleep, 12, "o_wake_req rising");
+    wake_rise.add(rise);
+
+    // the line falls during the wait in odd rounds, and the request must stay
+    if (round % 2) claim_now(bench, slot);
+    bench.step(unsigned(bench.rng() % 6));
+    bench.check(request(), "round %u: o_wake_req fell before the acknowledge", round);
+    const uint64_t acknowledged = change([&] { set_bit(top->i_wake_ack, core, true); });
+    if (bench.rng() % 2) bench.step(unsigned(bench.rng() % 3));
+    change([&] { set_bit(top->i_core_awake, core, true); });
+    const uint64_t fall = response([&] { return !request(); }, acknowledged, 12,
+                                   "o_wake_req falling");
+    wake_fall.add(fall);
+
+    // the acknowledge may fall in the cycle after the request
+    bench.step(unsigned(bench.rng() % 3));
+    change([&] { set_bit(top->i_wake_ack, core, false); });
+    bench.step(8);
+    bench.check(!request(), "round %u: o_wake_req rose again for an awake core", round);
+    if (round % 2 == 0) claim_now(bench, slot);
+    bench.drain();
+    bench.check(wait_line(bench, slot, false, 40), "round %u: line still asserted", round);
+  }
+
+  // Q-Channel requests and their ends inside a cycle, accepted in a quiet system and
+  // denied behind a stream of doorbells; some acceptances stop the clock, and a core
+  // with an asserted line falls asleep while it is stopped
+  Latency answer, exit, deny_fall;
+  unsigned accepted = 0, denied = 0, stopped = 0, woken_by_sleep = 0;
+  for (unsigned round = 0; round < 24; ++round) {
+    const bool busy = round % 3 == 2;
+    const bool stop = !busy && round % 3 == 1;
+    const bool line_on_awake = stop && round % 2;
+    std::vector<TxnPtr> stream;
+    if (line_on_awake) {
+      bench.wait(bench.doorbell(slot, 600 + round));
+      bench.check(wait_line(bench, slot, true, 40), "round %u: line not asserted", round);
+    }
+    bench.drain();
+    bench.step(40);
+    if (busy) {
+      for (unsigned n = 0; n < 24; ++n) stream.push_back(bench.doorbell(busy_slot, 300 + n));
+      bench.step(4);
+    }
+
+    bench.power.expect_accept = !busy;
+    const uint64_t edge_q = change([&] { top->i_qreqn = 0; });
+    const uint64_t took = response([&] { return !top->o_qacceptn || top->o_qdeny; }, edge_q, 20,
+                                   "Q-Channel answer");
+    bench.power.expect_accept = false;
+    answer.add(took);
+    const bool was_accepted = !top->o_qacceptn;
+    bench.check(was_accepted != busy, "round %u: request %s %s", round,
+                was_accepted ? "accepted" : "denied", busy ? "with doorbells in flight" : "in a quiet system");
+    (was_accepted ? accepted : denied)++;
+
+    if (was_accepted && stop) {
+      // a clock controller stops the clock in the cycle after it sees the acceptance
+      bench.step();
+      bench.clock_stopped = true;
+      bench.step(3 + unsigned(bench.rng() % 5));
+      if (line_on_awake) {
+        bench.within_cycle(eighth(), [&] {
+          set_bit(top->i_core_awake, core, false);
+          sleep_with_line = true;
+        });
+        bench.step();
+        ++woken_by_sleep;
+      } else {
+        bench.step(10);
+        bench.check(!top->o_qactive, "round %u: o_qactive high in a quiet quiescent block", round);
+      }
+      bench.clock_stopped = false;
+      ++stopped;
+      bench.step(1 + unsigned(bench.rng() % 3));
+    } else {
+      bench.step(unsigned(bench.rng() % 4));
+    }
+
+    const uint64_t edge_r = change([&] { top->i_qreqn = 1; });
+    if (was_accepted)
+      exit.add(response([&] { return bool(top->o_qacceptn); }, edge_r, 20, "o_qacceptn rising"));
+    else
+      deny_fall.add(response([&] { return !top->o_qdeny; }, edge_r, 20, "o_qdeny falling"));
+    for (const TxnPtr &txn : stream) bench.wait(txn);
+
+    // the core that fell asleep is woken by its request, and its line claimed
+    if (line_on_awake) {
+      const uint64_t seen = bench.cycle;
+      response(request, seen, 12, "o_wake_req after the exit");
+      change([&] {
+        set_bit(top->i_wake_ack, core, true);
+        set_bit(top->i_core_awake, core, true);
+      });
+      response([&] { return !request(); }, bench.cycle, 12, "o_wake_req falling");
+      change([&] { set_bit(top->i_wake_ack, core, false); });
+      claim_now(bench, slot);
+    }
+    if (busy)
+      for (unsigned n = 0; n < 24; ++n) claim_now(bench, busy_slot);
+    bench.drain();
+    bench.step(20);
+  }
+  bench.after_change = nullptr;
+
+  std::string phases;
+  for (unsigned at = 1; at < 8; ++at) phases += " " + std::to_string(placed[at]);
+  bench.note("changes placed at eighths 1 to 7 of the cycle:%s", phases.c_str());
+  bench.note("%u wake handshakes: o_wake_req rose %llu to %llu edges after i_core_awake fell and "
+             "fell %llu to %llu edges after i_wake_ack rose",
+             wake_rise.count, (unsigned long long)wake_rise.fewest,
+             (unsigned long long)wake_rise.most, (unsigned long long)wake_fall.fewest,
+             (unsigned long long)wake_fall.most);
+  bench.note("%u requests accepted (%u with the clock stopped, %u of them ended by a core falling "
+             "asleep), %u denied; answered %llu to %llu edges after i_qreqn fell",
+             accepted, stopped, woken_by_sleep, denied, (unsigned long long)answer.fewest,
+             (unsigned long long)answer.most);
+  bench.note("o_qacceptn rose %llu to %llu and o_qdeny fell %llu to %llu edges after i_qreqn "
+             "rose; o_qactive checked at once after %u sleeps with a line",
+             (unsigned long long)exit.fewest, (unsigned long long)exit.most,
+             (unsigned long long)deny_fall.fewest, (unsigned long long)deny_fall.most,
+             active_checks);
+  bench.check(wake_rise.fewest >= power::VIEW_LAG && wake_fall.fewest >= power::VIEW_LAG &&
+                  answer.fewest >= power::VIEW_LAG && exit.fewest >= power::VIEW_LAG &&
+                  deny_fall.fewest >= power::VIEW_LAG,
+              "a response came before the view of its input could change");
+  bench.measure("edges from i_core_awake to o_wake_req rising", double(wake_rise.most), 4, true);
+  bench.measure("edges from i_wake_ack to o_wake_req falling", double(wake_fall.most), 4, true);
+  bench.measure("edges from i_qreqn low to the answer", double(answer.most), power::Q_ANSWER,
+                true);
+  bench.measure("edges from i_qreqn high to o_qacceptn", double(exit.most), power::Q_EXIT, true);
+  bench.measure("edges from i_qreqn high to o_qdeny falling", double(deny_fall.most),
+                power::Q_DENY_FALL, true);
+}
+
 }  // namespace bc
