@@ -195,11 +195,10 @@ Bus-functional models
 The wired model takes the route and core set writes from the configuration
 port, raises the messages of the sources from the device inputs and the
 completions, and makes the steering pick when a message is raised, from
-``i_core_awake``, ``o_wake_req`` and the lines as they stand then. Because the
-pick may take ``i_core_awake`` up to 6 cycles before the message enters its
-bank queue, a member whose input changed in the 6 cycles before the message
-was raised counts as awake and as asleep, and every pick that gives is a
-possible target. Each message
+``i_core_awake``, ``o_wake_req`` and the lines as they stand then. The
+design takes ``i_core_awake`` through its view, but never from before the
+edge that samples the trigger, so the input at that edge is the one that
+counts. Each message
 is handed to the scoreboard as a set that may be ordered from the cycle it is
 raised, and is taken as ordered 40 cycles later (600 cycles in the tests with
 many sources at once). A test that checks a pick keeps the steering inputs

@@ -228,39 +228,15 @@ bool WiredModel::Source::matches(unsigned at_file, unsigned at_identity) const {
 
 int WiredModel::preview_pick(unsigned set) const { return pick_from(set, pointer_.at(set)); }
 
-std::vector<unsigned> WiredModel::unsure_members(unsigned set) const {
-  std::vector<unsigned> cores;
-  if (!awake_unsure) return cores;
-  for (unsigned core = 0; core < geometry_.num_cores; ++core)
-    if (members_[set][core] && awake_unsure(core)) cores.push_back(core);
-  return cores;
-}
-
-// each pointer the set may hold, with the awake values as they stand and with every
-// combination of the members whose input has just changed taken the other way
 std::vector<unsigned> WiredModel::possible_picks(unsigned set) const {
   std::vector<unsigned> cores;
-  auto add = [&](int core) {
+  int first = preview_pick(set);
+  if (first >= 0) cores.push_back(unsigned(first));
+  for (unsigned start : pointers_.at(set)) {
+    int core = pick_from(set, start);
     if (core >= 0 && std::find(cores.begin(), cores.end(), unsigned(core)) == cores.end())
       cores.push_back(unsigned(core));
-  };
-  add(preview_pick(set));
-  std::vector<unsigned> starts{pointer_.at(set)};
-  starts.insert(starts.end(), pointers_.at(set).begin(), pointers_.at(set).end());
-  for (unsigned start : starts) add(pick_from(set, start));
-  const std::vector<unsigned> unsure = unsure_members(set);
-  if (unsure.size() > 6) {
-    for (unsigned core = 0; core < geometry_.num_cores; ++core)
-      if (members_[set][core]) add(int(core));
-    return cores;
   }
-  for (unsigned mask = 1; mask < (1u << unsure.size()); ++mask) {
-    flipped_.clear();
-    for (size_t bit = 0; bit < unsure.size(); ++bit)
-      if (mask >> bit & 1) flipped_.push_back(unsure[bit]);
-    for (unsigned start : starts) add(pick_from(set, start));
-  }
-  flipped_.clear();
   return cores;
 }
 

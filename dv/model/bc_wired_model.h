@@ -1,6 +1,5 @@
 #pragma once
 
-#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -33,9 +32,6 @@ constexpr unsigned QUEUE_BOUND = 12;
 constexpr unsigned FIXED_LINE_BOUND = 28;
 constexpr unsigned STEERED_LINE_BOUND = 32;
 constexpr unsigned STEER_INPUT_WINDOW = 4;
-// the pick reads i_core_awake through two synchronizer stages
-constexpr unsigned STEER_AWAKE_LAG = 2;
-constexpr unsigned STEER_AWAKE_AGE = STEER_INPUT_WINDOW + STEER_AWAKE_LAG;
 constexpr unsigned FALL_BEFORE_COMPLETE = 8;
 }  // namespace wired
 
@@ -104,12 +100,8 @@ class WiredModel {
   // landed messages set their pending bit in this model's files
   void attach(Model* core) { core_ = core; }
 
-  // steering inputs, all cores awake and none waking when unset. The pick may
-  // take i_core_awake up to STEER_AWAKE_AGE cycles before the message enters
-  // its bank queue, so a member whose input changed that recently before the
-  // message was raised (awake_unsure) may count with either value.
+  // steering inputs, all cores awake and none waking when unset
   std::function<bool(unsigned core)> awake;
-  std::function<bool(unsigned core)> awake_unsure;
   std::function<bool(unsigned core)> waking;
   std::function<unsigned(unsigned slot)> slot_file;
 
@@ -176,11 +168,7 @@ class WiredModel {
   void raise(unsigned source, uint64_t cycle);
   int pick(unsigned set);
   int pick_from(unsigned set, unsigned start) const;
-  std::vector<unsigned> unsure_members(unsigned set) const;
-  bool is_awake(unsigned core) const {
-    const bool value = awake ? awake(core) : true;
-    return std::find(flipped_.begin(), flipped_.end(), core) == flipped_.end() ? value : !value;
-  }
+  bool is_awake(unsigned core) const { return awake ? awake(core) : true; }
   bool is_waking(unsigned core) const { return waking ? waking(core) : false; }
   unsigned file_in(unsigned slot) const { return slot_file ? slot_file(slot) : slot; }
   bool valid_route(const Route& route) const;
@@ -195,8 +183,6 @@ class WiredModel {
   std::vector<std::vector<unsigned>> pointers_;
   std::vector<uint64_t> enabled_at_;
   uint32_t drop_count_ = 0;
-  // members whose awake values the pick takes inverted, while possible picks are listed
-  mutable std::vector<unsigned> flipped_;
   std::vector<std::pair<uint64_t, bool>> uncertain_drops_;
 };
 

@@ -7,8 +7,6 @@ namespace bc {
 WakeController::WakeController(Bench &bench, unsigned cores) : bench_(bench), cores_(cores) {
   held_until_.assign(cores_, 0);
   late_at_.assign(cores_, 0);
-  driven_awake_.assign(cores_, true);
-  awake_changed_.assign(cores_, 0);
   requested_at_.assign(cores_, 0);
   ack_.assign(cores_, false);
   reset();
@@ -28,11 +26,6 @@ void WakeController::reset() {
   for (unsigned core = 0; core < cores_; ++core)
     ack_[core] = held_until_[core] > bench_.cycle && late_at_[core] == 0;
   pins();
-}
-
-bool WakeController::awake_changed_within(unsigned core, unsigned cycles) const {
-  return awake_.at(core) != driven_awake_.at(core) ||
-         (awake_changed_.at(core) != 0 && bench_.cycle <= awake_changed_[core] + cycles);
 }
 
 bool WakeController::requesting(unsigned core) const {
@@ -66,8 +59,6 @@ void WakeController::pins() {
       top->i_core_awake[core / 32] |= mask;
     else
       top->i_core_awake[core / 32] &= ~mask;
-    if (driven_awake_[core] != awake_[core]) awake_changed_[core] = bench_.cycle;
-    driven_awake_[core] = awake_[core];
   }
 }
 

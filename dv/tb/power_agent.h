@@ -24,8 +24,6 @@ class WakeController : public Agent {
   void wake(unsigned core);
   void set_all(bool awake);
   bool awake(unsigned core) const { return awake_.at(core); }
-  // the input has changed, or is about to change, within the given number of cycles
-  bool awake_changed_within(unsigned core, unsigned cycles) const;
   bool acknowledging(unsigned core) const { return ack_.at(core); }
   bool requesting(unsigned core) const;
 
@@ -43,8 +41,6 @@ class WakeController : public Agent {
   Bench &bench_;
   unsigned cores_;
   std::vector<bool> awake_;
-  std::vector<bool> driven_awake_;
-  std::vector<uint64_t> awake_changed_;
   std::vector<bool> ack_;
   std::vector<uint64_t> requested_at_;
   std::vector<uint64_t> release_at_;

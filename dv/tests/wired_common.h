@@ -34,9 +34,6 @@ struct WiredBench {
         scoring(bench_in, model) {
     model.attach(&expect);
     model.awake = [this](unsigned core) { return wake.awake(core); };
-    model.awake_unsure = [this](unsigned core) {
-      return wake.awake_changed_within(core, wired::STEER_AWAKE_AGE);
-    };
     model.waking = [this](unsigned core) {
       return wake.requesting(core) || bench.core_line(core);
     };
