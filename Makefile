@@ -126,24 +126,36 @@ MUTANT_UNITS ?= rtl/bc_bitmap_bank.sv rtl/bc_bank_sram.sv rtl/bc_bank_issue.sv \
 	rtl/bc_bank_router.sv rtl/bc_coalescer.sv rtl/bc_moderation.sv rtl/bc_remap.sv \
 	rtl/bc_gateway.sv rtl/bc_gateway_route.sv rtl/bc_wired_arbiter.sv rtl/bc_steering.sv \
 	rtl/bc_power.sv
-# Each mutant builds its own harness. The team simulator's build keeps about
-# one core busy, so one mutant runs per core.
+# Each mutant builds its own harness in its own copy. The team simulator's
+# build of its fast form stops at a limit of CPU time, which builds beside each
+# other can pass, so the unchanged copy is built first and alone, and at most
+# MUTANT_BUILDS builds run at once after it. Its tests then run side by side
+# with the mutants.
 MUTANT_SIM ?= team
 MUTANT_JOBS ?= $(shell nproc)
+MUTANT_BUILDS ?= 4
 # at most two survivors may be waived, each with its reason
 MUTANT_WAIVERS := dv/mutants/waivers.tsv
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_ROWS = $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
 	'NR > 1 && index(units, " " $$2 " ") { print $$1 ":" $$7 }' $(MUTANT_TABLE))
-MUTANT_TESTS = $(sort $(foreach row,$(MUTANT_ROWS),$(lastword $(subst :, ,$(row)))))
+MUTANT_TESTS = $(filter-out equivalence,$(sort $(foreach row,$(MUTANT_ROWS),$(lastword $(subst :, ,$(row))))))
+MUTANT_ENV = BUILD=$(BUILD) SIM=$(MUTANT_SIM) MUTANT_BUILDS=$(MUTANT_BUILDS)
 
 mutants:
 	@rm -rf $(MUTANT_DIR)
 	@[ -n "$(strip $(MUTANT_ROWS))" ] || { echo "no mutant rows to run"; exit 1; }
 	@[ $$(awk 'NR > 1 && NF' $(MUTANT_WAIVERS) | wc -l) -le 2 ] || { echo "more than two waivers"; exit 1; }
-	@[ "$(MUTANT_SIM)" = team ] || BUILD=$(BUILD) SIM=$(MUTANT_SIM) BUILD_JOBS=$(JOBS) dv/mutants/run.sh warm
-	@printf '%s\n' "base $(MUTANT_TESTS)" $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row)))) | \
-	  BUILD=$(BUILD) SIM=$(MUTANT_SIM) BUILD_JOBS=2 xargs -P $(MUTANT_JOBS) -L 1 dv/mutants/run.sh; \
+	@[ "$(MUTANT_SIM)" = team ] || $(MUTANT_ENV) BUILD_JOBS=$(JOBS) dv/mutants/run.sh warm
+	@start=$$(date +%s); \
+	if $(MUTANT_ENV) BUILD_JOBS=2 dv/mutants/run.sh build $(MUTANT_TESTS); then \
+	  printf '%s\n' $(foreach test,$(MUTANT_TESTS),"base $(test)") \
+	    $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row)))) | \
+	    $(MUTANT_ENV) BUILD_JOBS=2 xargs -P $(MUTANT_JOBS) -L 1 dv/mutants/run.sh; \
+	else echo "the unchanged copy did not build, so no row ran"; fi; \
+	[ -n "$$MUTANT_KEEP" ] || rm -rf $(MUTANT_DIR)/base/build $(MUTANT_DIR)/base/built; \
+	echo "$(words $(MUTANT_ROWS)) rows and $(words $(MUTANT_TESTS)) base tests in $$(( $$(date +%s) - start )) s," \
+	  "$$(find $(MUTANT_DIR) -name '*.log.first' | wc -l) builds made again alone"; \
 	passed=0; failed=0; \
 	for row in $(MUTANT_ROWS); do \
 	  id=$${row%%:*}; test=$${row#*:}; \
