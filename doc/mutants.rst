@@ -206,20 +206,65 @@ The bank bench is built by the team simulator's Verilator front end
 (``SIM=team``, see ``tools/README.rst``), with warnings not fatal, because a
 mutant often leaves a signal unused and the bench's ``-Wall`` would otherwise
 refuse a legal design. The top-level harness is built by the team simulator
-too, in about a minute for each mutant. With ``MUTANT_SIM=verilator`` it is
-built by Verilator, whose translation alone takes one to two minutes a
-mutant, and the C++ build is then shared through ``ccache``: ``make mutants``
-first builds one unchanged copy (the warm build) with all cores, and every
-mutant build compiles only the C++ files that its change touches, because
-each generated file is compiled on its own and the rest come from the cache.
-Each build has its own folder and two compiler jobs.
+too. The testbench's C++ is the same in every copy, so ``ccache`` gives each
+build after the first its objects. With ``MUTANT_SIM=verilator`` the harness
+is built by Verilator, whose translation alone takes one to two minutes a
+mutant: ``make mutants`` then first builds one unchanged copy (the warm build)
+with all cores, and every mutant build compiles only the generated C++ files
+that its change touches, because each is compiled on its own and the rest
+come from the cache.
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS`` of the
-top ``Makefile``, and one base run of all their tests, ``MUTANT_JOBS`` at a
-time (one for each core by default). A killed or equivalent row counts as passed, and
-a row counts as failed if its test fails on the unchanged copy. An
-equivalence row has no test in the base run. It prints
-``N passed, N failed``. CI runs it after the tests.
+top ``Makefile`` and the base runs of their tests in three steps:
+
+#. ``run.sh build TEST...`` builds the unchanged copy alone,
+   before anything else runs (the top-level harness and, for ``unit_bank``,
+   the bank bench).
+#. ``run.sh base TEST`` for each test and ``run.sh ID`` for each row then
+   run ``MUTANT_JOBS`` at a time (one for each core by default). The base
+   tests come first in the queue and run side by side on the unchanged copy,
+   so that the step takes as long as its slowest test, not as their sum.
+#. A row counts as passed if it was killed or proved equivalent, or if it
+   survived and is waived, and as failed if its test fails on the unchanged
+   copy. An equivalence row has no base run.
+
+It prints ``N passed, N failed``, after a line with the number of rows and
+base tests, the time they took and the number of builds made again alone.
+CI runs it after the tests.
+
+Build form
+~~~~~~~~~~
+
+A copy's harness must run in the simulator's fast (handed) form. The
+simulator builds that form in a step with a limit of CPU time, and a build
+that passes the limit ends in a form many times slower, with the same
+results (see Tools, section Simulator forms). Builds beside each other take
+more CPU time each, so at most ``MUTANT_BUILDS`` builds (4 by default) run at
+once, each with two compiler jobs, and test runs fill the other places. After
+every build ``run.sh`` reads the simulator's build report with
+``sim_form.sh --strict``. A build in any other form, or one whose form cannot
+be read, is deleted and made again once while no other build runs. If that
+one is not in the handed form either, the row is ``unbuilt`` (or every base
+test of that harness fails), which is no kill.
+
+In one CI run the mutant step took 2,912 s and failed three rows. The old
+flow built the unchanged copy beside seven mutant builds and ran its 12 base
+tests one after another at the end. That build ended in the slow form, each
+base test ran for 5 to 8 minutes, and ``mod_random_1`` passed the 600 s limit,
+so M34, M35 and M36 failed as ``fails unchanged``. The form check then only
+warned, and it did not know the slow form's report, so it said nothing.
+
+Own build
+~~~~~~~~~
+
+Every build is checked to come from its own copy. Each source of the project
+that the simulator lists as read (in the build's ``*__verFiles.dat``) must be
+a file of the copy with the inode that it has at the check, the mutated unit
+must be among them, and every name of the harness file must lie in its own
+build folder. The simulator keeps no work outside its build folder, and its
+second hard link on each harness is a name in the same folder (see Tools,
+section Build folders and caches). A copy that fails the check is
+``unbuilt``.
 
 Removed rows
 ------------
@@ -623,7 +668,8 @@ With the harness built by Verilator, its translation (60 to 140 s for each
 mutant, by load) was most of a mutant's cost, and a killed mutant's test
 stops within seconds. Since the harness is built by the team simulator, a
 mutant costs about a minute, nearly all of it the simulator's own build (the
-testbench's C++ taken from the compiler cache saved nothing). ``make
+testbench's C++ taken from the compiler cache saved no wall time for one
+build alone). ``make
 mutants`` on the design with all rows of the three draws in
 ``MUTANT_UNITS`` printed ``40 passed, 0 failed`` in 11.8 minutes on 8 cores
 at load averages near 19, with every row killed, proved equivalent (M37,
@@ -689,3 +735,54 @@ such a power controller.
 ``make mutants MUTANT_UNITS=rtl/bc_power.sv`` printed ``2 passed, 0 failed``
 in 5.3 minutes, most of it the warm build and the base run of
 ``q_race_doorbell``.
+
+Fourth draw
+-----------
+
+The first draw gave ``bc_deliver`` one row, M09, which left the table when
+its line was rewritten, and the second draw gave it none. Two rows, one of
+each class, were drawn on all of its lines with
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --since 3215909^ --rows 2 \
+     --test bc_deliver=random_1 rtl/bc_deliver.sv
+
+Commit ``3215909`` added the unit, so every one of its 49 lines of logic
+counts, which gives 1.6 rows at the density of the first draw. The table
+with M46 and M47 was committed before either row was run. ``bc_deliver`` was
+already listed in ``MUTANT_UNITS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Class
+     - Test
+     - Outcome
+     - First failing check
+   * - M46
+     - ``bc_deliver``
+     - control
+     - ``random_1``
+     - killed
+     - assertion in ``bc_deliver``, the line of a deliverable file that
+       moderation releases (as every file without moderation settings) not
+       asserted in the next cycle
+   * - M47
+     - ``bc_deliver``
+     - data
+     - ``random_1``
+     - killed
+     - ``o_irq[0]`` rose at cycle 1582 with nothing deliverable
+
+M46 drops the release by moderation from the line's next level, so only
+files whose best identity is below their urgency mark raise their line. M47
+ORs no slot into the line event, so every event names slot 0. Both rows were
+first run by hand, each on a copy built by the team simulator in its slow
+(world) form, because every build on the busy machine passed the
+simulator's limit, and with ``random_1`` run to its first failing check by
+``make -C dv run T=random_1``. The slow form gives the same results, more
+slowly. After its first failing check, M47 also trips the
+``bc_line_router`` assertion that two banks never drive one slot.
