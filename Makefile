@@ -155,7 +155,7 @@ mutants:
 	else echo "the unchanged copy did not build, so no row ran"; fi; \
 	[ -n "$$MUTANT_KEEP" ] || rm -rf $(MUTANT_DIR)/base/build $(MUTANT_DIR)/base/built; \
 	echo "$(words $(MUTANT_ROWS)) rows and $(words $(MUTANT_TESTS)) base tests in $$(( $$(date +%s) - start )) s," \
-	  "$$(find $(MUTANT_DIR) -name '*.log.first' | wc -l) builds made again alone"; \
+	  "$$(find $(MUTANT_DIR) -name '*.log.alone' | wc -l) builds made alone"; \
 	passed=0; failed=0; \
 	for row in $(MUTANT_ROWS); do \
 	  id=$${row%%:*}; test=$${row#*:}; \

@@ -255,13 +255,22 @@ form_of() {
 }
 
 # Builds the harness of one test into the log given, and says why it is unusable.
+# After a build beside others that ended in a slow form, later builds are
+# made alone, and after a slow build alone no more are made, because the
+# machine is then busy with other work.
 build_for() {
-  local log=$1 test=$2 start=$SECONDS
-  in_slot make_for "$test" > "$log" 2>&1 || { echo "the build failed"; return 1; }
+  local log=$1 test=$2 start=$SECONDS runner=in_slot
+  [ -f "$locks/alone_failed" ] && { echo "not built, a build alone had ended in a slow form"; return 1; }
+  [ -f "$locks/crowded" ] && runner=alone
+  [ $runner = alone ] && touch "$log.alone"
+  $runner make_for "$test" > "$log" 2>&1 || { echo "the build failed"; return 1; }
   if ! form_of "$log" "$test" > "$log.form"; then
-    # Once a build alone has failed too, the machine is busy with other work,
-    # and later builds are not made again.
-    [ -f "$locks/alone_failed" ] && { echo "slow form, and a build alone had failed before"; return 1; }
+    if [ $runner = alone ]; then
+      touch "$locks/alone_failed"
+      echo "slow form, built alone"
+      return 1
+    fi
+    touch "$locks/crowded" "$log.alone"
     rm -rf "$dir/build/team" "$dir/build/bank"
     mv "$log" "$log.first"
     alone make_for "$test" > "$log" 2>&1 || { echo "the build failed"; return 1; }
@@ -279,22 +288,31 @@ build_for() {
 first_failure='^(scoreboard: [^:]+: |FAIL )|%Error|error at cycle'
 
 run_test() {
-  local log=$1 test=$2 pid
+  local log=$1 test=$2 pid command
   if [ "$test" = unit_bank ]; then
-    timeout "$timeout_s" make -C "$dir/dv/unit/bank" run "${bank[@]}" > "$log" 2>&1 &
+    command=(make -C "$dir/dv/unit/bank" run "${bank[@]}")
   else
-    timeout "$timeout_s" make -C "$dir/dv" run T="$test" "${top[@]}" > "$log" 2>&1 &
+    command=(make -C "$dir/dv" run T="$test" "${top[@]}")
   fi
+  # the shell's time keyword leaves the CPU time of the run beside its log
+  (
+    TIMEFORMAT='%U %S'
+    time timeout "$timeout_s" "${command[@]}" > "$log" 2>&1
+  ) 2> "$log.cpu" &
   pid=$!
   while kill -0 "$pid" 2> /dev/null; do
     if grep -qsE "$first_failure" "$log"; then
-      kill "$pid"
+      kill $(ps -o pid= --ppid "$pid") 2> /dev/null
       wait "$pid"
       return 1
     fi
     sleep 1
   done
   wait "$pid"
+}
+
+cpu_of() {
+  awk 'NF == 2 { printf "%.1f", $1 + $2; found = 1 } END { if (!found) printf "?" }' "$1.cpu" 2> /dev/null
 }
 
 evidence() {
@@ -350,7 +368,7 @@ if [ "$mode" = base ]; then
     fi
     [[ $line = *passed ]] || status=1
     echo "$line" >> "$result"
-    echo "base $line ($((SECONDS - start)) s)"
+    echo "base $line ($((SECONDS - start)) s, $(cpu_of "$log") s of CPU)"
   done
   exit $status
 fi
