@@ -134,6 +134,9 @@ MUTANT_UNITS ?= rtl/bc_bitmap_bank.sv rtl/bc_bank_sram.sv rtl/bc_bank_issue.sv \
 MUTANT_SIM ?= team
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_BUILDS ?= 4
+# no build starts after this many seconds of the step, so that a busy machine
+# cannot hold CI for hours
+MUTANT_TIME ?= 1800
 # at most two survivors may be waived, each with its reason
 MUTANT_WAIVERS := dv/mutants/waivers.tsv
 MUTANT_DIR := $(BUILD)/mutants
@@ -148,6 +151,7 @@ mutants:
 	@[ $$(awk 'NR > 1 && NF' $(MUTANT_WAIVERS) | wc -l) -le 2 ] || { echo "more than two waivers"; exit 1; }
 	@[ "$(MUTANT_SIM)" = team ] || $(MUTANT_ENV) BUILD_JOBS=$(JOBS) dv/mutants/run.sh warm
 	@start=$$(date +%s); \
+	export MUTANT_DEADLINE=$$((start + $(MUTANT_TIME))); \
 	if $(MUTANT_ENV) BUILD_JOBS=2 dv/mutants/run.sh build $(MUTANT_TESTS); then \
 	  printf '%s\n' $(foreach test,$(MUTANT_TESTS),"base $(test)") \
 	    $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row)))) | \

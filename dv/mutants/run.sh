@@ -234,10 +234,18 @@ in_slot() {
   done
 }
 
+spent() {
+  [ -n "${MUTANT_DEADLINE:-}" ] && [ "$(date +%s)" -ge "$MUTANT_DEADLINE" ]
+}
+
 alone() {
   local gate status
   exec {gate}> "$locks/gate"
   flock -x "$gate"
+  if spent; then
+    exec {gate}>&-
+    return 3
+  fi
   "$@"
   status=$?
   exec {gate}>&-
@@ -261,9 +269,16 @@ form_of() {
 build_for() {
   local log=$1 test=$2 start=$SECONDS runner=in_slot
   [ -f "$locks/alone_failed" ] && { echo "not built, a build alone had ended in a slow form"; return 1; }
+  # builds made alone can take hours, so none starts once the step's time is spent
+  spent && { echo "not built, the step's time was spent"; return 1; }
   [ -f "$locks/crowded" ] && runner=alone
   [ $runner = alone ] && touch "$log.alone"
-  $runner make_for "$test" > "$log" 2>&1 || { echo "the build failed"; return 1; }
+  $runner make_for "$test" > "$log" 2>&1
+  case $? in
+    0) ;;
+    3) echo "not built, the step's time was spent"; return 1 ;;
+    *) echo "the build failed"; return 1 ;;
+  esac
   if ! form_of "$log" "$test" > "$log.form"; then
     if [ $runner = alone ]; then
       touch "$locks/alone_failed"
@@ -273,7 +288,12 @@ build_for() {
     touch "$locks/crowded" "$log.alone"
     rm -rf "$dir/build/team" "$dir/build/bank"
     mv "$log" "$log.first"
-    alone make_for "$test" > "$log" 2>&1 || { echo "the build failed"; return 1; }
+    alone make_for "$test" > "$log" 2>&1
+    case $? in
+      0) ;;
+      3) echo "not built again, the step's time was spent"; return 1 ;;
+      *) echo "the build failed"; return 1 ;;
+    esac
     if ! form_of "$log" "$test" > "$log.form"; then
       touch "$locks/alone_failed"
       echo "slow form, alone as well"
