@@ -229,7 +229,7 @@ top ``Makefile`` and the base runs of their tests in three steps:
    copy. An equivalence row has no base run.
 
 It prints ``N passed, N failed``, after a line with the number of rows and
-base tests, the time they took and the number of builds made again alone.
+base tests, the time they took and the number of builds made alone.
 CI runs it after the tests.
 
 Build form
@@ -243,9 +243,13 @@ more CPU time each, so at most ``MUTANT_BUILDS`` builds (4 by default) run at
 once, each with two compiler jobs, and test runs fill the other places. After
 every build ``run.sh`` reads the simulator's build report with
 ``sim_form.sh --strict``. A build in any other form, or one whose form cannot
-be read, is deleted and made again once while no other build runs. If that
-one is not in the handed form either, the row is ``unbuilt`` (or every base
-test of that harness fails), which is no kill.
+be read, is deleted and made again while no other build runs, and every later
+build of that harness is then made alone too. Builds made one at a time take
+about 3 minutes each, so no build starts once ``MUTANT_TIME`` (1,800 s) has
+passed since the step began, and the rows left are ``unbuilt``. A copy that is not built in the handed form leaves its row
+``unbuilt`` (or fails every base test of that harness), which is no kill.
+The base runs give the CPU time of each test beside its wall time, because
+only the former can be compared between runs on a shared machine.
 
 In one CI run the mutant step took 2,912 s and failed three rows. The old
 flow built the unchanged copy beside seven mutant builds and ran its 12 base

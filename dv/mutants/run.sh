@@ -214,7 +214,7 @@ own_build() {
 # Builds beside each other take more CPU time each, and the simulator gives up
 # its fast form once that build step passes a limit of CPU time (see Tools,
 # section Simulator forms). So at most MUTANT_BUILDS builds run at once, and a
-# build that still ends in a slow form is made again alone, once.
+# build that still ends in a slow form is made again alone.
 in_slot() {
   local gate slot k status
   exec {gate}> "$locks/gate"
@@ -263,15 +263,14 @@ form_of() {
 }
 
 # Builds the harness of one test into the log given, and says why it is unusable.
-# After a build beside others that ended in a slow form, later builds are
-# made alone, and after a slow build alone no more are made, because the
-# machine is then busy with other work.
+# After a build beside others that ended in a slow form, later builds of that
+# harness are made alone.
 build_for() {
-  local log=$1 test=$2 start=$SECONDS runner=in_slot
-  [ -f "$locks/alone_failed" ] && { echo "not built, a build alone had ended in a slow form"; return 1; }
+  local log=$1 test=$2 start=$SECONDS runner=in_slot kind=top
+  [ "$test" = unit_bank ] && kind=bank
   # builds made alone can take hours, so none starts once the step's time is spent
   spent && { echo "not built, the step's time was spent"; return 1; }
-  [ -f "$locks/crowded" ] && runner=alone
+  [ -f "$locks/crowded_$kind" ] && runner=alone
   [ $runner = alone ] && touch "$log.alone"
   $runner make_for "$test" > "$log" 2>&1
   case $? in
@@ -280,12 +279,8 @@ build_for() {
     *) echo "the build failed"; return 1 ;;
   esac
   if ! form_of "$log" "$test" > "$log.form"; then
-    if [ $runner = alone ]; then
-      touch "$locks/alone_failed"
-      echo "slow form, built alone"
-      return 1
-    fi
-    touch "$locks/crowded" "$log.alone"
+    [ $runner = alone ] && { echo "slow form, built alone"; return 1; }
+    touch "$locks/crowded_$kind" "$log.alone"
     rm -rf "$dir/build/team" "$dir/build/bank"
     mv "$log" "$log.first"
     alone make_for "$test" > "$log" 2>&1
@@ -294,11 +289,7 @@ build_for() {
       3) echo "not built again, the step's time was spent"; return 1 ;;
       *) echo "the build failed"; return 1 ;;
     esac
-    if ! form_of "$log" "$test" > "$log.form"; then
-      touch "$locks/alone_failed"
-      echo "slow form, alone as well"
-      return 1
-    fi
+    form_of "$log" "$test" > "$log.form" || { echo "slow form, alone as well"; return 1; }
   fi
   own_build "$test" > "$log.own" || { echo "not built from this copy ($(head -1 "$log.own"))"; return 1; }
   echo "$((SECONDS - start))" > "$log.seconds"
