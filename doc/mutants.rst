@@ -244,17 +244,18 @@ once, each with two compiler jobs, and test runs fill the other places. After
 every build ``run.sh`` reads the simulator's build report with
 ``sim_form.sh --strict``. A build in any other form, or one whose form cannot
 be read, is deleted and made again while no other build runs, and every later
-build of that harness is then made alone too. Builds made one at a time take
-about 3 minutes each, so no build starts once ``MUTANT_TIME`` (1,800 s) has
-passed since the step began, and the rows left are ``unbuilt``. A copy that is not built in the handed form leaves its row
-``unbuilt`` (or fails every base test of that harness), which is no kill.
+build of that harness is then made alone too. A copy that is not built in
+the handed form leaves its row ``unbuilt`` (or fails every base test of that
+harness), which is no kill. Builds made one at a time take about 3 minutes
+each, so no build starts once ``MUTANT_TIME`` (1,800 s) has passed since the
+step began, and the rows left are ``unbuilt`` too.
 The base runs give the CPU time of each test beside its wall time, because
 only the former can be compared between runs on a shared machine.
 
 In one CI run the mutant step took 2,912 s and failed three rows. The old
 flow built the unchanged copy beside seven mutant builds and ran its 12 base
-tests one after another at the end. That build ended in the slow form, each
-base test ran for 5 to 8 minutes, and ``mod_random_1`` passed the 600 s limit,
+tests one after another at the end. That build ended in the slow form, the
+base tests ran for 5 to 8 minutes each, and ``mod_random_1`` passed the 600 s limit,
 so M34, M35 and M36 failed as ``fails unchanged``. The form check then only
 warned, and it did not know the slow form's report, so it said nothing.
 
@@ -269,6 +270,73 @@ build folder. The simulator keeps no work outside its build folder, and its
 second hard link on each harness is a name in the same folder (see Tools,
 section Build folders and caches). A copy that fails the check is
 ``unbuilt``.
+
+Runs of the step
+~~~~~~~~~~~~~~~~
+
+``make mutants MUTANT_JOBS=6`` was run on 8 cores shared with other
+engineers' builds and runs, at load averages between 22 and 33. Its figures
+are CPU seconds where the load matters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Base test
+     - Wall time
+     - CPU time
+   * - ``wired_mixed_random``
+     - 307 s
+     - 49.0 s
+   * - ``mod_random_1``
+     - 228 s
+     - 32.8 s
+   * - ``random_1``
+     - 225 s
+     - 31.7 s
+   * - ``swap_random_1``
+     - 193 s
+     - 28.5 s
+   * - ``claim_pair_latency``
+     - 78 s
+     - 11.0 s
+   * - ``steer_mixed_sets``
+     - 61 s
+     - 8.7 s
+   * - ``wired_wait_bound``
+     - 46 s
+     - 6.3 s
+   * - ``steer_round_robin``
+     - 23 s
+     - 2.9 s
+   * - ``q_race_doorbell``
+     - 12 s
+     - 1.7 s
+   * - ``err_loc_word``
+     - 11 s
+     - 1.4 s
+   * - ``err_irq_enable``
+     - 10 s
+     - 1.1 s
+   * - ``unit_bank``
+     - 5 s
+     - 0.8 s
+
+The unchanged copy was built in the handed form in each run, alone, in
+148 s and 196 s, with 135 s and 151 s of CPU time in the simulator. Its 12
+tests passed side by side. Their CPU times add up to 178 s, of which the
+slowest test took 49 s, so the base runs now take about as long as
+``wired_mixed_random``. The first four mutant builds, side by side, each
+passed the simulator's limit after 300 s to 450 s of wall time, and so did
+M01 made again alone, so the run could not pass on the busy machine.
+
+A mutant build costs as much CPU time as the unchanged copy's, because the
+simulator rebuilds the whole design for every copy and keeps nothing from
+another build. The 32 top-level rows therefore need about 4,300 s to
+4,800 s of CPU time for their builds, which is 9 to 10 minutes of all 8
+cores at best. The 8-minute aim for the step cannot be met with a full build for each row.
+With 4 builds at a time, as by default, the builds take an estimated 15 to
+20 minutes on 8 idle cores if none passes the limit. The estimate comes from
+the CPU times above, because the step was not run on an idle machine.
 
 Removed rows
 ------------
