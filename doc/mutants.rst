@@ -858,3 +858,11 @@ simulator's limit, and with ``random_1`` run to its first failing check by
 ``make -C dv run T=random_1``. The slow form gives the same results, more
 slowly. After its first failing check, M47 also trips the
 ``bc_line_router`` assertion that two banks never drive one slot.
+
+Each row was then run by ``run.sh`` with ``MUTANT_BUILDS=1``. The first
+build of M46 ended in the world form, the build made again alone stayed in
+the handed form and passed the own build check (380 s for both builds at a
+load average near 28), and ``random_1`` stopped at the same ``bc_deliver``
+assertion after 3 s. Three builds of M47, none with another build of the
+flow beside it, ended in the world form (at load averages between 24 and
+30), so its kill rests on the run by hand in that form.
