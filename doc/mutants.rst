@@ -329,6 +329,18 @@ slowest test took 49 s, so the base runs now take about as long as
 passed the simulator's limit after 300 s to 450 s of wall time, and so did
 M01 made again alone, so the run could not pass on the busy machine.
 
+The last run, with the flow as it stands, printed ``10 passed, 32 failed``
+after 1,882 s at load averages between 17 and 30. The unchanged copy was
+built in the handed form in 135 s and its 12 tests passed again, with the
+CPU times of the table within 7 %. All six builds that ran side by side ended
+in the world form. Of the top-level builds then made alone, M03 and M15 stayed
+in the handed form and were killed with the evidence of the table, and M01,
+M02, M04, M05 and M07 ended in the world form. The bank rows that ran (M08,
+M10, M14, M17, M19) were killed, M12 survived and is waived, and M37 and M45
+were proved equivalent. The other 27 rows were not built, because the
+step's 1,800 s had passed. The step therefore still has to pass on a machine
+that runs nothing else.
+
 A mutant build costs as much CPU time as the unchanged copy's, because the
 simulator rebuilds the whole design for every copy and keeps nothing from
 another build. The 32 top-level rows therefore need about 4,300 s to
