@@ -27,3 +27,7 @@ EQUIV_RUN = $(EQUIV_TOOL) --config
 # The unit equivalence hook of the mutant table is a shell script, so it
 # takes the program names from the environment.
 export SYNTH_TOOL EQUIV_TOOL
+
+# layout: the stock flow runs the router in place of OpenROAD
+LAYOUT_TOOL ?= laypnr
+LAYOUT_EXE = $(shell command -v $(LAYOUT_TOOL))
