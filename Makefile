@@ -10,6 +10,7 @@ BUILD ?= build
 DV ?= dv
 
 PARAMS ?=
+SDC ?= syn/constraints.sdc
 PROOF_PARAMS := NUM_CORES=1 FILES_PER_CORE=2 NUM_IDS=64 NUM_BANKS=2 NUM_WIRED=2 \
 	NUM_CORE_SETS=1
 
@@ -52,7 +53,7 @@ TESTS = $(shell $(MAKE) -s --no-print-directory -C $(DV) list)
 MAKEOVERRIDES =
 unexport TOP RESET RTL_F BUILD DV TEST_TIMEOUT JOBS PLATFORM_DIR PARAMS
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage mutants synth model clean \
+.PHONY: all lint lint-verilator lint-slang elab test coverage mutants synth pnr model clean \
 	lint-verilator-full lint-verilator-proof lint-slang-full lint-slang-proof \
 	test-results test-build coverage-results FORCE
 
@@ -248,7 +249,7 @@ synth: export SYNTH_RESET = $(RESET)
 synth: export SYNTH_LIBS = $(SLOW_LIBS) $(RAM_LIBS)
 synth: export SYNTH_LEFS = $(LEFS)
 synth: export SYNTH_DONT_USE = $(DONT_USE)
-synth: export SYNTH_SDC = syn/constraints.sdc
+synth: export SYNTH_SDC = $(SDC)
 synth: export SYNTH_OUT = $(BUILD)/synth
 synth: export SYNTH_THREADS = $(shell nproc)
 synth: export SYNTH_PATHS = 20
@@ -256,6 +257,40 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH) 2>&1 | tee $(BUILD)/synth/synth.log
 	@cat $(BUILD)/synth/results.rpt $(BUILD)/synth/endpoints.rpt
+
+# layout
+# Each run is synthesized and then placed and routed by the stock flow under
+# syn/config.mk. The whole design is past the cell count that the flow takes
+# in one piece, so the top runs at a reduced size and the units whose paths
+# shrink with it run alone at full size.
+PNR_RUNS ?= select remap route top
+PNR_TOP_top := bc_top
+PNR_PARAMS_top := NUM_CORES=1 FILES_PER_CORE=4 NUM_IDS=1024 NUM_BANKS=1 NUM_WIRED=4 \
+	NUM_CORE_SETS=2
+PNR_TOP_select := bc_select
+PNR_TOP_remap := bc_remap
+PNR_TOP_route := bc_gateway_route
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES ?= 4
+
+pnr: $(addprefix pnr-,$(PNR_RUNS))
+	python3 syn/layout_figures.py $(addprefix $(PNR_DIR)/,$(PNR_RUNS))
+
+# The flow is started afresh each time, because it would otherwise redo every
+# stage after the copy of the netlist anyway.
+pnr-%:
+	rm -rf $(PNR_DIR)/$*
+	$(MAKE) --no-print-directory synth BUILD=$(PNR_DIR)/$* TOP=$(PNR_TOP_$*) \
+	  PARAMS="$(PNR_PARAMS_$*)" SDC=syn/layout.sdc SYNTH_THREADS=$(PNR_CORES) > /dev/null
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/$*) \
+	  LAYOUT_RUN=$* LAYOUT_TOP=$(PNR_TOP_$*) \
+	  LAYOUT_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v) \
+	  OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES) > $(PNR_DIR)/$*/flow.log 2>&1 || \
+	  { tail -20 $(PNR_DIR)/$*/flow.log; exit 1; }
+	cp $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/$(PNR_TOP_$*).v
+	cp $(PNR_DIR)/$*/results/asap7/$*/base/6_final.sdc $(PNR_DIR)/$*/$(PNR_TOP_$*).sdc
+	echo "$(PNR_TOP_$*) $(PNR_PARAMS_$*)" > $(PNR_DIR)/$*/params.txt
 
 model:
 	$(MAKE) -C dv/murphi
