@@ -23,10 +23,16 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan and placement
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
+
+# pins
+# The route table unit has some 7,800 ports, more than one layer each way
+# holds on its edges.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 
 # per-corner figures at the end of the flow
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))layout_report.tcl
