@@ -12,7 +12,7 @@ PLATFORM = "asap7"
 VARIANT = "base"
 
 SLACK_LINE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$")
-DRC_LINE = re.compile(r"^(violation type:|srcs:|bbox\s*=|congestion information)")
+DRC_LINE = re.compile(r"^(violation type:|srcs:|comment:|bbox\s*=|congestion information)")
 
 
 class ReportError(Exception):
