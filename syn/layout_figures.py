@@ -80,7 +80,7 @@ def main(folders):
         print("no layout runs given")
         return 1
     failed = set()
-    print(f"{'run':<8} {'corner':<6} {'cells':>8} {'area um2':>10} {'setup ps':>9} "
+    print(f"{'run':<10} {'corner':<6} {'cells':>8} {'area um2':>10} {'setup ps':>9} "
           f"{'hold ps':>9} {'unrouted':>8} {'drc':>5}")
     for folder in map(Path, folders):
         run = folder.name
@@ -100,7 +100,7 @@ def main(folders):
                 print(f"FAIL {run}: corner {corner} lacks a setup or hold section")
                 failed.add(run)
                 continue
-            print(f"{run:<8} {corner:<6} {figures['cells']:>8} {figures['area']:>10.1f} "
+            print(f"{run:<10} {corner:<6} {figures['cells']:>8} {figures['area']:>10.1f} "
                   f"{setup:>9.2f} {hold:>9.2f} {figures['unrouted']:>8} {drc:>5}")
             if setup < 0 or hold < 0:
                 print(f"FAIL {run}: negative slack at corner {corner}")
