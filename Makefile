@@ -260,9 +260,9 @@ synth:
 
 # layout
 # Each run is synthesized and then placed and routed by the stock flow under
-# syn/config.mk. The whole design is past the cell count that the flow takes
-# in one piece, so the top runs at a reduced size and the units whose paths
-# shrink with it run alone at full size.
+# syn/config.mk. The whole design is past the specification's cell limit for
+# a layout in one piece, so the top runs at a reduced size and the units
+# whose paths shrink with it run alone at full size.
 PNR_RUNS ?= select remap route steering arbiter moderation deliver lines power config \
 	doorbell register router top
 PNR_TOP_top := bc_top
