@@ -50,7 +50,13 @@ set_design_rules -no_loops -same_polarity
 set_thread_count $env(SYNTH_THREADS)
 
 read_sdc $env(SYNTH_SDC)
-synthesize
+
+# The inner stages guide the equivalence checker and leave the netlist as it is.
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # reports
 report_results > $out/results.rpt

@@ -14,6 +14,9 @@ SYNTH = $(SYNTH_TOOL) tools/synth.tcl
 
 # simulation: four-state runs, and Verilator builds of C++ harnesses
 SIM_RUN = $(SIM_TOOL) sim
+# A netlist runs without the cells' timing paths and checks, from unknown
+# register and memory contents.
+SIM_GATE_RUN = $(SIM_TOOL) sim -nospecify
 SIM_VERILATE = $(SIM_TOOL) verilate
 
 # top-level harness build, with the simulator's build report in its log
@@ -23,6 +26,8 @@ SIM_FORM := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))sim_form.sh
 
 # equivalence of a netlist and its reference, given a job file
 EQUIV_RUN = $(EQUIV_TOOL) --config
+# equivalence of a netlist and the RTL at given parameters
+EQUIV_NETLIST := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))equiv_netlist.sh
 
 # The unit equivalence hook of the mutant table is a shell script, so it
 # takes the program names from the environment.
