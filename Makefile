@@ -306,6 +306,103 @@ pnr-%:
 model:
 	$(MAKE) -C dv/murphi
 
+# netlist equivalence
+# Each routed netlist of the layout run is proved equal to the RTL at the
+# parameters that its run folder names in params.txt (top, then NAME=VALUE).
+# The inner stages of its synthesis, where the run kept them, guide the proof.
+# In the top the wired sources clock their own edge capture cells, so each of
+# them is a clock of the check.
+.PHONY: equiv gate gate-smoke gate-reset
+ROUTED_DIR ?= $(BUILD)/pnr
+EQUIV_DIR := $(BUILD)/equiv
+EQUIV_RUNS = $(sort $(patsubst $(ROUTED_DIR)/%/params.txt,%,$(wildcard $(ROUTED_DIR)/*/params.txt)))
+
+equiv: export EQUIV_LIBS = $(SLOW_LIBS) $(RAM_LIBS)
+equiv:
+	@rm -rf $(EQUIV_DIR)
+	@mkdir -p $(EQUIV_DIR)
+	@[ -n "$(strip $(EQUIV_RUNS))" ] || \
+	  { echo "no routed netlist in $(ROUTED_DIR)"; echo "0 passed, 1 failed"; exit 1; }
+	@passed=0; failed=0; \
+	for run in $(EQUIV_RUNS); do \
+	  set -- $$(cat $(ROUTED_DIR)/$$run/params.txt); top=$$1; shift; \
+	  hints=$(ROUTED_DIR)/$$run/stages; [ -d $$hints ] || hints=; \
+	  clocks=i_clk; \
+	  if [ $$top = bc_top ]; then \
+	    wired=$$(printf '%s\n' "$$@" | sed -n 's/^NUM_WIRED=//p'); \
+	    for ((source = 0; source < $${wired:-256}; source++)); do clocks="$$clocks i_wired[$$source]"; done; \
+	  fi; \
+	  start=$$(date +%s); \
+	  EQUIV_HINTS=$$hints EQUIV_CLOCKS="$$clocks" $(EQUIV_NETLIST) $(EQUIV_DIR)/$$run $$top \
+	    $(ROUTED_DIR)/$$run/$$top.v $(RTL_F) "$$@" > $(EQUIV_DIR)/$$run.log 2>&1; \
+	  status=$$?; \
+	  if [ $$status -eq 0 ]; then passed=$$((passed + 1)); result=PASS; \
+	  else failed=$$((failed + 1)); result=FAIL; fi; \
+	  verdict=$$(tail -1 $(EQUIV_DIR)/$$run.log); \
+	  echo "$$result $$run ($$top, $${*:-full size}) $$(( $$(date +%s) - start )) s: $${verdict%%:*}"; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# gate-level runs of the full-size netlist of make synth
+# The top-level harness runs the smoke test on the netlist, and a four-state
+# testbench checks that every control output is known from the first edge of
+# reset to the end of initialization.
+GATE_DIR := $(BUILD)/gate
+GATE_NETLIST ?= $(BUILD)/synth/$(TOP).v
+GATE_TESTS ?= smoke
+CELL_DIR ?= $(PLATFORM_DIR)/verilog/stdcell
+GATE_CELLS := $(addprefix $(CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+	asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+	asap7sc7p5t_SIMPLE_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v empty.v)
+GATE_RAMS := $(filter %/bc_fakeram_model.sv $(addprefix %/,$(addsuffix .sv,$(RAM_CELLS))),$(MACRO_MODELS))
+GATE_DV = $(MAKE) --no-print-directory -C $(DV) GATE=1 NETLIST=$(abspath $(GATE_NETLIST)) \
+	BUILD_DIR=$(abspath $(BUILD))/dv CELL_DIR=$(CELL_DIR)
+
+gate:
+	@rm -rf $(GATE_DIR)
+	@mkdir -p $(GATE_DIR)
+	@-$(MAKE) --no-print-directory -k gate-smoke gate-reset
+	@passed=$$(cat $(GATE_DIR)/*.result 2> /dev/null | grep -c '^PASS'); \
+	failed=$$(cat $(GATE_DIR)/*.result 2> /dev/null | grep -c '^FAIL'); \
+	outputs=$$(cat $(GATE_DIR)/reset.count 2> /dev/null); \
+	expected=$$(( $(words $(GATE_TESTS)) + $${outputs:-1} )); \
+	missing=$$(( expected - passed - failed )); \
+	[ $$missing -le 0 ] || { failed=$$((failed + missing)); echo "$$missing checks did not run"; }; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+gate-smoke:
+	@mkdir -p $(GATE_DIR)
+	@[ -f $(GATE_NETLIST) ] || { echo "no netlist $(GATE_NETLIST), run make synth first"; \
+	  echo "FAIL build" > $(GATE_DIR)/smoke.result; exit 1; }
+	@start=$$(date +%s); \
+	$(GATE_DV) JOBS=$(JOBS) build > $(GATE_DIR)/build.log 2>&1 || \
+	  { tail -20 $(GATE_DIR)/build.log; echo "FAIL build" > $(GATE_DIR)/smoke.result; exit 1; }; \
+	echo "harness built around $(GATE_NETLIST) in $$(( $$(date +%s) - start )) s"
+	@for name in $(GATE_TESTS); do \
+	  start=$$(date +%s); \
+	  if timeout $(TEST_TIMEOUT) $(GATE_DV) run T=$$name > $(GATE_DIR)/$$name.log 2>&1; then result=PASS; \
+	  else result=FAIL; fi; \
+	  echo "$$result $$name $$(( $$(date +%s) - start )) s" | tee -a $(GATE_DIR)/smoke.result; \
+	done
+
+# The testbench sizes itself from the same parameters as the netlist.
+gate-reset:
+	@mkdir -p $(GATE_DIR)/reset
+	@[ -f $(GATE_NETLIST) ] || { echo "no netlist $(GATE_NETLIST), run make synth first"; \
+	  echo "FAIL reset" > $(GATE_DIR)/reset.result; exit 1; }
+	@start=$$(date +%s); \
+	cd $(GATE_DIR)/reset && timeout $(TEST_TIMEOUT) $(SIM_GATE_RUN) --top bc_reset_x_tb \
+	  $(addprefix -G,$(filter-out NUM_CORE_SETS=%,$(PARAMS))) $(abspath $(GATE_NETLIST)) \
+	  $(GATE_CELLS) $(abspath $(GATE_RAMS) dv/gate/bc_reset_x_tb.sv) --seed 1 > sim.log 2>&1; \
+	status=$$?; \
+	echo "four-state run of $(GATE_NETLIST) ended with $$status after $$(( $$(date +%s) - start )) s"; \
+	grep -E '^(PASS|FAIL) ' sim.log | sed 's/$$/ known from reset/' | tee ../reset.result; \
+	grep -E '^[0-9]+ passed, [0-9]+ failed$$' sim.log | awk '{ print $$1 + $$3 }' > ../reset.count; \
+	if [ $$status -ne 0 ] && ! grep -q '^FAIL' ../reset.result; then \
+	  echo "FAIL four-state run (exit $$status, see $(GATE_DIR)/reset/sim.log)" | tee -a ../reset.result; fi
+
 clean:
 	rm -rf $(BUILD)
 	-$(MAKE) -C $(DV) clean

@@ -15,11 +15,15 @@ SIM ?= team
 ifeq ($(COVERAGE),1)
 override SIM := verilator
 endif
+ifeq ($(GATE),1)
+override SIM := team
+override COVERAGE :=
+endif
 VERILATOR ?= verilator
 ifeq ($(SIM),team)
 VERILATE = $(SIM_VERILATE_REPORTED)
 FORM_CHECK = $(SIM_FORM)
-OBJ_DIR := $(BUILD_DIR)/team
+OBJ_DIR := $(BUILD_DIR)/team$(if $(filter 1,$(GATE)),-gate)
 else
 VERILATE = $(VERILATOR)
 OBJ_DIR := $(BUILD_DIR)/verilator
@@ -41,12 +45,30 @@ HARNESS := $(OBJ_DIR)/harness
 RTL_F := $(ROOT)/rtl/bc_top.f
 MACRO_F := $(ROOT)/dv/macros/macros.f
 RTL_SOURCES := $(addprefix $(ROOT)/,$(strip $(file < $(RTL_F))) $(strip $(file < $(MACRO_F))))
+DESIGN_ARGS := -f $(MACRO_F) -f $(RTL_F)
 TB_SOURCES := $(filter-out %_test.cpp,$(wildcard $(CURDIR)/tb/*.cpp $(CURDIR)/model/*.cpp \
 	$(CURDIR)/tests/*.cpp))
 TB_HEADERS := $(wildcard $(CURDIR)/tb/*.h $(CURDIR)/model/*.h $(CURDIR)/tests/*.h)
 # checkers bound into the design, one file each
 BIND_SOURCES := $(sort $(wildcard $(CURDIR)/bind/*.sv))
 CXXFLAGS := -std=c++17 -I$(CURDIR)/tb -I$(CURDIR)/model -I$(CURDIR)/tests
+
+# GATE=1 builds the same harness around a synthesized netlist of the full-size
+# design, with the ASAP7 cell models and the macro models. The platform's plain
+# flip-flop models stand in for the kit's UDP tables, and the clock gate and
+# the edge capture cell come from the macro models. Checkers bound into the
+# RTL have nothing to bind to in a netlist.
+NETLIST ?= $(ROOT)/build/synth/bc_top.v
+CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS := $(addprefix $(CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
+	asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+	asap7sc7p5t_SIMPLE_RVT_TT_201020.v dff.v empty.v)
+ifeq ($(GATE),1)
+RTL_SOURCES := $(abspath $(NETLIST)) $(CELL_MODELS) $(addprefix $(ROOT)/,$(strip $(file < $(MACRO_F))))
+DESIGN_ARGS := $(RTL_SOURCES)
+BIND_SOURCES :=
+RTL_F :=
+endif
 
 # The C++ compiler takes most of the build time. The generated model and the
 # harness are compiled at -O1 and the run-once code at -O0, which roughly
@@ -88,7 +110,7 @@ FORCE:
 
 $(HARNESS): $(RTL_SOURCES) $(BIND_SOURCES) $(TB_SOURCES) $(TB_HEADERS) $(RTL_F) $(MACRO_F) $(SOURCE_LIST)
 	@mkdir -p $(OBJ_DIR)
-	cd $(ROOT) && $(VERILATE) $(VERILATE_FLAGS) $(COVERAGE_FLAGS) $(VERILATE_EXTRA) -f $(MACRO_F) -f $(RTL_F) $(BIND_SOURCES) $(TB_SOURCES) \
+	cd $(ROOT) && $(VERILATE) $(VERILATE_FLAGS) $(COVERAGE_FLAGS) $(VERILATE_EXTRA) $(DESIGN_ARGS) $(BIND_SOURCES) $(TB_SOURCES) \
 		> $(OBJ_DIR)/build.log 2>&1 || { tail -40 $(OBJ_DIR)/build.log; exit 1; }
 	$(if $(FORM_CHECK),$(FORM_CHECK) $(OBJ_DIR)/build.log)
 
