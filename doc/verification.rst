@@ -1059,6 +1059,44 @@ runs were ``random_long`` (179 s) and ``mod_random_1``,
 ``wired_mixed_random``, ``mod_random_2`` and ``mod_prescale_raise`` (51 s to
 55 s each).
 
+Gate level
+----------
+
+Two targets check the netlists outside the per-landing CI. ``make equiv``
+proves every routed netlist of the layout run equal to the RTL, and
+``make gate`` runs the full-size netlist of ``make synth`` in the simulator.
+Each closes with ``N passed, N failed`` and fails on any miss.
+
+The equivalence checker reads the RTL elaborated at the parameters of the
+layout run and the routed netlist as the router wrote it, with its buffers,
+resized cells and clock tree. The SRAM macros are compared at their pins. The
+claim is made from a reset: every power-up of the netlist behaves at the
+outputs as some power-up of the RTL. This form is needed because synthesis
+may fix the power-up value of a register without reset that can only ever
+load one value. The doorbell port's read response is such a case, and the
+netlist drives ``o_db_rresp[1]`` high from power-up. In the top each wired
+source clocks its own edge capture cell, so the check of the top counts
+every wired input as a clock, and glitches on clocks and resets are left to
+the timing checks. Only a proof passes. A difference, a run that ends
+without an answer and a reference that cannot be written each fail.
+
+The gate-level smoke test builds the top-level harness around the netlist
+(``make -C dv build GATE=1``) with the ASAP7 cell models and the macro
+models. The checkers that ``dv/bind`` binds into the RTL have nothing to
+bind to and are left out. The harness, scoreboard and model are unchanged,
+so ``smoke`` checks the netlist exactly as it checks the RTL.
+
+The reset check (``dv/gate/bc_reset_x_tb.sv``) runs the netlist in the
+four-state simulator with every flip-flop, clock gate latch and SRAM word
+unknown. It holds ``i_rst_n`` low for one clock edge, which is all that the
+interface specification asks for, with every input idle, and then runs
+through initialization (``ROWS_PER_BANK`` plus 16 cycles) and 32 more
+cycles. At every falling clock edge from the first reset edge on, an
+assertion checks each control output for X or Z. The outputs checked are
+the ready, valid and response outputs of both AXI ports (``bresp``,
+``rresp`` and ``rlast``), ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``,
+``o_wake_req``, the three Q-Channel outputs and ``o_err_irq``.
+
 Results
 -------
 
@@ -1076,3 +1114,35 @@ included, and ``dv/known_issues.txt`` is empty. The tests took 118 s on 8
 cores, the coverage step 371 s, the 40 mutant rows 561 s, and the whole run,
 with lint and elaboration, 1,142 s. Line and branch coverage is given under
 Coverage. The formal proofs are not written yet.
+
+``make equiv`` proved the nine routed netlists that the layout run had
+written, each in one check: the top at its reduced size (1 core of 4 files,
+1 bank, 4 wired sources and 2 SRAM macros, 43,141 cells) and eight units at
+full size. The run took 622 s at load averages near 27 on 8 cores, and its
+longest check was that of ``bc_gateway_route`` (288 s). A copy of the
+``bc_wired_arbiter`` netlist with one AND cell changed to an OR cell was
+reported as not equivalent. The full-size top is not routed, and its
+netlist of ``make synth`` (568,155 cells) was not checked.
+
+``make gate`` ran on the full-size netlist of ``make synth``. ``smoke``
+passed with 3,223 scoreboard checks in 1,091 cycles. The four-state reset
+check of the full-size netlist ran in about a minute, and the same
+testbench gave the same result on the RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - outputs
+     - after a reset from X
+   * - ``o_db_awready``, ``o_db_wready``, ``o_db_bvalid``, ``o_db_arready``,
+       ``o_db_rvalid`` and the same of the register port
+     - known from the first reset edge
+   * - ``o_apb_pready``, ``o_apb_pslverr``
+     - known from the first reset edge
+   * - ``o_irq``, ``o_wake_req``, ``o_qacceptn``, ``o_qdeny``, ``o_qactive``,
+       ``o_err_irq``
+     - known from the first reset edge
+   * - ``o_db_bresp``, ``o_db_rresp``, ``o_db_rlast`` and the same of the
+       register port
+     - unknown until the first transfer, because they come from registers
+       without reset
