@@ -1115,17 +1115,28 @@ cores, the coverage step 371 s, the 40 mutant rows 561 s, and the whole run,
 with lint and elaboration, 1,142 s. Line and branch coverage is given under
 Coverage. The formal proofs are not written yet.
 
-``make equiv`` proved the nine routed netlists that the layout run had
-written, each in one check: the top at its reduced size (1 core of 4 files,
-1 bank, 4 wired sources and 2 SRAM macros, 43,141 cells) and eight units at
-full size. The run took 622 s at load averages near 27 on 8 cores, and its
-longest check was that of ``bc_gateway_route`` (288 s). A copy of the
+``make equiv`` proved all 14 routed netlists that the layout run had
+written, each in one check. They are the top at its reduced size (1 core of
+4 files, 1 bank, 4 wired sources and 2 SRAM macros, 43,141 cells) and, at
+full size, ``bc_doorbell_port``, ``bc_reg_port``, ``bc_bank_router``,
+``bc_select``, ``bc_remap``, ``bc_deliver``, ``bc_moderation``,
+``bc_line_router``, ``bc_gateway_route``, ``bc_wired_arbiter``,
+``bc_steering``, ``bc_power`` and ``bc_apb_cfg``. The run took 733 s at load
+averages between 20 and 30 on 8 cores, and its longest check was that of
+``bc_gateway_route`` (272 s, 37,057 cells). A copy of the
 ``bc_wired_arbiter`` netlist with one AND cell changed to an OR cell was
-reported as not equivalent. The full-size top is not routed, and its
-netlist of ``make synth`` (568,155 cells) was not checked.
+reported as not equivalent.
+
+The full-size top is not routed. Its netlist of ``make synth`` (568,155
+cells) was given to the same check once, with every wired input as a clock
+and no stages, and the checker gave no answer within its budget of 1,500 s
+(3.2 GB at most). Eight bits of ``window_rdata_r`` in ``bc_apb_cfg``, the
+read register of the route table window, were still open.
 
 ``make gate`` ran on the full-size netlist of ``make synth``. ``smoke``
-passed with 3,223 scoreboard checks in 1,091 cycles. The four-state reset
+passed with 3,223 scoreboard checks in 1,091 cycles. A copy of the netlist
+with the inverter that drives ``o_irq[37]`` changed to a buffer failed
+``smoke`` at the first cycle of reset. The four-state reset
 check of the full-size netlist ran in about a minute, and the same
 testbench gave the same result on the RTL:
 
