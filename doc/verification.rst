@@ -1136,9 +1136,9 @@ read register of the route table window, were still open.
 ``make gate`` ran on the full-size netlist of ``make synth``. ``smoke``
 passed with 3,223 scoreboard checks in 1,091 cycles. A copy of the netlist
 with the inverter that drives ``o_irq[37]`` changed to a buffer failed
-``smoke`` at the first cycle of reset. The four-state reset
-check of the full-size netlist ran in about a minute, and the same
-testbench gave the same result on the RTL:
+``smoke`` at the first cycle of reset. The four-state reset check of the
+full-size netlist ran in about a minute, and the same testbench gave the
+same result on the RTL:
 
 .. list-table::
    :header-rows: 1
@@ -1155,5 +1155,5 @@ testbench gave the same result on the RTL:
      - known from the first reset edge
    * - ``o_db_bresp``, ``o_db_rresp``, ``o_db_rlast`` and the same of the
        register port
-     - unknown until the first transfer, because they come from registers
+     - unknown to the end of the run, because they come from registers
        without reset
