@@ -1128,10 +1128,13 @@ averages between 20 and 30 on 8 cores, and its longest check was that of
 reported as not equivalent.
 
 The full-size top is not routed. Its netlist of ``make synth`` (568,155
-cells) was given to the same check once, with every wired input as a clock
-and no stages, and the checker gave no answer within its budget of 1,500 s
-(3.2 GB at most). Eight bits of ``window_rdata_r`` in ``bc_apb_cfg``, the
-read register of the route table window, were still open.
+cells, 64 SRAM macros) was given to the same check by hand, with every wired
+input as a clock. Without stages the checker gave no answer within its
+budget of 1,500 s, with eight bits of ``window_rdata_r`` in ``bc_apb_cfg``,
+the read register of the route table window, still open. With the stages of
+a second synthesis of the same design, whose netlist was the same byte for
+byte, it proved the netlist equal to the RTL in 1,601 s of its 1,800 s
+budget, at 7.9 GB. No make target repeats that check.
 
 ``make gate`` ran on the full-size netlist of ``make synth``. ``smoke``
 passed with 3,223 scoreboard checks in 1,091 cycles. A copy of the netlist
