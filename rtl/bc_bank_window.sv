@@ -103,6 +103,7 @@ module bc_bank_window
     end
   end
 
+`ifndef SYNTHESIS
   // ages stay a permutation and resident rows stay distinct
   for (genvar a = 0; a < ENTRIES; a++) begin : gen_invariants
     for (genvar b = a + 1; b < ENTRIES; b++) begin : gen_pairs
@@ -113,5 +114,7 @@ module bc_bank_window
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lookup_match));
+
+`endif
 
 endmodule

@@ -20,7 +20,7 @@ module bc_ecc_dec
   );
 
   assign syndrome  = expected ^ i_check;
-  assign check_hit = $onehot(syndrome);
+  assign check_hit = syndrome != '0 && (syndrome & (syndrome - 1'b1)) == '0;
 
   always_comb begin
     for (int b = 0; b < DATA_W; b++) flip[b] = syndrome == DATA_COLUMNS[b];

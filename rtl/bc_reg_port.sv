@@ -622,6 +622,7 @@ module bc_reg_port
     end
   end
 
+`ifndef SYNTHESIS
   // handshakes
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_req_valid && !i_req_ready |=> o_req_valid && $stable(
@@ -655,5 +656,6 @@ module bc_reg_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    hold_r |-> (held_write_r ? wr_push : rd_push));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) error_total <= 3'd3);
+`endif
 
 endmodule

@@ -107,6 +107,7 @@ module bc_reg_read_buffer
   assign o_rresp       = o_rvalid ? resp_r[head_r] : AXI_RESP_OKAY;
   assign o_rlast       = o_rvalid && last_r[head_r];
 
+`ifndef SYNTHESIS
   // allocation and fill rules
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> o_alloc_ready);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= (TAG_W + 1)'(SLOTS));
@@ -126,5 +127,7 @@ module bc_reg_read_buffer
                        i_resp_valid[b] && i_resp_valid[other] |-> i_resp[b].tag != i_resp[other].tag);
     end
   end
+
+`endif
 
 endmodule

@@ -129,6 +129,7 @@ module bc_sram_1rw #(
 
   end
 
+`ifndef SYNTHESIS
   // assertions
   no_access_in_sleep :
   assert property (@(posedge i_clk) i_ce |-> !i_sleep && !sleep_r)
@@ -141,5 +142,6 @@ module bc_sram_1rw #(
   address_in_range :
   assert property (@(posedge i_clk) i_ce |-> int'(i_addr) < DEPTH)
   else $error("address %0d beyond depth %0d", i_addr, DEPTH);
+`endif
 
 endmodule
