@@ -53,9 +53,10 @@ TESTS = $(shell $(MAKE) -s --no-print-directory -C $(DV) list)
 MAKEOVERRIDES =
 unexport TOP RESET RTL_F BUILD DV TEST_TIMEOUT JOBS PLATFORM_DIR PARAMS
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage mutants synth pnr model clean \
+.PHONY: all lint lint-verilator lint-slang elab test coverage mutants formal formal-bugs synth pnr \
+	model clean \
 	lint-verilator-full lint-verilator-proof lint-slang-full lint-slang-proof \
-	test-results test-build coverage-results FORCE
+	test-results test-build coverage-results formal-results formal-bug-results FORCE
 
 all: lint elab test
 
@@ -240,6 +241,61 @@ $(COVERAGE_DIR)/%.result: FORCE
 	if [ $$status -eq 124 ]; then echo "stopped after $(TEST_TIMEOUT) s" >> $(COVERAGE_DIR)/$*.log; fi; \
 	if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
 	echo "$$result $* $$(( $$(date +%s) - start ))" | tee $@
+
+# formal proofs
+# Each proof of dv/formal/bc_proofs.sby runs in a folder of its own, all of
+# them side by side, and leaves PASS or FAIL in its result file. A proof that
+# times out or ends without a verdict fails.
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_PROOFS := $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z_]*$$/p}' dv/formal/bc_proofs.sby)
+FORMAL_JOBS ?= $(words $(FORMAL_PROOFS))
+FORMAL_TIMEOUT ?= 480
+export FORMAL_TIMEOUT
+
+formal:
+	@[ -n "$(strip $(FORMAL_PROOFS))" ] || { echo "no proofs in dv/formal/bc_proofs.sby"; exit 1; }
+	@rm -rf $(FORMAL_DIR)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) BUILD=$(BUILD) formal-results; \
+	passed=0; failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  if grep -qs '^PASS ' $(FORMAL_DIR)/$$proof/result; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "formal $$(( $$(date +%s) - start )) s"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+formal-results: $(patsubst %,$(FORMAL_DIR)/%/result,$(FORMAL_PROOFS))
+
+$(FORMAL_DIR)/%/result: FORCE
+	@dv/formal/run.sh $* $(FORMAL_DIR)/$* > /dev/null 2>&1; \
+	cat $@ 2> /dev/null || echo "FAIL $* (no result, see $(FORMAL_DIR)/$*)"
+
+# Deliberate test bugs of dv/formal/bugs.tsv, each applied to a copy of the
+# RTL and run against its proof, which must fail with a counterexample. This
+# target is not part of CI.
+FORMAL_BUG_TABLE := dv/formal/bugs.tsv
+FORMAL_BUG_DIR := $(BUILD)/formal-bugs
+FORMAL_BUGS = $(shell awk -F'\t' 'NR > 1 && NF { print $$1 }' $(FORMAL_BUG_TABLE))
+
+formal-bugs:
+	@[ -n "$(strip $(FORMAL_BUGS))" ] || { echo "no rows in $(FORMAL_BUG_TABLE)"; exit 1; }
+	@rm -rf $(FORMAL_BUG_DIR)
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) BUILD=$(BUILD) formal-bug-results; \
+	passed=0; failed=0; \
+	for bug in $(FORMAL_BUGS); do \
+	  if grep -qs '^caught ' $(FORMAL_BUG_DIR)/$$bug/verdict; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+formal-bug-results: $(patsubst %,$(FORMAL_BUG_DIR)/%/verdict,$(FORMAL_BUGS))
+
+$(FORMAL_BUG_DIR)/%/verdict: FORCE
+	@dv/formal/bug.sh $(FORMAL_BUG_TABLE) $* $(FORMAL_BUG_DIR)/$* > /dev/null 2>&1; \
+	cat $@ 2> /dev/null || echo "missed $* (no verdict, see $(FORMAL_BUG_DIR)/$*)"
 
 # synthesis
 synth: export SYNTH_TOP = $(TOP)
