@@ -7,8 +7,14 @@ line_bound
 [options]
 mode bmc
 multiclock on
-depth 48
-skip 47
+nothing_lost: depth 40
+nothing_lost: skip 39
+no_duplicate: depth 40
+no_duplicate: skip 39
+correct_choice: depth 40
+correct_choice: skip 39
+line_bound: depth 60
+line_bound: skip 59
 
 [engines]
 smtbmc yices
