@@ -386,8 +386,8 @@ module bc_proof_checker
 
   pending_read_checked :
   cover property (@(posedge i_clk) active && watch_id_known && open_close
-                  && open_kind_r inside {OP_READ_PEND, OP_TAKE_PEND} && open_word_r == watch_word
-                  && open_pend_bit_r);
+                  && (open_kind_r == OP_READ_PEND || open_kind_r == OP_TAKE_PEND)
+                  && open_word_r == watch_word && open_pend_bit_r);
 
   line_checked :
   cover property (@(posedge i_clk) active && !moderated_r && !swapped_r
