@@ -15,7 +15,9 @@ in the specification.
 Each finding below gives the failing case, its severity, the fix as the
 interface specification now states it, and the test that covers it. Test
 names are those of the test plan in Verification. Findings whose unit is not
-yet present say which tests are still to come.
+yet present say which tests are still to come. A property is one of the
+four invariants of the proof checker, which runs as a concurrent assertion in
+every test and as a bounded proof (see Formal proofs in Verification).
 
 Findings of the first review
 ----------------------------
@@ -38,7 +40,8 @@ Findings of the first review
        write has reached the selection and delivery state, and a file's best is
        unknown from a claim's issue until the claim's own update lands. The
        ordering contract of the specification follows from this.
-     - ``claim_pipeline``, ``claim_races``, ``perf_claim_latency``
+     - ``claim_pipeline``, ``claim_races``, ``perf_claim_latency``, properties
+       ``no_duplicate`` and ``correct_choice``
    * - A claim empties word 2 and the rescan finds word 5, but a clear of word
        5 just behind the claim (or a double-bit error in its enable word)
        leaves it empty. The best was then taken as none while word 9 still held
@@ -47,7 +50,8 @@ Findings of the first review
      - serious
      - An empty rescan result clears its summary bit and the rescan runs again.
        Only a non-empty update of a lower word cancels a rescan.
-     - ``claim_empty_word``, ``ecc_double`` (rescan case)
+     - ``claim_empty_word``, ``ecc_double`` (rescan case), property
+       ``correct_choice``
    * - A set of a masked identity followed by SET_EN, a threshold change, a
        delivery enable or a restore makes the file deliverable without a new
        set, so no moderation window opens and the line stays low.
@@ -68,7 +72,7 @@ Findings of the first review
      - serious
      - ``TAKE[w]`` returns a pending word and clears it in one operation, and
        ``RESTORE[w]`` ORs the saved word back in.
-     - ``save_restore``
+     - ``save_restore``, property ``nothing_lost``
    * - A quiescence request is accepted while a line is asserted on an awake
        core, the clock stops, and the core then falls asleep. No wake request
        can be raised. An open wake handshake froze the same way.
@@ -145,7 +149,8 @@ Findings of the second review
      - An empty update never supplies a best. It clears its summary bit and
        the rescan runs again, so a claim returns the best deliverable identity
        at its point in the file's order.
-     - ``claim_empty_word``, ``random_1`` to ``random_3``, ``random_long``
+     - ``claim_empty_word``, ``random_1`` to ``random_3``, ``random_long``,
+       properties ``no_duplicate`` and ``correct_choice``
    * - A level source is claimed from a guest file that is then moved to
        another slot. The completion written to the new slot names a file that
        no longer matches the slot, and the source stays outstanding.

@@ -36,6 +36,10 @@ Running
      - the same run with a harness built by Verilator
    * - ``make -C dv run T=<name> COVERAGE=1``
      - a run of a separate Verilator build that counts lines and branches
+   * - ``make formal``
+     - run the formal proofs side by side and close with ``N passed, N failed``
+   * - ``make formal-bugs``
+     - run each proof against its deliberate test bug, outside CI
 
 The harness is built once and every test runs from that build, with
 ``--assert`` on. The team simulator builds it in about a minute and runs the
@@ -1097,6 +1101,282 @@ the ready, valid and response outputs of both AXI ports (``bresp``,
 ``rresp`` and ``rlast``), ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``,
 ``o_wake_req``, the three Q-Channel outputs and ``o_err_irq``.
 
+Formal proofs
+-------------
+
+``make formal`` proves the invariants of the interface specification with
+SymbiYosys on ``bc_top`` at the proof size of Parameters (2 files of 64
+identities over 2 banks, 2 wired sources, 1 core set), the size that
+``make lint`` also builds. The whole RTL is read by Yosys's SystemVerilog
+front end with ``SYNTHESIS`` defined, so the units' own concurrent assertions
+are left out and only the proof's checker is asserted. The cell models of
+``dv/macros`` are read as they are: the latch-based clock gate of each bank
+and the edge capture cell of each wired source. At the proof size each bank
+has one SRAM row of 144 bits, below the flop limit of ``bc_sram_1rw``, so
+the wrapper's own flop array is proved and no macro model is used.
+
+The proofs run with Yosys's multiclock model, in which each solver step is
+half a clock period. The harness ``dv/formal/bc_formal_top.sv`` generates
+``i_clk`` from the solver's step, and the gated bank clocks and the wired
+capture cells follow their latches from it. The registers that run on the
+solver's step (the clock and the inputs of the step before) sit in
+``bc_formal_step.v``, which Yosys's Verilog front end reads, because the
+SystemVerilog front end has no global clock and drops the free-value
+attributes. Every other input of
+``bc_top`` is a free input of the harness, limited only by the assumptions
+below.
+
+Checker
+~~~~~~~
+
+The tracking logic and the properties are one module,
+``bc_proof_checker`` in ``dv/bind/``. In simulation it is bound into
+``bc_top`` and every property is a concurrent assertion. In a proof the
+harness instantiates the same module, connected to the same signals of
+``bc_top``, and every property is an immediate assertion of one expression.
+
+The checker follows one watched file and one watched identity. It keeps a
+shadow of the file's pending and enable words, its threshold and its
+delivery enable, updated by every operation of that file in the order in
+which the operations enter the file's bank queue. This entry is taken as the
+operation's ordering point. The bank queue is the file's order because the
+queue merges a set only into an entry that no other operation of the same
+file has passed. A claim's expected result is computed from the shadow when
+the claim enters the queue, and the shadow then clears the identity that it
+returns. One operation with a reply (``PENDING`` read, ``TAKE``, ``CLAIM`` or
+``TOP``) is watched at a time, and its reply is matched by its tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - choice
+     - in a proof
+     - in a test
+   * - watched file
+     - free and constant (``i_free_file``)
+     - ``+proof_file=N``, or else the file of the first operation queued
+       after reset
+   * - watched identity
+     - free and constant, 1 to ``NUM_IDS - 1`` (``i_free_id``)
+     - ``+proof_id=N``, or else the lowest identity of the first set queued
+       for the watched file
+   * - watched reply
+     - any operation with a reply of the watched file, chosen freely
+       (``i_free_pick``)
+     - every such operation that is queued while no reply is watched
+
+The file of the first queued operation is the file that a test works on
+first, and its first set is usually the test's first doorbell, so every test
+that sets and claims exercises the checker.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - proof
+     - property
+     - checked at
+   * - ``nothing_lost``
+     - A ``PENDING`` read or ``TAKE`` of the watched word returns the watched
+       identity as pending whenever the shadow holds it pending, that is,
+       whenever a set of it (doorbell, ``SET_PEND``, ``RESTORE`` or wired
+       message) was queued after the last operation that cleared it.
+     - the reply of the watched read
+   * - ``no_duplicate``
+     - A claim returns the watched identity only if it is pending in the
+       shadow at the claim's place. The shadow clears it at every claim that
+       returns it, and only a set makes it pending again, so no two claims
+       return it without a set between them. This includes two claims queued
+       in consecutive cycles and a claim queued in the cycle of a set.
+     - the reply of the watched claim
+   * - ``correct_choice``
+     - A ``CLAIM`` or ``TOP`` returns the best pending and enabled identity of
+       the shadow below the threshold with delivery enabled, with the file in
+       bits 24:16, or 0 when there is none.
+     - the reply of the watched claim or top
+   * - ``line_bound``
+     - Once the watched file's bank queue has been empty and has taken no
+       operation for 16 cycles, the line of the watched file equals the
+       shadow's deliverable state, so it is asserted within the bound when
+       the file is deliverable and never asserted when it is not.
+     - every cycle
+
+The checks stop for good after an ``INJECT`` write that arms a double-bit
+error, because its repair may rightly set every pending bit or clear every
+enable bit of a word. The line check also stops once ``MODERATION`` of the
+watched file has been written with a ``COUNT`` or ``TIMER`` other than 0, or
+once any ``SWAP`` write has been accepted, because the line then belongs to
+another rule or another slot. At the proof size no swap can be accepted,
+since a core has only one guest slot.
+
+The line check counts its 16 cycles from the later of the last operation
+queued in the bank and the cycle in which the queue became empty. This is
+the specification's bound with the time in the queue added, as Interrupt
+lines allows, but it starts at the queue rather than at the port's
+handshakes. The port's share of the 16 cycles is measured by
+``perf_line_latency``.
+
+Runs
+~~~~
+
+``make formal`` runs the four proofs of ``dv/formal/bc_proofs.sby`` side by
+side (``FORMAL_JOBS``, one per proof), each in ``$(BUILD)/formal/<proof>``
+with a wall-clock limit of ``FORMAL_TIMEOUT`` seconds (480). A proof passes
+only when SymbiYosys ends with PASS. A failure, a time-out or an ending
+without a verdict fails it, and a failure names its counterexample trace.
+
+Every proof is a bounded model check by the smtbmc engine with Yices. The
+checker keeps a flag for each property that is set at any rising edge at
+which the property fails, and the solver checks the assertion only in the
+last step, so one check covers every edge of the trace. This was much faster
+than a check in every step. No proof is unbounded: k-induction and PDR were
+not tried on the whole block in the time available.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - engine
+     - depth
+     - result
+     - run time
+   * - ``nothing_lost``
+     - smtbmc, Yices
+     - 40 steps (20 cycles)
+     - no verdict
+     - stopped at 1,500 s
+   * - ``no_duplicate``
+     - smtbmc, Yices
+     - 40 steps (20 cycles)
+     - no verdict
+     - stopped at 1,500 s
+   * - ``correct_choice``
+     - smtbmc, Yices
+     - 40 steps (20 cycles)
+     - no verdict
+     - stopped at 1,500 s
+   * - ``line_bound``
+     - smtbmc, Yices
+     - 60 steps (30 cycles)
+     - no verdict
+     - stopped at 1,155 s
+
+The depth counts solver steps of half a clock period from the start of
+reset. Reset takes 2 cycles and initialization ends in the sixth cycle, so
+the first transfer is accepted at step 13 and the first reply of a bank
+reaches the checker at step 29. The run times were measured by the result targets of
+``make formal`` (``$(BUILD)/formal/<proof>/result``) with ``FORMAL_TIMEOUT``
+raised to 1,500 s, run side by side on 8 cores shared with other builds at
+load averages between 20 and 40. With its limit of 480 s ``make formal``
+therefore fails all four proofs on such a machine. It was not run on an
+idle machine.
+
+The depths also fall short of what the line bound needs. The line bound of 16
+cycles, a claim of up to 10 cycles, its rescan and a full line cycle after
+the first set would need about 130 steps, and the depth that was tried for
+each proof already needs more than the 8 minutes that the formal step may
+take in CI. At 48
+steps ``line_bound`` passed in 463 s, but it also passed with its deliberate
+test bug F5 applied (548 s), so at that depth it could not fail: the 16
+quiet cycles that it waits for are not reached after the operations that
+the bug needs. Its depth is therefore 60 steps. At 40 and 48 steps the
+three other proofs gave no verdict within 1,500 s either.
+
+Not proved
+~~~~~~~~~~
+
+The single-owner and progress rules were not written as proofs: one SRAM
+access per bank and cycle, at most one source for a row in flight, an answer
+to every accepted doorbell within a bound once its bank queue has room, and
+a Q-Channel acceptance only when the block is quiet. The tests check the
+last of these in the power checker, and the units' own assertions check the
+SRAM access rules of ``bc_sram_1rw`` in every test.
+
+Assumptions
+~~~~~~~~~~~
+
+The harness constrains only what the interface specification requires of
+the masters. Addresses, sizes, lengths, bursts, strobes, IDs and data are
+free, so illegal accesses and the error responses they get are part of every
+proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - assumption
+     - reason
+   * - ``i_rst_n`` is low for the first 2 cycles and high after them
+     - the reset sequence of Reset and initialization. A reset in
+       mid-traffic is not part of the proofs, and the tests cover it
+   * - every valid input of both AXI ports and ``i_apb_psel`` is low during
+       reset, and ``i_qreqn`` is high
+     - AXI4 and APB4 reset rules, and the rule of Reset and initialization
+       that the block is reset only with ``i_qreqn`` high
+   * - an AXI valid that is not taken stays high with its payload unchanged
+     - AXI4 handshake rule
+   * - an APB transfer starts with a setup phase and holds ``PSEL``,
+       ``PENABLE`` and its payload until ``PREADY``
+     - APB4 protocol
+   * - ``i_qreqn`` falls only while ``o_qacceptn`` is high and ``o_qdeny``
+       low, and rises only once the request was accepted or denied
+     - Q-Channel states of the specification
+   * - ``i_wake_ack[c]`` rises only while ``o_wake_req[c]`` is high and falls
+       only after it has fallen
+     - Wake handshake
+   * - every input except ``i_wired`` changes only in the half period after
+       a rising edge
+     - the specification makes these inputs synchronous to ``i_clk``.
+       ``i_wired`` is free in every half period, because the wired sources
+       are asynchronous
+   * - the watched file and identity are constant, the file below
+       ``NUM_FILES`` and the identity from 1 to ``NUM_IDS - 1``
+     - choice of the checker, not a limit of the design
+
+The clock is never stopped in the proofs, so the Q-Channel may accept a
+request, but the quiescent state is only seen with a running clock.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+Each proof has at least one deliberate test bug that it must catch. Only F4
+has been seen caught so far. ``make formal-bugs`` applies each row of ``dv/formal/bugs.tsv`` to a
+copy of the sources in ``$(BUILD)/formal-bugs``, runs the row's proof there,
+and counts a row only when the proof fails with a counterexample trace. The
+target is not part of CI. These are test bugs for the proofs and never a
+setting of the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - proof
+     - deliberate test bug
+     - result
+   * - F1
+     - ``nothing_lost``
+     - ``bc_coalescer``: a set merged into a queued set is dropped
+     - no verdict, stopped after 8 minutes at 48 steps
+   * - F2
+     - ``no_duplicate``
+     - ``bc_bitmap_bank``: a claim leaves its identity pending
+     - no verdict, stopped after 22 minutes at 48 steps
+   * - F3
+     - ``correct_choice``
+     - ``bc_select``: the cached best stays valid after a claim
+     - no verdict, stopped after 8 minutes at 48 steps
+   * - F4
+     - ``line_bound``
+     - ``bc_deliver``: the line ignores the delivery enable
+     - caught at 60 steps, with a counterexample trace, in 1,407 s
+   * - F5
+     - ``line_bound``
+     - ``bc_deliver``: the line ignores the threshold
+     - missed at 48 steps (the proof passed in 548 s), not run at 60
+
 Results
 -------
 
@@ -1160,3 +1440,8 @@ same result on the RTL:
        register port
      - unknown to the end of the run, because they come from registers
        without reset
+
+Coverage. ``make formal`` was not part of that run, and its proofs do not
+yet finish (see Formal proofs). The proof checker's assertions were added
+to the tests after that run, and ``smoke`` and ``claim_races`` were run with
+them and passed, as did ``claim_pipeline``.
