@@ -243,9 +243,11 @@ and the text after it is the proposed fix.
        ``swap_bound_load`` behind array beats, a ``TOP`` and claims accepted
        just before the transfer, and ``swap_bound_stretch`` under held
        responses and withheld write data. ``swap_line_backlog`` checks the
-       lines after a swap with line changes of 118 other files in flight. The
-       exact pattern above, claims alternating with ``CLEAR_PEND`` writes on
-       one slot, is not in a test.
+       lines after a swap with line changes of 118 other files in flight, and
+       ``swap_line_queue`` checks them at 16 cycles plus the changes sent
+       ahead. ``swap_claim_clear`` runs the exact pattern above, claims
+       alternating with ``CLEAR_PEND`` writes on one slot, against the
+       duration bound.
    * - Identities 5 and 6 share word 0 of a held file, only 5 is enabled and
        ``COUNT`` is 3. Doorbells of 6, 6 and 5 are answered one after the
        other. In an idle bank the sets of 6 execute while the window is
