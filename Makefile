@@ -138,7 +138,7 @@ MUTANT_JOBS ?= $(shell nproc)
 MUTANT_BUILDS ?= 4
 # no build starts after this many seconds of the step, so that a busy machine
 # cannot hold CI for hours
-MUTANT_TIME ?= 1800
+MUTANT_TIME ?= 4200
 # at most two survivors may be waived, each with its reason
 MUTANT_WAIVERS := dv/mutants/waivers.tsv
 MUTANT_DIR := $(BUILD)/mutants

@@ -247,8 +247,10 @@ be read, is deleted and made again while no other build runs, and every later
 build of that harness is then made alone too. A copy that is not built in
 the handed form leaves its row ``unbuilt`` (or fails every base test of that
 harness), which is no kill. Builds made one at a time take about 3 minutes
-each, so no build starts once ``MUTANT_TIME`` (1,800 s) has passed since the
-step began, and the rows left are ``unbuilt`` too.
+each, so no build starts once ``MUTANT_TIME`` (4,200 s) has passed since the
+step began, and the rows left are ``unbuilt`` too. The limit leaves room for
+every top-level row to be built alone within the two hours that a CI run may
+take.
 The base runs give the CPU time of each test beside its wall time, because
 only the former can be compared between runs on a shared machine.
 
