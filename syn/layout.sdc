@@ -24,5 +24,13 @@ if {[llength $wired_inputs] > 0} {
   set_false_path -from $wired_inputs
 }
 
+# The power inputs come from the clock, power and core domains, which are
+# asynchronous to i_clk. They reach logic only through two-flop synchronizers,
+# and i_core_awake reaches o_qactive only as a request to restart the clock.
+set power_inputs [get_ports -quiet {i_qreqn i_wake_ack[*] i_core_awake[*]}]
+if {[llength $power_inputs] > 0} {
+  set_false_path -from $power_inputs
+}
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
