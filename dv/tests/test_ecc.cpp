@@ -257,4 +257,95 @@ BC_TEST(ecc_forward, 300000) {
   bench.note("8 single-bit errors in rows under forwarding");
 }
 
+// a corrected row taken by a second doorbell one, two or three cycles behind the first
+BC_TEST(ecc_forward_stage, 600000) {
+  start(bench, 100);
+  tight(bench);
+  EccBench ecc(bench);
+
+  // Keep the bank clocks running, because a restart could close up the two doorbells in
+  // the bank queue. A bank restarted by the preparation below then never stops again.
+  bench.apb_write(cfg::BANK_IDLE, 0);
+
+  const uint64_t clear_word = 0x00FF00FF00FF00FEull;
+  unsigned cases = 0;
+  for (int round = 0; round < 4; ++round) {
+    for (unsigned gap = 1; gap <= 3; ++gap) {
+      Target target = pick_target(bench, Kind::SetEn);
+      ecc.prepare(target, Kind::SetEn);
+      ecc.clear_log();
+      bool enable_word = (round + gap) % 2;
+      unsigned bit = (enable_word ? 72 : 0) + unsigned(bench.rng() % 72);
+
+      // two identities whose pending bits are clear
+      std::vector<unsigned> free_bits;
+      for (unsigned index = 1; index < 64; ++index)
+        if (!((clear_word >> index) & 1)) free_bits.push_back(index);
+      unsigned first_bit = free_bits[bench.rng() % free_bits.size()];
+      unsigned second_bit = first_bit;
+      while (second_bit == first_bit) second_bit = free_bits[bench.rng() % free_bits.size()];
+      uint32_t first_id = 64 * target.word + first_bit;
+      uint32_t second_id = 64 * target.word + second_bit;
+
+      // error left in the SRAM, row out of the window, bank idle
+      ecc.corrupt(target, bit, bit, false);
+      bench.drain();
+      ecc.evict(target);
+      bench.drain();
+      uint32_t stopped = bench.apb_read(cfg::BANK_STATUS);
+      bench.check(!((stopped >> target.bank()) & 1), "bank %u stopped with BANK_IDLE 0",
+                  target.bank());
+      bench.step(20);
+
+      uint64_t at = bench.cycle + 2;
+      TxnPtr first = bench.doorbell(target.file, first_id, at);
+      TxnPtr second = bench.doorbell(target.file, second_id, at + gap);
+      bench.wait(first);
+      bench.wait(second);
+      bench.drain();
+      bench.check(second->addr_cycle - first->addr_cycle == gap,
+                  "gap %u: doorbell addresses accepted in cycles %llu and %llu", gap,
+                  (unsigned long long)first->addr_cycle, (unsigned long long)second->addr_cycle);
+      bench.check(first->last_data_cycle == first->addr_cycle &&
+                      second->last_data_cycle == second->addr_cycle,
+                  "gap %u: doorbell data accepted in cycles %llu and %llu", gap,
+                  (unsigned long long)first->last_data_cycle,
+                  (unsigned long long)second->last_data_cycle);
+      bench.check(first->resp == RESP_OKAY && second->resp == RESP_OKAY,
+                  "gap %u: doorbell responses %u and %u", gap, first->resp, second->resp);
+
+      // Doorbells are answered once queued, so wait for both to execute before the log is read.
+      bench.step(40);
+
+      // one corrected row, counted once
+      EccBench::Log log = ecc.read_log();
+      uint32_t expected_loc = target.row() | (target.bank() << 10) |
+                              (enable_word ? 1u << 13 : 0) | (1u << 31);
+      bench.check(log.ce == 1 && log.ue == 0, "gap %u, bit %u: ERR_CE_COUNT %u ERR_UE_COUNT %u",
+                  gap, bit, log.ce, log.ue);
+      bench.check(log.status == 1, "gap %u, bit %u: ERR_STATUS 0x%x", gap, bit, log.status);
+      bench.check(log.loc == expected_loc, "gap %u, bit %u: ERR_LOC 0x%08x, expected 0x%08x", gap,
+                  bit, log.loc, expected_loc);
+
+      // both identities pending, and the row reads clean from the SRAM
+      ecc.evict(target);
+      bench.drain();
+      uint64_t pending = bench.rg_read_now(target.file, 0x100 + 8 * target.word);
+      uint64_t expected = clear_word | (1ull << first_bit) | (1ull << second_bit);
+      bench.check(pending == expected, "gap %u: PENDING[%u] 0x%016llx, expected 0x%016llx", gap,
+                  target.word, (unsigned long long)pending, (unsigned long long)expected);
+      bench.rg_read_now(target.file, 0x180 + 8 * target.word);
+      EccBench::Log after = ecc.read_log();
+      bench.check(after.ce == 1 && after.ue == 0,
+                  "gap %u, bit %u: row read again, ERR_CE_COUNT %u ERR_UE_COUNT %u", gap, bit,
+                  after.ce, after.ue);
+
+      bench.note("gap %u, bit %3u, identities %u and %u: ERR_CE_COUNT %u, %u after a fresh read",
+                 gap, bit, first_id, second_id, log.ce, after.ce);
+      ++cases;
+    }
+  }
+  bench.note("%u corrected rows with a second doorbell 1 to 3 cycles behind", cases);
+}
+
 }  // namespace bc
