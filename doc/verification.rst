@@ -327,6 +327,12 @@ R channels of both ports are held off at random.
      - a single-bit error written into a row that the next two operations
        find in the pipeline or the window. It may be overwritten before it is
        read, and is counted at most once
+   * - ``ecc_forward_stage``
+     - a single-bit error left in a row of the SRAM, then two doorbells to
+       that word whose address handshakes are 1, 2 or 3 cycles apart, with
+       the bank otherwise idle, four times for each gap. The error must be
+       counted exactly once with the right ``ERR_LOC``, both identities must
+       be pending, and the row must read clean from the SRAM afterwards
    * - ``init_access``
      - a doorbell, a claim and a write shown from the first cycle after
        reset are accepted no later than the cycle after ``STATUS.INIT_DONE``
@@ -761,6 +767,19 @@ read from the data file of each run.
    * - ``cp_level_complete_match``
      - A ``COMPLETE`` write matches the outstanding message of a level source
      - ``wired_level_rearm``
+   * - ``cp_ecc_forward_read``
+     - A single-bit error is corrected in a row read from the SRAM, and the
+       next operation on that row takes the corrected row while the first is
+       in its read stage
+     - ``ecc_forward_stage``
+   * - ``cp_ecc_forward_modify``
+     - As ``cp_ecc_forward_read``, with the first operation in its modify
+       stage
+     - ``ecc_forward_stage``
+   * - ``cp_ecc_forward_write``
+     - As ``cp_ecc_forward_read``, with the first operation in its write
+       stage
+     - ``ecc_forward_stage``
 
 ``dv/cover_exclusions.tsv`` holds no row. No whole ``make coverage`` run of
 the list with this check has finished yet, so the table was read from runs of
@@ -769,7 +788,9 @@ stopped before the list was through, and ten moderation, steering, wired,
 swap and Q-Channel tests and the two tests ``queue_merge_limit`` and
 ``swap_queued_init`` run alone. The check passed on the merged data of these
 41 runs, with every one of the 27 points hit, and each test named in the
-table hit its point.
+table hit its point. The rows of the three ``cp_ecc_forward`` points of the
+read, modify and write stages were read from a coverage run of
+``ecc_forward_stage`` alone, which hit each of them four times.
 
 Measurements
 ------------
