@@ -109,14 +109,18 @@ if [ "$mode" = row ]; then
 fi
 
 # proof of equivalence
-# The unit alone, with the packages that it imports and at its default
-# parameters, is mapped onto the cells of the slow corner and compared with its
-# unchanged copy at its ports.
+# The unit, with the packages that it imports and the wrappers that it
+# instantiates, is mapped at its default parameters onto the cells of the slow
+# corner and compared with its unchanged copy at its ports.
 if [ "$mode" = row ] && [ "$test" = equivalence ]; then
   module=$(basename "$unit" .sv)
   packages=()
   for package in $(sed -n 's/.*\<import \([a-z_0-9]*\)::.*/\1/p' "$target" | sort -u); do
     packages+=("$dir/rtl/$package.sv")
+  done
+  # wrappers that the unit instantiates, such as its synchronizers
+  for name in $(grep -oE '^ *bc_[a-z_0-9]+ +(#|[a-z_0-9]+ *\()' "$target" | grep -oE 'bc_[a-z_0-9]+' | sort -u); do
+    [ "$name" != "$module" ] && [ -f "$dir/rtl/$name.sv" ] && packages+=("$dir/rtl/$name.sv")
   done
   platform=${PLATFORM_DIR:-${FLOW_HOME:-}/platforms/asap7}
   libs=${EQUIV_LIBS:-$(echo "$platform"/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE,SEQ}_RVT_SS_nldm_2*.lib*)}
@@ -160,7 +164,7 @@ harness_of() {
   if [ "$1" = unit_bank ]; then
     echo "$dir/build/bank/small/Vbank_tb $dir/build/bank/full/Vbank_tb"
   else
-    echo "$dir/build/team/harness"
+    echo "$dir/build/$([ "$sim" = team ] && echo team || echo verilator)/harness"
   fi
 }
 
