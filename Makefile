@@ -129,16 +129,16 @@ MUTANT_UNITS ?= rtl/bc_bitmap_bank.sv rtl/bc_bank_sram.sv rtl/bc_bank_issue.sv \
 	rtl/bc_gateway.sv rtl/bc_gateway_route.sv rtl/bc_wired_arbiter.sv rtl/bc_steering.sv \
 	rtl/bc_power.sv
 # Each mutant builds its own harness in its own copy. The team simulator's
-# build of its fast form stops at a limit of CPU time, which builds beside each
-# other can pass, so the unchanged copy is built first and alone, and at most
-# MUTANT_BUILDS builds run at once after it. Its tests then run side by side
-# with the mutants.
+# build of its fast form stops at a limit of CPU time, which the full-size
+# harness passes whenever another build runs beside it, so builds run one at a
+# time (MUTANT_BUILDS), the unchanged copy first. The tests run side by side
+# with the builds.
 MUTANT_SIM ?= team
 MUTANT_JOBS ?= $(shell nproc)
-MUTANT_BUILDS ?= 4
-# no build starts after this many seconds of the step, so that a busy machine
-# cannot hold CI for hours
-MUTANT_TIME ?= 4200
+MUTANT_BUILDS ?= 1
+# no build starts after this many seconds of the step, which leaves room for
+# every row within the two hours of a CI run
+MUTANT_TIME ?= 4500
 # at most two survivors may be waived, each with its reason
 MUTANT_WAIVERS := dv/mutants/waivers.tsv
 MUTANT_DIR := $(BUILD)/mutants

@@ -247,10 +247,21 @@ be read, is deleted and made again while no other build runs, and every later
 build of that harness is then made alone too. A copy that is not built in
 the handed form leaves its row ``unbuilt`` (or fails every base test of that
 harness), which is no kill. Builds made one at a time take about 3 minutes
-each, so no build starts once ``MUTANT_TIME`` (4,200 s) has passed since the
+each, so no build starts once ``MUTANT_TIME`` (4,500 s) has passed since the
 step began, and the rows left are ``unbuilt`` too. The limit leaves room for
 every top-level row to be built alone within the two hours that a CI run may
 take.
+
+On a fresh clone on an otherwise idle 8-core machine, with the two checkers
+of ``dv/bind`` in the harness, the first four top-level builds made side by
+side all came out in the world form, their build step stopping at its limit
+of about 97 s of CPU time. Two copies built side by side without those
+checkers stopped the same way. A build made alone stays in the handed form
+in about 110 s. ``MUTANT_BUILDS`` is therefore 1, and the step takes about
+an hour. A Verilator build through the compiler cache
+(``MUTANT_SIM=verilator``) has no such limit but took over 4 minutes a row
+with four side by side, because a changed unit changes the generated code of
+the whole model, so it was not taken either.
 The base runs give the CPU time of each test beside its wall time, because
 only the former can be compared between runs on a shared machine.
 
