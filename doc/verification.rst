@@ -1401,20 +1401,19 @@ setting of the design.
 Results
 -------
 
-The tests ``swap_claim_clear``, ``swap_line_queue`` and
-``power_input_phase`` were added after the run below, and their figures come
-from single runs of ``make -C dv run``. Those of ``power_input_phase`` and
-``wake_handshake`` were measured on the design with the synchronizers of the
-power inputs.
-
-The figures above come from the last run of ``.ci/run`` on a fresh clone of
-the repository, which builds the design once with the team simulator, with
-assertions on, and runs every test of the list from that build. In that run
-every test of the list passed, ``unit_bank`` and both model self-tests
-included, and ``dv/known_issues.txt`` is empty. The tests took 118 s on 8
-cores, the coverage step 371 s, the 40 mutant rows 561 s, and the whole run,
-with lint and elaboration, 1,142 s. Line and branch coverage is given under
-Coverage. The formal proofs are not written yet.
+The last run of ``.ci/run`` on a fresh clone was made before
+``ecc_forward_stage`` was added and was stopped in its mutant step. In that
+run lint and elaboration passed, every test of the list passed in 237 s on
+8 cores, ``unit_bank`` and both model self-tests included, and the coverage
+step took 645 s. Its line and branch figures passed, and its cover point
+check failed on ``cp_ecc_forward_modify`` and ``cp_ecc_forward_write``, which
+``ecc_forward_stage`` now hits. ``make formal`` ran for 480 s and failed with
+no verdict for any proof, which ``dv/known_issues.txt`` lists. The mutant
+step's first four builds side by side all came out in the world form, and
+the run was stopped once the step was building alone (see the mutation
+testing document). The whole list also passed with ``make test`` on the
+same design before and after the proof checker was added, 100 passed and
+0 failed each time.
 
 ``make equiv`` proved all 14 routed netlists that the layout run had
 written, each in one check. They are the top at its reduced size (1 core of
@@ -1426,7 +1425,10 @@ full size, ``bc_doorbell_port``, ``bc_reg_port``, ``bc_bank_router``,
 averages between 20 and 30 on 8 cores, and its longest check was that of
 ``bc_gateway_route`` (272 s, 37,057 cells). A copy of the
 ``bc_wired_arbiter`` netlist with one AND cell changed to an OR cell was
-reported as not equivalent.
+reported as not equivalent. The runs ``top``, ``power``, ``steering``,
+``doorbell`` and ``register`` were laid out again after the last change of
+their RTL, and ``make equiv`` proved those five netlists again (105 s for the
+top, under 15 s for each unit).
 
 The full-size top is not routed. Its netlist of ``make synth`` (568,155
 cells, 64 SRAM macros) was given to the same check by hand, with every wired
@@ -1462,7 +1464,6 @@ same result on the RTL:
      - unknown to the end of the run, because they come from registers
        without reset
 
-Coverage. ``make formal`` was not part of that run, and its proofs do not
-yet finish (see Formal proofs). The proof checker's assertions were added
-to the tests after that run, and ``smoke`` and ``claim_races`` were run with
-them and passed, as did ``claim_pipeline``.
+The response outputs are now held at 0 while their valid is low. The same
+testbench on the RTL then found all 24 outputs known from the first reset
+edge. The netlist has not been run again since that change.
