@@ -33,6 +33,8 @@ Units
      - slot map, ``SLOT_FILE`` and ``SWAP`` registers, and the guest file swap sequence
    * - ``bc_bank_router``
      - at most one push per bank per cycle, round robin among the sources that target the bank
+   * - ``bc_bank_slice``
+     - one bank slice: the coalescer, bitmap bank, selection and delivery of one bank, instantiated once per bank by ``bc_top``
    * - ``bc_coalescer``
      - per-bank ordered operation queue that merges sets to one row
    * - ``bc_bitmap_bank``

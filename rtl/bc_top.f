@@ -29,4 +29,5 @@ rtl/bc_reg_fifo.sv
 rtl/bc_reg_read_buffer.sv
 rtl/bc_word_scan.sv
 rtl/bc_bank_window.sv
+rtl/bc_bank_slice.sv
 rtl/bc_top.sv

@@ -406,132 +406,49 @@ module bc_top
 
   // bank slices
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic                          head_valid;
-    bank_op_t                      head_op;
-    logic                          head_pop;
-    logic                          rescan_valid;
-    rescan_req_t                   rescan;
-    logic                          rescan_ready;
-    logic                          best_known   [FILES_PER_BANK];
-    logic            [   ID_W-1:0] best_id      [FILES_PER_BANK];
-    logic            [   ID_W-1:0] threshold    [FILES_PER_BANK];
-    logic                          deliver_en   [FILES_PER_BANK];
-    logic                          claim_valid;
-    logic            [LOCAL_W-1:0] claim_file;
-    logic                          upd_valid;
-    row_update_t                   upd;
-    logic                          freg_valid;
-    file_reg_write_t               freg;
-    logic                          wake;
-
-    bc_coalescer u_coalescer (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_push_valid (push_valid[b]),
-        .i_push_op    (push_op[b]),
-        .o_push_ready (push_ready[b]),
-        .o_head_valid (head_valid),
-        .o_head_op    (head_op),
-        .i_head_pop   (head_pop),
-        .o_empty      (queue_empty[b]),
-        .o_reg_pending(reg_pending[b])
-    );
-
-    assign wake = push_valid[b] || !queue_empty[b] || rescan_valid;
-
-    bc_bitmap_bank #(
+    bc_bank_slice #(
         .BANK          (b),
         .NUM_CORES     (NUM_CORES),
         .FILES_PER_CORE(FILES_PER_CORE),
         .NUM_IDS       (NUM_IDS),
         .NUM_BANKS     (NUM_BANKS)
-    ) u_bitmap_bank (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_head_valid  (head_valid),
-        .i_head_op     (head_op),
-        .o_head_pop    (head_pop),
-        .i_rescan_valid(rescan_valid),
-        .i_rescan      (rescan),
-        .o_rescan_ready(rescan_ready),
-        .i_best_known  (best_known),
-        .i_best_id     (best_id),
-        .i_threshold   (threshold),
-        .i_deliver_en  (deliver_en),
-        .o_claim_valid (claim_valid),
-        .o_claim_file  (claim_file),
-        .o_upd_valid   (upd_valid),
-        .o_upd         (upd),
-        .o_freg_valid  (freg_valid),
-        .o_freg        (freg),
-        .o_resp_valid  (bank_resp_valid[b]),
-        .o_resp        (bank_resp[b]),
-        .o_ecc_valid   (ecc_valid[b]),
-        .o_ecc         (ecc[b]),
-        .i_inject_valid(inject_valid[b]),
-        .i_inject      (inject),
-        .o_inject_taken(inject_taken[b]),
-        .o_init_done   (bank_init_done[b]),
-        .i_wake        (wake),
-        .i_idle_limit  (idle_limit),
-        .o_gated       (bank_gated[b]),
-        .o_sram_read   (sram_read[b]),
-        .o_sram_write  (sram_write[b]),
-        .o_busy        (bank_busy[b])
-    );
-
-    bc_select #(
-        .NUM_CORES     (NUM_CORES),
-        .FILES_PER_CORE(FILES_PER_CORE),
-        .NUM_IDS       (NUM_IDS),
-        .NUM_BANKS     (NUM_BANKS)
-    ) u_select (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_upd_valid   (upd_valid),
-        .i_upd         (upd),
-        .i_claim_valid (claim_valid),
-        .i_claim_file  (claim_file),
-        .o_rescan_valid(rescan_valid),
-        .o_rescan      (rescan),
-        .i_rescan_ready(rescan_ready),
-        .o_best_known  (best_known),
-        .o_best_id     (best_id),
-        .o_busy        (select_busy[b])
-    );
-
-    bc_deliver #(
-        .BANK          (b),
-        .NUM_CORES     (NUM_CORES),
-        .FILES_PER_CORE(FILES_PER_CORE),
-        .NUM_IDS       (NUM_IDS),
-        .NUM_BANKS     (NUM_BANKS)
-    ) u_deliver (
+    ) u_slice (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
-        .i_best_known      (best_known),
-        .i_best_id         (best_id),
-        .i_freg_valid      (freg_valid),
-        .i_freg            (freg),
-        .o_threshold       (threshold),
-        .o_deliver_en      (deliver_en),
+        .i_push_valid      (push_valid[b]),
+        .i_push_op         (push_op[b]),
+        .o_push_ready      (push_ready[b]),
+        .o_queue_empty     (queue_empty[b]),
+        .o_reg_pending     (reg_pending[b]),
+        .o_resp_valid      (bank_resp_valid[b]),
+        .o_resp            (bank_resp[b]),
+        .o_ecc_valid       (ecc_valid[b]),
+        .o_ecc             (ecc[b]),
+        .i_inject_valid    (inject_valid[b]),
+        .i_inject          (inject),
+        .o_inject_taken    (inject_taken[b]),
+        .o_init_done       (bank_init_done[b]),
+        .i_idle_limit      (idle_limit),
+        .o_gated           (bank_gated[b]),
+        .o_sram_read       (sram_read[b]),
+        .o_sram_write      (sram_write[b]),
+        .o_bank_busy       (bank_busy[b]),
+        .o_select_busy     (select_busy[b]),
         .o_line_valid      (line_valid[b]),
         .o_line            (line[b]),
         .i_slot_write_valid(slot_write_valid[b]),
         .i_slot_write_file (slot_write_file[b]),
         .i_slot_write_slot (slot_write_slot[b]),
-        .i_upd_valid       (upd_valid),
-        .i_upd             (upd),
         .i_mod_tick        (mod_tick),
+        .i_freeze          (freeze[b]),
+        .o_freeze_quiet    (freeze_quiet[b]),
+        .o_unsent          (line_unsent[b]),
+        .o_timer_open      (timer_open[b]),
         .i_cfg_valid       (mod_cfg_valid[b]),
         .i_cfg_req         (cfg_req),
         .o_cfg_done        (mod_cfg_done[b]),
         .o_cfg_rdata       (mod_cfg_rdata[b]),
-        .o_cfg_error       (mod_cfg_error[b]),
-        .i_freeze          (freeze[b]),
-        .o_freeze_quiet    (freeze_quiet[b]),
-        .o_unsent          (line_unsent[b]),
-        .o_timer_open      (timer_open[b])
+        .o_cfg_error       (mod_cfg_error[b])
     );
   end
 

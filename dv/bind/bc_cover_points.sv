@@ -86,17 +86,17 @@ module bc_cover_points #(
     logic [QUEUE_STORE-1:0] store_set;
 
     for (genvar i = 0; i < QUEUE_STORE; i++) begin : g_entry
-      assign store_set[i] = bc_top.g_bank[b].u_coalescer.store_valid_r[i]
-          && bc_top.g_bank[b].u_coalescer.store_r[i].op.kind == OP_SET;
+      assign store_set[i] = bc_top.g_bank[b].u_slice.u_coalescer.store_valid_r[i]
+          && bc_top.g_bank[b].u_slice.u_coalescer.store_r[i].op.kind == OP_SET;
     end
 
-    assign queue_full[b] = bc_top.g_bank[b].u_coalescer.full_r;
-    assign queue_merge[b] = bc_top.g_bank[b].u_coalescer.merge;
-    assign queue_sets_max[b] = bc_top.g_bank[b].u_coalescer.head_valid_r
-        && bc_top.g_bank[b].u_coalescer.head_r.op.kind == OP_SET
-        && bc_top.g_bank[b].u_coalescer.head_r.op.sets == '1;
-    assign queue_holds_set[b] = store_set != '0 || (bc_top.g_bank[b].u_coalescer.head_valid_r
-        && bc_top.g_bank[b].u_coalescer.head_r.op.kind == OP_SET);
+    assign queue_full[b] = bc_top.g_bank[b].u_slice.u_coalescer.full_r;
+    assign queue_merge[b] = bc_top.g_bank[b].u_slice.u_coalescer.merge;
+    assign queue_sets_max[b] = bc_top.g_bank[b].u_slice.u_coalescer.head_valid_r
+        && bc_top.g_bank[b].u_slice.u_coalescer.head_r.op.kind == OP_SET
+        && bc_top.g_bank[b].u_slice.u_coalescer.head_r.op.sets == '1;
+    assign queue_holds_set[b] = store_set != '0 || (bc_top.g_bank[b].u_slice.u_coalescer.head_valid_r
+        && bc_top.g_bank[b].u_slice.u_coalescer.head_r.op.kind == OP_SET);
   end
 
   cp_queue_full :
@@ -172,24 +172,24 @@ module bc_cover_points #(
       logic released;
       logic unmoderated;
 
-      assign unmoderated = bc_top.g_bank[b].u_deliver.u_moderation.unmoderated[f];
-      assign released = bc_top.g_bank[b].u_deliver.u_moderation.state_r[f] != MODERATION_RELEASED
-          && bc_top.g_bank[b].u_deliver.u_moderation.g_file[f].state_nxt == MODERATION_RELEASED;
+      assign unmoderated = bc_top.g_bank[b].u_slice.u_deliver.u_moderation.unmoderated[f];
+      assign released = bc_top.g_bank[b].u_slice.u_deliver.u_moderation.state_r[f] != MODERATION_RELEASED
+          && bc_top.g_bank[b].u_slice.u_deliver.u_moderation.g_file[f].state_nxt == MODERATION_RELEASED;
 
       assign release_unlimited[b][f] = released && unmoderated;
       assign release_count[b][f] = released && !unmoderated
-          && bc_top.g_bank[b].u_deliver.u_moderation.g_file[f].count_hit;
+          && bc_top.g_bank[b].u_slice.u_deliver.u_moderation.g_file[f].count_hit;
       assign release_timer[b][f] = released && !unmoderated
-          && !bc_top.g_bank[b].u_deliver.u_moderation.g_file[f].count_hit
-          && bc_top.g_bank[b].u_deliver.u_moderation.g_file[f].timer_hit;
+          && !bc_top.g_bank[b].u_slice.u_deliver.u_moderation.g_file[f].count_hit
+          && bc_top.g_bank[b].u_slice.u_deliver.u_moderation.g_file[f].timer_hit;
       assign window_closed[b][f] =
-          bc_top.g_bank[b].u_deliver.u_moderation.state_r[f] == MODERATION_OPEN
-          && bc_top.g_bank[b].u_deliver.u_moderation.g_file[f].closing;
+          bc_top.g_bank[b].u_slice.u_deliver.u_moderation.state_r[f] == MODERATION_OPEN
+          && bc_top.g_bank[b].u_slice.u_deliver.u_moderation.g_file[f].closing;
 
       // the line rises on urgency alone while the file is held
-      assign release_urgent[b][f] = bc_top.g_bank[b].u_deliver.i_best_known[f]
-          && bc_top.g_bank[b].u_deliver.deliverable[f] && bc_top.g_bank[b].u_deliver.urgent[f]
-          && !bc_top.g_bank[b].u_deliver.released[f] && !bc_top.g_bank[b].u_deliver.level_r[f];
+      assign release_urgent[b][f] = bc_top.g_bank[b].u_slice.u_deliver.i_best_known[f]
+          && bc_top.g_bank[b].u_slice.u_deliver.deliverable[f] && bc_top.g_bank[b].u_slice.u_deliver.urgent[f]
+          && !bc_top.g_bank[b].u_slice.u_deliver.released[f] && !bc_top.g_bank[b].u_slice.u_deliver.level_r[f];
     end
   end
 
