@@ -245,13 +245,22 @@ deliverable when it is known and not none, the delivery enable is set, and
 the threshold is 0 or above the identity. The file's level is high when the
 best is deliverable and either below the file's ``URGENCY`` or the file is
 released. While the best is unknown the line keeps its level. A file whose
-level changes is marked. The lowest-numbered marked file is chosen each
-cycle, and in the next cycle its line event (slot, level) leaves for the line
-router, which sets ``o_irq`` at the end of that cycle. The choice and the
-slot select are split over two stages for timing. A file therefore waits one
-cycle for every marked file below it, and files below it that are marked
-again keep it waiting, so the choice gives no bound of its own under a
-steady stream of level changes in the slice.
+level changes is marked. One marked file is chosen each cycle in
+round-robin order, and in the next cycle its line event (slot, level) leaves
+for the line router, which sets ``o_irq`` at the end of that cycle. The
+choice and the slot select are split over two stages for timing.
+
+The round-robin pointer is a register of the files above the last one
+chosen. Two lowest-first searches run side by side, one over the marked files
+above the pointer and one over all marked files, each a log-depth prefix OR.
+The first search wins when it finds a file, and the second serves the wrap.
+The prefix OR of the winning search is also the new pointer, because the
+files with a marked file below them are exactly the files above the chosen
+one. While a file stays marked, each choice falls between the pointer and
+that file in circular order and moves the pointer past the chosen file. A
+marked file that is not frozen is therefore chosen within
+``FILES_PER_BANK`` cycles, whatever the other files do. A frozen file is
+passed over, and its wait starts again when the freeze ends.
 
 Moderation
 ~~~~~~~~~~
@@ -660,11 +669,9 @@ the second from D + 2, the first cycle after the swap, in which both are
 also out of the freeze. With nothing else marked in their slices both are
 chosen in D + 2, and each line shows its new file from D + 5. A moved file
 waits one more cycle for each event that its slice chooses ahead of it,
-which is one for every lower-numbered file of the slice that is marked in
-D + 2 or marked again before the moved file is chosen. When both files sit
-in one slice, the higher-numbered one waits for the other. The
-specification's bound of 16 cycles plus the events sent ahead holds with
-13 cycles to spare.
+which the round-robin choice limits to ``FILES_PER_BANK - 1``. When both
+files sit in one slice, one of them waits for the other. The specification's
+bound of ``15 + FILES_PER_BANK`` cycles holds with 13 cycles to spare.
 
 A reset in mid-swap returns the map, the slot fields, the hold and the
 freeze to their reset values in the same cycle, so no swap state survives
@@ -686,6 +693,8 @@ Budgets
      - waits for the first claim's update or early rescan, about 9
    * - bank restart after its clock was stopped
      - at most 2 more
+   * - queue wait for each operation ahead
+     - at most 16: a row operation 2 (its issue and the SRAM write that can block a read), a ``CLAIM``, ``TOP`` or ``REG_READ`` behind an operation of its file up to 10, and each rescan that the operation causes 2
 
 Power
 -----

@@ -234,11 +234,10 @@ and the text after it is the proposed fix.
      - The duration bound holds for banks with no other traffic, and the
        specification adds 3 cycles for each array beat and 10 for each
        ``CLAIM`` or ``TOP`` that follows another operation of its file, and
-       the queue time of a backlog. The line event choice stays lowest file
-       first, and the specification bounds the lines after the swap by 16
-       cycles plus one for each line change that the bank sends ahead of the
-       moved file, which it limits by the number of lower-numbered files of
-       the bank and their later level changes.
+       the queue time of a backlog. The line event choice is round-robin,
+       and the specification bounds the lines after the swap by
+       ``15 + FILES_PER_BANK`` cycles, of which up to ``FILES_PER_BANK - 1``
+       are line changes that the bank sends ahead of the moved file.
      - ``swap_duration`` checks the bound with no other traffic,
        ``swap_bound_load`` behind array beats, a ``TOP`` and claims accepted
        just before the transfer, and ``swap_bound_stretch`` under held

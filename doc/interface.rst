@@ -432,18 +432,37 @@ cycles after the cycle in which the doorbell's address and data handshakes
 have both completed, when that doorbell makes an idle file deliverable. A
 line is deasserted at most 16 cycles after the address handshake of a read,
 or the last data handshake of a write, that leaves the file with nothing
-deliverable. When the bank has a backlog these bounds grow by the time spent
-in the queue, or in the port behind earlier transactions of the same port.
-Every line equals its file's deliverable state once no operation has been
-accepted for 64 cycles.
+deliverable. Each line change of another file of the bank that is sent ahead
+of the file's own adds one cycle to these bounds. At most
+``FILES_PER_BANK - 1`` are (see below), so without a backlog the bounds never
+exceed ``15 + FILES_PER_BANK`` cycles (79 at full size). Every line equals
+its file's deliverable state once no operation has been accepted for 64
+cycles.
 
 Each bank sends at most one line change a cycle to the lines. A file has a
 line change waiting from the cycle its line level changes, or it moves to
-another slot, until the change is sent, and it has at most one at a time, so
-a level that changes and changes back before it is sent still takes one.
-When several files of a bank have a change waiting, the file with the lowest
-local index (``f >> log2(NUM_BANKS)``) is sent first, and each change sent
-ahead of a file's own delays its line by one more cycle.
+another slot, until the change is sent, and it has at most one at a time, so a
+level that changes and changes back before it is sent still takes one. The
+bank sends waiting changes in round-robin order of local index (``f >>
+log2(NUM_BANKS)``). The search starts at the file after the one whose change
+was sent last (file 0 after reset) and wraps from ``FILES_PER_BANK - 1`` to 0.
+At most ``FILES_PER_BANK - 1`` changes of other files of the bank (63 at full
+size) are therefore sent ahead of a waiting change, however often those files
+change. The changes of a file that a guest file swap holds back are passed
+over, and this count starts again at the end of the swap.
+
+When the bank has a backlog the bounds also grow by the time that the
+operation waits in its port behind earlier transactions of the same port and
+in the bank queue. An operation waits in the bank queue at most 16 cycles for
+each operation of its bank that entered the queue before it and has not
+finished executing when it enters, where a merged entry counts once and an
+operation that causes a rescan finishes with that rescan. This figure covers
+every stall of the bank: SRAM port conflicts, rescans after claims and emptied
+words, the interlock that holds a ``CLAIM``, ``TOP`` or register read until
+the operations ahead on its file have executed, the repair of a memory error
+and the restart of a stopped bank clock. A set counts toward a moderation
+release once it has left the queue, so the same wait delays a count release
+and the opening of a window.
 
 A claim, with no other operation of its file in the bank, answers at most 10
 cycles after its address handshake when ``rready`` is high. This holds also
@@ -462,7 +481,8 @@ and an urgency mark ``URGENCY``. All three are 0 after reset.
 The line of the slot that holds file ``f`` is asserted when ``f`` has a
 deliverable identity and either that identity is below ``URGENCY`` or the
 file is *released*. ``CLAIM`` and ``TOP`` ignore moderation. The bounds of
-Interrupt lines apply to a released file and to an urgent identity.
+Interrupt lines apply to a released file and to an urgent identity, and so
+do their extensions for waiting line changes and for a backlog.
 
 A file is either *held* or *released*. A held file with a deliverable
 identity has an open *window*. The window opens in the operation that makes
@@ -520,14 +540,22 @@ address and data handshakes have both completed in cycle ``A``. ``P`` is
      -
      - ``A + 16``
 
+Each line change of another file of the bank that is sent ahead of the
+file's own adds one cycle to the last column, up to ``FILES_PER_BANK - 1``.
+Behind a backlog the last column also grows by the queue wait of the set
+that opens the window, or for a count release of the set that brings the
+count to ``COUNT``, as Interrupt lines bounds it. The lower bounds do not
+change.
+
 A write of ``MODERATION`` takes effect within 4 cycles of its transfer. It
 applies to an open window, whose count and ticks so far are compared with the
-new limits, so a write can release a held file at once. ``URGENCY`` applies
-to the line at once. The line shows the effect of the write within 16 cycles
-of its transfer, or for a release by the timer within
-``16 + FILES_PER_BANK`` cycles. When ``MOD_PRESCALE`` is written, the tick
-period that is running ends at its old length, and the periods after it have
-the new length.
+new limits, so a write can release a held file at once. ``URGENCY`` applies to
+the line at once. The line shows the effect of the write within 16 cycles of
+its transfer, or for a release by the timer within ``16 + FILES_PER_BANK``
+cycles, and both bounds grow by one cycle for each line change of another file
+of the bank sent ahead, up to ``FILES_PER_BANK - 1``. When ``MOD_PRESCALE`` is
+written, the tick period that is running ends at its old length, and the
+periods after it have the new length.
 
 The rule of Interrupt lines that every line equals its file's state once no
 operation has been accepted for 64 cycles compares with the level that
@@ -586,15 +614,13 @@ the transfer that follows another operation of its file adds 10 cycles. With
 a backlog in a bank, the time that those operations wait in its queue is
 added as well.
 
-Within ``16 + n`` cycles after the swap ends each of the two lines shows the
-state of its new file. Both moved files have a line change waiting when the
-swap ends (see Interrupt lines). ``n`` is the number of line changes that the
-bank of the moved file sends for files with a lower local index after the
-swap ends and before its own. It is 0 when no other file of the bank has a
-change waiting, and at most the number of files of the bank with a lower
-local index, plus one for each level change or move of such a file after the
-swap ends. When both moved files sit in one bank, the one with the higher
-local index therefore counts the other in ``n``.
+Each of the two lines shows the state of its new file within
+``15 + FILES_PER_BANK`` cycles after the swap ends (79 at full size). Both
+moved files have a line change waiting when the swap ends, and at most
+``FILES_PER_BANK - 1`` changes of other files of its bank are sent ahead of
+each (see Interrupt lines). When both moved files sit in one bank, each can
+count the other among them. When no change of a third file is sent ahead of
+it, a line shows its new file within 16 cycles.
 
 A ``SLOT_FILE`` read whose transfer completes during the swap may return
 the entry before or after it, and a read that starts after
