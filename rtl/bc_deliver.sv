@@ -131,21 +131,40 @@ module bc_deliver #(
   logic [FILES_PER_BANK-1:0] ready;
   assign ready = mark_r & ~i_freeze;
 
-  // lowest ready file, by a log-depth prefix OR of the ready files below each file
-  logic [FILES_PER_BANK-1:0] marked_below;
+  // round-robin choice
+  // Two lowest-first searches by log-depth prefix OR run side by side, one over
+  // the files above the last one sent and one over all files for the wrap. The
+  // prefix of the winning search is the next pointer, because the files with a
+  // ready file below them are the files above the chosen one.
+  logic [FILES_PER_BANK-1:0] after_r;
+  logic [FILES_PER_BANK-1:0] ready_after;
+  logic [FILES_PER_BANK-1:0] after_below;
+  logic [FILES_PER_BANK-1:0] ready_below;
+  logic                      wrap;
+
+  assign ready_after = ready & after_r;
 
   if (FILES_PER_BANK > 1) begin : g_prefix
     always_comb begin
-      marked_below = {ready[FILES_PER_BANK-2:0], 1'b0};
+      after_below = {ready_after[FILES_PER_BANK-2:0], 1'b0};
+      ready_below = {ready[FILES_PER_BANK-2:0], 1'b0};
       for (int step = 1; step < FILES_PER_BANK; step = step * 2) begin
-        marked_below = marked_below | (marked_below << step);
+        after_below = after_below | (after_below << step);
+        ready_below = ready_below | (ready_below << step);
       end
     end
   end else begin : g_single
-    assign marked_below = '0;
+    assign after_below = '0;
+    assign ready_below = '0;
   end
 
-  assign sent = ready & ~marked_below;
+  assign wrap = ready_after == '0;
+  assign sent = wrap ? ready & ~ready_below : ready_after & ~after_below;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) after_r <= '0;
+    else if (ready != '0) after_r <= wrap ? ready_below : after_below;
+  end
 
   always_comb begin
     line_nxt = '0;
@@ -225,6 +244,23 @@ module bc_deliver #(
   // an event takes its slot one cycle after the choice, so a slot write must
   // not meet a chosen event of its file
   assert property ((slot_hit & sent_r) == '0);
+
+  // choice bound
+  // A ready file counts the cycles in which another file is sent ahead of it,
+  // and it must be sent by the FILES_PER_BANK-th. A freeze starts the count
+  // again.
+  localparam int WAIT_W = $clog2(FILES_PER_BANK + 1);
+
+  for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_wait
+    logic [WAIT_W-1:0] waited_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !ready[f] || sent[f]) waited_r <= '0;
+      else waited_r <= waited_r + 1'b1;
+    end
+
+    assert property (ready[f] |-> 32'(waited_r) < FILES_PER_BANK);
+  end
 `endif
 
 endmodule
