@@ -10,7 +10,8 @@ plan added five findings on the units that are built last. A third review
 took the detailed plan of those units (moderation, the guest file swap, wired
 sources, steering, the wake handshake and the Q-Channel) and added nine. A
 review of the RTL of those units, once built, found three faults and two gaps
-in the specification.
+in the specification. A review of the change from the lowest-first line event
+choice to a round-robin choice found five.
 
 Each finding below gives the failing case, its severity, the fix as the
 interface specification now states it, and the test that covers it. Test
@@ -401,6 +402,109 @@ Findings of the RTL review
      - ``steer_membership_backlog``: steered edges to an empty set during
        initialization and behind a full bank queue, then the set written
 
+Findings of the line event review
+---------------------------------
+
+The change replaces the lowest-first choice of marked files in a delivery
+slice with a round-robin choice that starts after the last file sent, and
+keeps the choice and the slot select in two stages. Under lowest first a
+change of a lower file in every cycle keeps the line of local file 63
+waiting without bound, which the change removes. The fixes below are
+proposed and are not yet in the specification or the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - failing case
+     - severity
+     - fix
+     - test
+   * - The pointer is loaded from the line event that leaves, so the choice
+       in a cycle starts after the file chosen two cycles before. A file
+       whose level changes again in the cycle its change is chosen is chosen
+       again in the next cycle. With local files 0 to 63 of a bank marked,
+       and each of 0 to 62 changing again in its choice cycle (one every
+       other cycle), local file 63 waits for 126 changes instead of the
+       stated ``FILES_PER_BANK``.
+     - minor
+     - The choice starts after the file chosen in the previous cycle. This
+       is the file in the slot select stage when that stage holds an event,
+       and otherwise a register of the last choice, which resets to
+       ``FILES_PER_BANK - 1``. A marked file that is not frozen then has at
+       most ``FILES_PER_BANK - 1`` changes chosen ahead of its own.
+     - ``line_fair_bank`` with every file of one bank changing level once
+       or twice a cycle
+   * - The 16-cycle bounds of Interrupt lines and Moderation assume only that
+       no other operation is in the file's bank. Timer releases,
+       ``MODERATION`` and ``URGENCY`` writes and the slot writes of a swap
+       mark other files of the slice without one. Local files 0 to 62 of
+       bank 0 have timer windows that fall due together, so the scan
+       releases them one a cycle in ascending order. A doorbell to idle,
+       unmoderated local file 63 is marked together with the release of
+       local 10. Lowest first and round robin with the pointer on local 9
+       both send 10 to 62 first, and the line rises 64 cycles after the
+       doorbell.
+     - minor
+     - The 16-cycle figures and the timer bound hold while no other file of
+       the bank has a line change waiting. Otherwise each change sent ahead
+       adds one cycle, at most ``FILES_PER_BANK - 1``. The 16-cycle figures
+       become 79 cycles at full size, and a timer release comes by
+       ``A + 16 + T * (P + 1) + 2 * FILES_PER_BANK - 1``. A bank queue
+       backlog adds its queue time as before.
+     - ``line_fair_bank`` with the release stream and the doorbell marked
+       at every offset of it
+   * - The ``n`` of the bound after a swap counts only changes of files with
+       a lower local index, and ``swap_line_backlog`` and
+       ``swap_line_queue`` allow one cycle for each. A moved file at local
+       20, with the pointer on local 30 and a change waiting on every other
+       file of the bank, waits for 53 changes, 33 of them of higher files.
+       ``swap_line_backlog`` marks files on both sides of the moved ones,
+       so it can fail a correct design by those 33 cycles.
+     - minor
+     - ``n`` counts every change that the bank sends after the swap ends and
+       before the moved file's own. It is at most ``FILES_PER_BANK - 1``,
+       the other moved file included, so each line shows its new file
+       within 79 cycles after the swap ends. The rule that the higher moved
+       file counts the other is dropped.
+     - ``line_fair_swap`` with the moved file above and below the pointer
+       and both moved files in one bank, and the two swap tests counting
+       every change of the bank
+   * - The wait of a set in its bank queue has no fixed figure per
+       operation ahead, because a ``CLAIM``, ``TOP`` or ``REG_READ`` ahead
+       waits for the rescans of its file. Identity 5 is alone in word 0 of
+       a file, word 1 has a double-bit error in its enable word and word 2
+       is deliverable. Two claims are accepted in cycles 0 and 1. The early
+       rescan reads word 1 in cycle 5 and empties it, the rescan of word 2
+       issues no earlier than 10, and claim 2 issues no earlier than 14
+       instead of in 9. It answers at least 15 cycles after its address
+       against 10, and a set behind it waits 5 cycles more. Each further
+       word with such an error adds 5.
+     - minor
+     - The wait is given per item ahead. Each operation or rescan takes 2
+       cycles. A ``CLAIM``, ``TOP`` or ``REG_READ`` adds 4 behind an
+       operation of its file, 1 behind a word read, and 5 for each rescan
+       that it waits for, which is one after a claim that empties its word
+       and one more for each word that a rescan finds empty. A bank restart
+       adds 2 only to an empty bank. The freeze and the Q-Channel hold no
+       queued operation, but a frozen file's line waits for the end of the
+       swap. The claim figures of Interrupt lines and Guest file swap
+       allow 5 more cycles for each word emptied by a double-bit error.
+     - A pair of claims to one file with one and with two such words on the
+       rescan path and a set of a held file behind them, checked against
+       the stated waits and the count release
+   * - At the proof size each bank holds one file, so the ``line_bound``
+       proof passes with lowest first, with round robin or with a broken
+       pointer. In simulation the checker and the scoreboard's late side
+       expect the line 16 cycles after a quiet bank queue or after the
+       handshakes, so the release stream case above fails a correct design.
+     - minor
+     - The checker and the scoreboard allow ``FILES_PER_BANK - 1`` more
+       cycles while another file of the bank has a line change waiting.
+       Verification says that the block proof cannot reach the choice,
+       which the tests cover.
+     - ``line_fair_bank`` with the checker watching local file 63
+
 Checked and held
 ----------------
 
@@ -454,3 +558,18 @@ The third review found no fault in these cases:
   and denial each end in one cycle after the view rises.
 * The configuration windows answer within 8 cycles, also with a Q-Channel
   hold during the access.
+
+The line event review found no fault in these cases, with the pointer taken
+from the choice:
+
+* A change that arrives for the file just chosen, which stands at the
+  pointer, goes behind every other marked file.
+* A frozen file that the pointer passes during a swap has at most
+  ``FILES_PER_BANK - 1`` changes ahead of it once the freeze lifts.
+* A timer release, a count release or an ``URGENCY`` write changes the
+  level of the file in the slot select stage. The file is marked again and
+  its new level goes out in a later event.
+* A reset in mid-traffic clears the marks together with the pointer.
+* Round robin adds no stage, so a line on an idle bank still rises 11
+  cycles after its doorbell (13 with a bank restart), and 12 cycles after
+  the set that releases a count window.
