@@ -11,7 +11,8 @@ took the detailed plan of those units (moderation, the guest file swap, wired
 sources, steering, the wake handshake and the Q-Channel) and added nine. A
 review of the RTL of those units, once built, found three faults and two gaps
 in the specification. A review of the change from the lowest-first line event
-choice to a round-robin choice found five.
+choice to a round-robin choice found five, and a review of the two-stage
+synchronizers on the power inputs found one fault and two gaps.
 
 Each finding below gives the failing case, its severity, the fix as the
 interface specification now states it, and the test that covers it. Test
@@ -505,6 +506,70 @@ proposed and are not yet in the specification or the tests.
        which the tests cover.
      - ``line_fair_bank`` with the checker watching local file 63
 
+Findings of the power input review
+----------------------------------
+
+These fixes are proposed and not yet in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - failing case
+     - severity
+     - fix
+     - test
+   * - The block is quiescent and ``i_clk`` still runs. Core 3 has an
+       asserted line and sleeps for three cycles, so its view falls and
+       ``o_wake_req[3]`` rises. ``o_qactive`` is high only until the view is
+       high again, about five cycles, and the clock controller need not see
+       it. The controller stops the clock, and the power controller raises
+       ``i_wake_ack[3]``, which is never sampled. The request stays high with
+       its acknowledge given, and ``o_qactive`` has no term for it, so the
+       handshake stays open until unrelated traffic restarts the clock. A
+       core that falls asleep just before the decision opens a handshake
+       after the acceptance in the same way.
+     - minor
+     - ``o_qactive`` is also high while any ``o_wake_req`` is high. The
+       request is a flop, so the term adds no glitch, and the clock runs
+       until the acknowledge has been taken.
+     - Still to come: a ``power_input_phase`` case with that short sleep
+       while quiescent, the clock stopped once ``o_qactive`` falls and the
+       acknowledge raised while it is stopped, and an open request counted
+       as work that needs the clock in the Wake and Q-Channel model.
+   * - The clock controller restarts the clock to end a quiescence for a
+       reason of its own, raises ``i_qreqn`` and stops the clock after one
+       more edge, which the specification allows while ``o_qacceptn`` is
+       low. The rise is held in the first synchronizer stage, the view stays
+       low and ``o_qacceptn`` never rises. The block is idle, so ``o_qactive`` is low and the
+       controller waits for the exit with the clock stopped. The exit used to
+       take one edge and now takes three.
+     - spec gap
+     - The clock may be stopped only while ``i_qreqn`` and ``o_qacceptn`` are
+       both low. From the rise of ``i_qreqn`` it runs until ``o_qacceptn``
+       has risen.
+     - None, because it is a rule of use. Still to come: the power checker
+       flags a clock stop between the rise of ``i_qreqn`` and the rise of
+       ``o_qacceptn``.
+   * - A reset withdraws ``o_wake_req[c]`` before the power controller has
+       answered, and its wake takes longer than initialization. By the late
+       acknowledge a new line of core ``c`` can have raised a new request,
+       which takes that acknowledge as its own and falls. An acknowledge that
+       rises in the two cycles before the new request is not yet in the view,
+       so the request rises against an acknowledge that is already high and
+       falls one or two cycles later, possibly unseen by the power
+       controller. The core is requested again once the view is low, so no
+       wake is lost, but the specification has the late acknowledge arrive
+       with ``o_wake_req[c]`` low.
+     - spec gap
+     - The specification says that a late acknowledge can meet a new request
+       of the core, which takes it as its own, and that the request can then
+       rise while the acknowledge is already high. The controller-side
+       assertion allows both.
+     - ``wake_handshake`` for the late acknowledge after reset. Still to
+       come: the late acknowledge placed in each cycle from 2 before to 2
+       after a new request of the core.
+
 Checked and held
 ----------------
 
@@ -573,3 +638,39 @@ from the choice:
 * Round robin adds no stage, so a line on an idle bank still rises 11
   cycles after its doorbell (13 with a bank restart), and 12 cycles after
   the set that releases a count window.
+
+The review of the power input synchronizers found no fault in these cases:
+
+* The answer comes at edge ``Q + 4`` against 6, where ``Q`` is the first
+  edge that samples ``i_qreqn`` low. The exit and the end of a denial come
+  two edges after the edge that samples ``i_qreqn`` high, and a wake request
+  rises and falls two edges after the edge that samples its input, all
+  against 4. Steering takes ``i_core_awake`` 5 cycles before the push
+  against 6.
+* A doorbell accepted at edge ``Q + 1`` or ``Q + 2`` leaves its port busy in
+  hold, and a valid input raised in hold or decide is part of the quiet
+  check, so the request is denied in each case.
+* A core with an asserted line whose fall is first sampled at ``Q + 2`` or
+  earlier denies the request through its view. One first sampled at
+  ``Q + 3`` is accepted with ``o_qactive`` already high from the pin, within
+  the 4 cycles that the acceptance rule allows.
+* Raising ``i_qreqn`` before the answer breaks the Q-Channel, and an
+  assertion flags it. Toggling it while the clock is stopped after an
+  acceptance breaks the rule that the clock runs before ``i_qreqn`` rises,
+  and the block, which does not see it, stays quiescent.
+* During reset and in the two edges after it the views start nothing,
+  because no line can be asserted before initialization ends. An
+  acknowledge that rises and falls within the reset needs no answer, one
+  still high after it holds off the next request until its view is low, and
+  an ``i_qreqn`` low at the end of reset is denied because initialization
+  has not ended.
+* Steering can pick a core that fell asleep up to 5 cycles before the push,
+  or pass over a core that has just woken and wake another member, as the
+  pick rules allow. A burst to a sleeping set still wakes one core, because
+  the pointer's core is kept.
+* Each bit is synchronized alone, so in hardware a handover in which one
+  core wakes just before another sleeps can show no awake member for one
+  cycle, and a message picked then is steered as if the set slept. The pick is specified on the views and tests hold these inputs
+  steady. No other rule combines the bits of different cores, and for one
+  core a late awake view only delays a request or repeats one, which the
+  Wake handshake section allows.
