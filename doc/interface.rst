@@ -1033,10 +1033,27 @@ high and lowers it after ``o_wake_req[c]`` has fallen. It may lower it in the
 cycle after ``o_wake_req[c]`` falls. A new request of the core then waits
 until the view of the acknowledge is low.
 
+A request falls only at a clock edge that sees the acknowledge in its view,
+so ``o_qactive`` is high while any ``o_wake_req`` is high (see Q-Channel).
+This matters for a request that rises after a quiescence has been accepted,
+from a core whose awake view falls after the decision. The clock controller
+must then run the clock until the request has fallen.
+
 ``o_wake_req`` is low during reset. A request that a reset withdrew may still
-be acknowledged after the reset, with ``o_wake_req[c]`` low, and this is not
-an error of the power controller. After reset a core whose ``i_wake_ack`` is
-high gets no request until the view of its acknowledge is low.
+be acknowledged after the reset, and this is not an error of the power
+controller. After reset a core whose ``i_wake_ack`` is high gets no request
+until the view of its acknowledge is low.
+
+The late acknowledge can also come after initialization, when a line of the
+core may already have raised a new request. The new request takes the late
+acknowledge as its own and falls once the acknowledge is in its view. When
+the late acknowledge is first sampled at the edge where the new request
+rises, or at the edge before, it is not yet in the view. The request then
+rises while ``i_wake_ack[c]`` is already high and falls 1 or 2 cycles later,
+possibly too briefly for the power controller to see it. A late acknowledge
+that rises while ``o_wake_req[c]`` is low may fall at any time, also while
+such a request is high. No wake is lost, because a core that still sleeps with an asserted line is
+requested again once the view of the acknowledge is low.
 
 Q-Channel
 ---------
@@ -1102,13 +1119,17 @@ a core with an asserted line:
 * no core with an asserted line has its ``i_core_awake`` view low,
 * no guest file swap is in progress and no line change is unsent.
 
-Otherwise it is denied. A denied request keeps ``o_qdeny`` high until the
-view of ``i_qreqn`` rises, and ``o_qdeny`` falls within 4 cycles of the first
-edge that samples ``i_qreqn`` high. The ports accept transfers again once
+Otherwise it is denied. A request that finds a wake handshake open is
+denied within the bound above and does not wait for the handshake to end. A
+denied request keeps ``o_qdeny`` high until the view of ``i_qreqn`` rises,
+and ``o_qdeny`` falls within 4 cycles of the first edge that samples
+``i_qreqn`` high. The ports accept transfers again once
 ``o_qdeny`` has risen.
 
-While ``o_qacceptn`` is low the clock controller may stop ``i_clk``, and it
-must run the clock again before it raises ``i_qreqn``. ``o_qacceptn`` rises
+The clock controller may stop ``i_clk`` only while ``i_qreqn`` and
+``o_qacceptn`` are both low. It must run the clock again before it raises
+``i_qreqn`` and keep it running until ``o_qacceptn`` has risen, because the
+block sees the rise only through its synchronizer. ``o_qacceptn`` rises
 within 4 cycles of the first edge that samples ``i_qreqn`` high, and the
 ports accept transfers again no later than the cycle after ``o_qacceptn``
 rises. An edge caught while the clock was stopped meets the latency bounds
@@ -1121,21 +1142,24 @@ of its message counted from the first clock edge after the clock restarts.
 * a wired input of an enabled source differs from its synchronized value, an
   edge is held, or a wired message is on its way in the gateway or steering,
 * a core with an asserted line has ``i_core_awake`` or its view low,
+* an ``o_wake_req`` is high,
 * the block is not idle by its own state: initialization has not ended, a
   bank queue, bank pipeline or rescan holds work, an AXI transaction is open,
   a moderation window with a running timer is open, a guest file swap is in
   progress, or a line change is unsent.
 
 It follows these conditions without a clock, is low otherwise, and is low
-during reset. A wired change therefore keeps ``o_qactive`` high from the input until
-its message has reached its line, and the clock controller ends the
-quiescence when it sees ``o_qactive`` high. A wired input that changes in the
-last cycles before the answer need not deny the request. It is then seen
+during reset. A wired change therefore keeps ``o_qactive`` high from the
+input until its message has reached its line, and the clock controller ends
+the quiescence when it sees ``o_qactive`` high. A wired input that changes in
+the last cycles before the answer need not deny the request. It is then seen
 after the acceptance, through ``o_qactive``. The same holds for a core that
 falls asleep with an asserted line: ``o_qactive`` rises at once from
-``i_core_awake``, while the acceptance sees it only through the view. An
-``i_qreqn`` that is low when reset ends is a new request, taken two edges
-after the first edge that samples ``i_rst_n`` high.
+``i_core_awake``, while the acceptance sees it only through the view. Its
+wake request then keeps ``o_qactive`` high until the acknowledge has been
+taken, also when the core wakes again first. An ``i_qreqn`` that is low when
+reset ends is a new request, taken two edges after the first edge that
+samples ``i_rst_n`` high.
 
 Idle
 ----
