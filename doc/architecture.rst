@@ -751,10 +751,12 @@ falls, so the handshake never looks closed while the acknowledge is still
 in the synchronizer.
 
 Assertions check each phase on the views, each view against its pin two
-edges earlier, and the power controller's side on the pins. After a
-reset the controller may still acknowledge a request that the reset
-withdrew, so that check allows one acknowledge without a request until the
-core's next request.
+edges earlier, and the power controller's side on the pins. After a reset
+the controller may still acknowledge a request that the reset withdrew, so
+that check allows one acknowledge to rise without a request until the core's
+next request. An acknowledge that rose so may fall at any time, because a
+new request can rise against it before it reaches the view and then takes
+it as its own.
 
 Q-Channel
 ~~~~~~~~~
@@ -823,7 +825,9 @@ denied. An acknowledge that the view still holds keeps the handshake open,
 so a request that meets the end of a wake handshake is denied as well.
 Assertions time the hold, the answer, the exit and the end of a denial from
 the pin, and check that the clock controller keeps the pin low until the
-answer.
+answer. Others check that an open wake request keeps ``o_qactive`` high,
+that no request is open at an acceptance, and that a decide with an open
+handshake denies.
 
 Quiescence
 ~~~~~~~~~~
@@ -854,7 +858,7 @@ The top level gathers the acceptance conditions into two terms.
 
 ``o_qactive`` is the OR of the AXI valid inputs and ``i_apb_psel``,
 ``i_active``, any core whose line is asserted while its ``i_core_awake`` or
-its view is low, and the inverse of ``i_idle``. It is combinational, so it
+its view is low, any wake request, and the inverse of ``i_idle``. It is combinational, so it
 works while the clock is stopped, and ``i_rst_n`` masks it directly, so it
 is low from the start of a reset and follows its terms again in the first
 cycle after.
@@ -867,13 +871,32 @@ falls asleep in the two cycles before the decision is missed by the quiet
 check and seen through ``o_qactive`` after the acceptance, like a late wired
 change.
 
+The wake request term keeps the clock running for a handshake that opens
+after the acceptance. A core whose awake view falls after the decision, or
+that sleeps briefly while the block is quiescent with the clock still
+running, raises its request in the stopped state. Without the term
+``o_qactive`` would fall as soon as the core is awake again, and a clock
+controller that stops the clock then would leave the acknowledge unsampled
+and the request open. The request is a flop, so the term adds no glitch, and
+it shares one 128-bit reduction with the sleeping-line terms. The
+acknowledge view is left out of ``o_qactive``. Once the request has fallen,
+a view that is still high only delays the next request of the core, and
+that request needs an asserted line of a sleeping core, which raises
+``o_qactive`` through the pin term. The acceptance itself needs no open
+handshake, so a request that meets one is denied in decide and never waits
+for it.
+
 The ``i_idle`` term keeps ``o_qactive`` high for as long as any work is inside
 the block. While quiescent with the clock still running, the gateway can take
 a held edge or a level change, and its message is then covered by the idle
 term until it has reached its line, also if the clock controller stops the
 clock meanwhile. The gateway's terms cover a wired change from the pin
 through both synchronizer stages, so a change keeps ``o_qactive`` high until
-the idle term takes over. The clock controller therefore needs no rule beyond
-restarting the clock and ending the quiescence when ``o_qactive`` is high.
-The wake model checks that no work is hidden from ``o_qactive`` while the
-clock is stopped (see Protocol models, Wake and Q-Channel).
+the idle term takes over. The clock controller therefore needs only two
+rules. It restarts the clock and ends the quiescence when ``o_qactive`` is
+high, and it keeps the clock running from the rise of ``i_qreqn`` until
+``o_qacceptn`` has risen. The exit needs three edges after the pin rises, and
+a clock stopped before them leaves the rise in the synchronizer, where
+nothing raises ``o_qactive``. The wake model checks that no work is hidden
+from ``o_qactive`` while the clock is stopped (see Protocol models, Wake and
+Q-Channel). It does not yet count an open wake request as such work.

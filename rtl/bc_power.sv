@@ -40,7 +40,7 @@ module bc_power
   logic                     qdeny_r;
   logic                     quiet_r;
   logic                     sleeping_line;
-  logic                     sleeping_line_any;
+  logic                     waking_any;
   logic                     handshake_open;
   logic                     active;
   logic                     quiet;
@@ -102,9 +102,11 @@ module bc_power
   // first cycle after reset.
   // A sleeping core counts from its pin until its view has caught up, so a
   // core that falls asleep with the clock stopped still asks for the clock.
+  // An open request keeps the clock until its acknowledge has been sampled,
+  // because it can open after an acceptance.
   assign sleeping_line = (i_core_line & ~core_awake_view) != '0;
-  assign sleeping_line_any = (i_core_line & ~(i_core_awake & core_awake_view)) != '0;
-  assign active = i_bus_active || i_active || sleeping_line_any || !i_idle;
+  assign waking_any = (wake_req_r | (i_core_line & ~(i_core_awake & core_awake_view))) != '0;
+  assign active = i_bus_active || i_active || waking_any || !i_idle;
   assign o_qactive = active && i_rst_n;
 
   // q-channel
@@ -167,12 +169,19 @@ module bc_power
   assert property (!settled_r[1] |-> qreqn_view && wake_ack_view == '1 && core_awake_view == '0);
 
   // After a reset the power controller may still acknowledge a request that
-  // the reset withdrew, once, before the next request of the core.
+  // the reset withdrew, once, before the next request of the core. Such an
+  // acknowledge may fall at any time, also after a new request has risen.
   logic [NUM_CORES-1:0] late_ack_r;
+  logic [NUM_CORES-1:0] late_high_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) late_ack_r <= '1;
     else late_ack_r <= late_ack_r & ~o_wake_req & ~i_wake_ack;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) late_high_r <= '0;
+    else late_high_r <= i_wake_ack & (late_high_r | (late_ack_r & ~o_wake_req));
   end
 
   // wake handshake phases on the views
@@ -191,9 +200,14 @@ module bc_power
     // power controller side, on the pins
     assert property ($rose(i_wake_ack[c]) |-> o_wake_req[c] || late_ack_r[c])
     else $error("wake acknowledge of core %0d rose without a request", c);
-    assert property ($fell(i_wake_ack[c]) |-> !o_wake_req[c])
+    assert property ($fell(i_wake_ack[c]) |-> !o_wake_req[c] || late_high_r[c])
     else $error("wake acknowledge of core %0d fell before its request", c);
   end
+
+  // an open request keeps o_qactive high, and none is open at an acceptance
+  assert property (o_wake_req != '0 |-> o_qactive);
+  assert property ($fell(o_qacceptn) |-> o_wake_req == '0 && $past(o_wake_req) == '0);
+  assert property (state_r == Q_DECIDE && handshake_open |=> o_qdeny);
 
   // a sleeping core with a line keeps o_qactive high by its pin and its view
   assert property ((i_core_line & ~i_core_awake) != '0 |-> o_qactive);
