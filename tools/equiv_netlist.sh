@@ -2,9 +2,9 @@
 # usage: equiv_netlist.sh OUT TOP NETLIST FILELIST [NAME=VALUE...]
 # Exit status 0 is a proof, 1 a difference and 2 no answer.
 set -uo pipefail
+source "$(dirname "${BASH_SOURCE[0]}")/equiv_check.sh"
 
 synth_tool=${SYNTH_TOOL:-gatesyn}
-equiv_tool=${EQUIV_TOOL:-eqcheck}
 clocks=${EQUIV_CLOCKS:-i_clk}
 reset=${EQUIV_RESET:-i_rst_n}
 wall_s=${EQUIV_WALL_S:-1800}
@@ -33,17 +33,15 @@ out=$(cd "$out_dir" && pwd -P)
 rm -rf "$out/in"
 mkdir -p "$out/in"
 cp "$netlist" "$out/in/net.v" || exit 2
-hint_list=
+hints=
 if [ -n "$hint_dir" ]; then
   cp -r "$hint_dir" "$out/in/stages" || exit 2
-  hint_list="hints: ['in/stages']"
+  hints=in/stages
 fi
 
 libs=()
-quoted=()
 for lib in $EQUIV_LIBS; do
   libs+=(--lib "$lib")
-  quoted+=("'$lib'")
 done
 
 # reference at the netlist's parameters, read from the file list's own folder
@@ -54,46 +52,6 @@ if ! "$synth_tool" ref --top "$top" "${libs[@]}" "${parameters[@]}" -o "$out/in/
 fi
 cd "$out" || exit 2
 
-# Several clocks, such as sources that clock their own capture cells, need
-# the rule on pulses at clocks and resets off. Glitches and crossings are then
-# left to the timing and crossing checks.
-clock_list=()
-for name in $clocks; do
-  clock_list+=("'$name'")
-done
-control_rule=
-[ ${#clock_list[@]} -gt 1 ] && control_rule="control_rule: off"
-
 # Synthesis may choose the power-up value of a register without reset, so the
 # claim is that each power-up of the netlist acts as one of the RTL.
-libraries=$(IFS=,; echo "${quoted[*]}")
-clock_names=$(IFS=,; echo "${clock_list[*]}")
-cat > job.yaml << EOF
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$top'
-verilog_design2_top: '$top'
-liberty_files: [$libraries]
-mode: replace
-reset: {$reset: 0}
-reset_cycles: 1
-golden_x: free
-coarse_cells: true
-clock: [$clock_names]
-$control_rule
-$hint_list
-threads: $threads
-budget_wall_s: $wall_s
-report_json: in/report.json
-EOF
-
-timeout $((wall_s + 120)) "$equiv_tool" --config job.yaml > check.log 2>&1
-status=$?
-verdict=$(grep -m1 -o 'Verdict: .*' check.log | cut -c10-300)
-echo "${verdict:-no verdict (exit $status), see $out/check.log}"
-case $status in
-  0) exit 0 ;;
-  1) exit 1 ;;
-  *) exit 2 ;;
-esac
+run_check "$top" "$reset" replace "$hints" "$threads" "$wall_s" $clocks

@@ -2,9 +2,9 @@
 # usage: equiv_unit.sh OUT TOP GOLDEN CANDIDATE [SOURCE...]
 # Exit status 0 is a proof, 1 a difference and 2 no answer.
 set -uo pipefail
+source "$(dirname "${BASH_SOURCE[0]}")/equiv_check.sh"
 
 synth_tool=${SYNTH_TOOL:-gatesyn}
-equiv_tool=${EQUIV_TOOL:-eqcheck}
 clock=${EQUIV_CLOCK:-i_clk}
 reset=${EQUIV_RESET:-i_rst_n}
 wall_s=${EQUIV_WALL_S:-60}
@@ -29,10 +29,8 @@ mkdir -p "$out/in"
 cd "$out" || exit 2
 
 libs=()
-quoted=()
 for lib in $EQUIV_LIBS; do
   libs+=(--lib "$lib")
-  quoted+=("'$lib'")
 done
 
 # reference and netlist
@@ -49,31 +47,4 @@ fi
 
 # The claim is made from reset, because every control register of the units
 # is reset and nothing relies on its power-up value.
-libraries=$(IFS=,; echo "${quoted[*]}")
-cat > job.yaml << EOF
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$top'
-verilog_design2_top: '$top'
-liberty_files: [$libraries]
-mode: reset
-reset: {$reset: 0}
-reset_cycles: 1
-golden_x: free
-coarse_cells: true
-clock: ['$clock']
-hints: ['in/stages']
-budget_wall_s: $wall_s
-report_json: in/report.json
-EOF
-
-timeout $((wall_s + 30)) "$equiv_tool" --config job.yaml > check.log 2>&1
-status=$?
-verdict=$(grep -m1 -o 'Verdict: .*' check.log | cut -c10-300)
-echo "${verdict:-no verdict (exit $status), see $out/check.log}"
-case $status in
-  0) exit 0 ;;
-  1) exit 1 ;;
-  *) exit 2 ;;
-esac
+run_check "$top" "$reset" reset in/stages "" "$wall_s" "$clock"
