@@ -418,7 +418,9 @@ GATE_DV = $(MAKE) --no-print-directory -C $(DV) GATE=1 NETLIST=$(abspath $(GATE_
 gate:
 	@rm -rf $(GATE_DIR)
 	@mkdir -p $(GATE_DIR)
-	@-$(MAKE) --no-print-directory -k gate-smoke gate-reset
+	@-$(MAKE) --no-print-directory -k BUILD=$(BUILD) DV=$(DV) TOP=$(TOP) PARAMS="$(PARAMS)" \
+	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) GATE_NETLIST=$(GATE_NETLIST) \
+	  GATE_TESTS="$(GATE_TESTS)" CELL_DIR=$(CELL_DIR) gate-smoke gate-reset
 	@passed=$$(cat $(GATE_DIR)/*.result 2> /dev/null | grep -c '^PASS'); \
 	failed=$$(cat $(GATE_DIR)/*.result 2> /dev/null | grep -c '^FAIL'); \
 	outputs=$$(cat $(GATE_DIR)/reset.count 2> /dev/null); \
