@@ -81,6 +81,8 @@ module bc_steering
   logic [CORE_W-1:0] cand_first_r;
   logic cand_fallback_r;
   logic cand_empty_r;
+  logic [CORE_W-1:0] entry_pointer;
+  logic [CORE_W-1:0] cand_pointer_r;
 
   // pick stage
   logic [CORE_W-1:0] pointer;
@@ -201,15 +203,23 @@ module bc_steering
     end
   end
 
-  // pick: first candidate after the pointer, wrapping
-  // Only this stage reads the pointer, so a message of the same set right
-  // behind sees the pick of the one ahead of it.
+  // The set's pointer is read a stage early to keep the set decode off the
+  // pick path. A message of the same set right behind one that leaves the
+  // pick stage in the same cycle takes that pick, as the pointer will.
   always_comb begin
-    pointer = '0;
+    entry_pointer = '0;
     for (int k = 0; k < NUM_CORE_SETS; k++) begin
-      if (cand_msg_r.core_set == CORE_SET_W'(k)) pointer = pointer_r[k];
+      if (in_msg_r.core_set == CORE_SET_W'(k)) entry_pointer = pointer_r[k];
     end
+    if (pick_fire && cand_msg_r.core_set == in_msg_r.core_set) entry_pointer = pick;
   end
+
+  always_ff @(posedge i_clk) begin
+    if (cand_ready && in_valid_r) cand_pointer_r <= entry_pointer;
+  end
+
+  // pick: first candidate after the pointer, wrapping
+  assign pointer = cand_pointer_r;
 
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -283,6 +293,7 @@ module bc_steering
     localparam logic [CORE_SET_W-1:0] SET = CORE_SET_W'(k);
 
     assert property (int'(pointer_r[k]) < NUM_CORES);
+    assert property (cand_valid_r && cand_msg_r.core_set == SET |-> pointer == pointer_r[k]);
     assert property ($changed(pointer_r[k]) |-> $past(pick_fire && cand_msg_r.core_set == SET));
   end
 `endif
