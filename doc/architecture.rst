@@ -562,9 +562,9 @@ the end of the ``i_cfg_valid`` cycle.
    * - entry
      - register the message and the membership row of its set
    * - candidate
-     - AND the row with the awake view and with the waking vector, keep the first non-empty of awake members, waking members and all members, and register it with its lowest core and a flag for the last case
+     - AND the row with the awake view and with the waking vector, keep the first non-empty of awake members, waking members and all members, and register it with its lowest core, a flag for the last case and the set's pointer
    * - pick
-     - read the set's pointer, pick the lowest candidate above the pointer, or the lowest candidate when none is above it, and write the pick back to the pointer as the message moves to the output register
+     - pick the lowest candidate above the registered pointer, or the lowest candidate when none is above it, and write the pick back to the set's pointer as the message moves to the output register
    * - output
      - message to the gateway
 
@@ -577,12 +577,17 @@ cycle is left out, because the slot decode of every bank's event in front of
 the 128-bit candidate select does not fit in one cycle. The line counts one
 cycle later, well within the 4 cycles that the pick rules allow.
 
-Only the pick stage reads the pointer, and it writes it in the same cycle,
-so back-to-back messages of one set see each other's picks. That loop (a
-16-way pointer read, the mask of cores above the pointer, a 128-bit
-two-level priority encoder and the pointer write) is the longest path of the
-unit. Reading the row at entry and splitting the candidate classes into their
-own stage keeps the membership multiplexer and the awake reduction out of it.
+The candidate stage registers the set's pointer as the message moves in.
+When the message ahead of it belongs to the same set and leaves the pick
+stage in that cycle, the candidate stage takes that message's pick instead,
+which is the value the pointer is written with at the same edge. Back-to-back
+messages of one set therefore see each other's picks. The longest path of
+the unit runs from the registered pointer through the mask of cores above
+it, a 128-bit two-level priority encoder and the pick to the pointer write
+and the bypass. The 16-way pointer read was moved out of that path after it
+gave -89 ps of slack with ideal clocks in ``make synth`` at full size. Reading
+the row at entry and splitting the candidate classes into their own stage
+keeps the membership multiplexer and the awake reduction out of it.
 A dropped message moves no pointer.
 
 The awake and waking state is read in the cycle the message moves into the
