@@ -121,49 +121,48 @@ module bc_deliver #(
   // one line event a cycle
   // the choice among marked files and the slot select take one stage each,
   // because together they do not fit one cycle at full size.
-  logic [FILES_PER_BANK-1:0] sent_r;
-  logic [FILES_PER_BANK-1:0] line_file_r;
-  logic sent_valid_r;
-  logic sent_level_r;
-  line_event_t line_nxt;
-
-  // frozen files keep their marks and wait
-  logic [FILES_PER_BANK-1:0] ready;
-  assign ready = mark_r & ~i_freeze;
+  logic        [FILES_PER_BANK-1:0] sent_r;
+  logic        [FILES_PER_BANK-1:0] line_file_r;
+  logic                             sent_valid_r;
+  logic                             sent_level_r;
+  line_event_t                      line_nxt;
 
   // round-robin choice
-  // Two lowest-first searches by log-depth prefix OR run side by side, one over
-  // the files above the last one sent and one over all files for the wrap. The
-  // prefix of the winning search is the next pointer, because the files with a
-  // ready file below them are the files above the chosen one.
-  logic [FILES_PER_BANK-1:0] after_r;
-  logic [FILES_PER_BANK-1:0] ready_after;
-  logic [FILES_PER_BANK-1:0] after_below;
-  logic [FILES_PER_BANK-1:0] ready_below;
-  logic                      wrap;
+  // The choice runs on the marks alone and the freeze only masks its result,
+  // because the freeze arrives late in the cycle. A frozen file that is chosen
+  // sends nothing and is passed over like a sent one.
+  logic        [FILES_PER_BANK-1:0] after_r;
+  logic        [FILES_PER_BANK-1:0] marked_after;
+  logic        [FILES_PER_BANK-1:0] after_below;
+  logic        [FILES_PER_BANK-1:0] marked_below;
+  logic        [FILES_PER_BANK-1:0] chosen;
+  logic                             wrap;
 
-  assign ready_after = ready & after_r;
+  assign marked_after = mark_r & after_r;
 
+  // lowest-first searches by log-depth prefix OR
   if (FILES_PER_BANK > 1) begin : g_prefix
     always_comb begin
-      after_below = {ready_after[FILES_PER_BANK-2:0], 1'b0};
-      ready_below = {ready[FILES_PER_BANK-2:0], 1'b0};
+      after_below  = {marked_after[FILES_PER_BANK-2:0], 1'b0};
+      marked_below = {mark_r[FILES_PER_BANK-2:0], 1'b0};
       for (int step = 1; step < FILES_PER_BANK; step = step * 2) begin
-        after_below = after_below | (after_below << step);
-        ready_below = ready_below | (ready_below << step);
+        after_below  = after_below | (after_below << step);
+        marked_below = marked_below | (marked_below << step);
       end
     end
   end else begin : g_single
-    assign after_below = '0;
-    assign ready_below = '0;
+    assign after_below  = '0;
+    assign marked_below = '0;
   end
 
-  assign wrap = ready_after == '0;
-  assign sent = wrap ? ready & ~ready_below : ready_after & ~after_below;
+  assign wrap   = marked_after == '0;
+  assign chosen = wrap ? mark_r & ~marked_below : marked_after & ~after_below;
+  assign sent   = chosen & ~i_freeze;
 
+  // the files above the chosen one are those with a marked file below them
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) after_r <= '0;
-    else if (ready != '0) after_r <= wrap ? ready_below : after_below;
+    else if (mark_r != '0) after_r <= wrap ? marked_below : after_below;
   end
 
   always_comb begin
@@ -187,7 +186,7 @@ module bc_deliver #(
       mark_r <= mark_nxt;
       sent_r <= sent;
       line_file_r <= sent_r;
-      sent_valid_r <= |ready;
+      sent_valid_r <= |sent;
       sent_level_r <= |(level_r & sent);
       line_valid_r <= sent_valid_r;
       line_r <= line_nxt;
@@ -246,10 +245,13 @@ module bc_deliver #(
   assert property ((slot_hit & sent_r) == '0);
 
   // choice bound
-  // A ready file counts the cycles in which another file is sent ahead of it,
-  // and it must be sent by the FILES_PER_BANK-th. A freeze starts the count
-  // again.
+  // A marked file that is not frozen counts the cycles in which it is not
+  // sent, and it must be sent by the FILES_PER_BANK-th. A freeze starts the
+  // count again.
   localparam int WAIT_W = $clog2(FILES_PER_BANK + 1);
+
+  logic [FILES_PER_BANK-1:0] ready;
+  assign ready = mark_r & ~i_freeze;
 
   for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_wait
     logic [WAIT_W-1:0] waited_r;
