@@ -257,10 +257,14 @@ The first search wins when it finds a file, and the second serves the wrap.
 The prefix OR of the winning search is also the new pointer, because the
 files with a marked file below them are exactly the files above the chosen
 one. While a file stays marked, each choice falls between the pointer and
-that file in circular order and moves the pointer past the chosen file. A
-marked file that is not frozen is therefore chosen within
-``FILES_PER_BANK`` cycles, whatever the other files do. A frozen file is
-passed over, and its wait starts again when the freeze ends.
+that file in circular order and moves the pointer past the chosen file, so a
+marked file is chosen within ``FILES_PER_BANK`` cycles, whatever the other
+files do.
+
+The searches use the marks alone, and the freeze of a guest file swap masks
+only their result, because the freeze arrives late in the cycle. A frozen
+file that is chosen sends no event and keeps its mark, and the pointer moves
+past it as past any other. Its wait starts again when the freeze ends.
 
 Moderation
 ~~~~~~~~~~
@@ -674,8 +678,9 @@ the second from D + 2, the first cycle after the swap, in which both are
 also out of the freeze. With nothing else marked in their slices both are
 chosen in D + 2, and each line shows its new file from D + 5. A moved file
 waits one more cycle for each event that its slice chooses ahead of it,
-which the round-robin choice limits to ``FILES_PER_BANK - 1``. When both
-files sit in one slice, one of them waits for the other. The specification's
+or for each frozen file that it passes over, which the round-robin choice
+limits to ``FILES_PER_BANK - 1`` together. When both files sit in one slice,
+one of them waits for the other. The specification's
 bound of ``15 + FILES_PER_BANK`` cycles holds with 13 cycles to spare.
 
 A reset in mid-swap returns the map, the slot fields, the hold and the

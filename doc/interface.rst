@@ -429,27 +429,28 @@ operation within a few cycles can appear on the line briefly or not at all.
 
 With no other operation in the file's bank, the line is asserted at most 16
 cycles after the cycle in which the doorbell's address and data handshakes
-have both completed, when that doorbell makes an idle file deliverable. A
-line is deasserted at most 16 cycles after the address handshake of a read,
-or the last data handshake of a write, that leaves the file with nothing
-deliverable. Each line change of another file of the bank that is sent ahead
-of the file's own adds one cycle to these bounds. At most
-``FILES_PER_BANK - 1`` are (see below), so without a backlog the bounds never
-exceed ``15 + FILES_PER_BANK`` cycles (79 at full size). Every line equals
-its file's deliverable state once no operation has been accepted for 64
-cycles.
+have both completed, when that doorbell makes an idle file deliverable. A line
+is deasserted at most 16 cycles after the address handshake of a read, or the
+last data handshake of a write, that leaves the file with nothing deliverable.
+Each other file of the bank that is taken ahead of the file's own line change
+adds one cycle to these bounds. At most ``FILES_PER_BANK - 1`` are (see
+below), so without a backlog the bounds never exceed ``15 + FILES_PER_BANK``
+cycles (79 at full size). Every line equals its file's deliverable state once
+no operation has been accepted for 64 cycles.
 
 Each bank sends at most one line change a cycle to the lines. A file has a
 line change waiting from the cycle its line level changes, or it moves to
 another slot, until the change is sent, and it has at most one at a time, so a
 level that changes and changes back before it is sent still takes one. The
-bank sends waiting changes in round-robin order of local index (``f >>
-log2(NUM_BANKS)``). The search starts at the file after the one whose change
-was sent last (file 0 after reset) and wraps from ``FILES_PER_BANK - 1`` to 0.
-At most ``FILES_PER_BANK - 1`` changes of other files of the bank (63 at full
-size) are therefore sent ahead of a waiting change, however often those files
-change. The changes of a file that a guest file swap holds back are passed
-over, and this count starts again at the end of the swap.
+bank takes one file with a change waiting each cycle, in round-robin order of
+local index (``f >> log2(NUM_BANKS)``). The search starts at the file after
+the one taken last (file 0 after reset) and wraps from ``FILES_PER_BANK - 1``
+to 0. A taken file sends its change, unless a guest file swap holds its
+changes back. It then sends nothing in that cycle and keeps its change. At
+most ``FILES_PER_BANK - 1`` other files (63 at full size) are therefore taken
+ahead of a waiting change, however often they change, and each of them delays
+the line by one cycle. For a file whose changes a swap holds back, this count
+starts at the end of the swap.
 
 When the bank has a backlog the bounds also grow by the time that the
 operation waits in its port behind earlier transactions of the same port and
@@ -540,8 +541,8 @@ address and data handshakes have both completed in cycle ``A``. ``P`` is
      -
      - ``A + 16``
 
-Each line change of another file of the bank that is sent ahead of the
-file's own adds one cycle to the last column, up to ``FILES_PER_BANK - 1``.
+Each other file of the bank that is taken ahead of the file's own line
+change adds one cycle to the last column, up to ``FILES_PER_BANK - 1``.
 Behind a backlog the last column also grows by the queue wait of the set
 that opens the window, or for a count release of the set that brings the
 count to ``COUNT``, as Interrupt lines bounds it. The lower bounds do not
@@ -552,10 +553,10 @@ applies to an open window, whose count and ticks so far are compared with the
 new limits, so a write can release a held file at once. ``URGENCY`` applies to
 the line at once. The line shows the effect of the write within 16 cycles of
 its transfer, or for a release by the timer within ``16 + FILES_PER_BANK``
-cycles, and both bounds grow by one cycle for each line change of another file
-of the bank sent ahead, up to ``FILES_PER_BANK - 1``. When ``MOD_PRESCALE`` is
-written, the tick period that is running ends at its old length, and the
-periods after it have the new length.
+cycles, and both bounds grow by one cycle for each other file of the bank
+taken ahead, up to ``FILES_PER_BANK - 1``. When ``MOD_PRESCALE`` is written,
+the tick period that is running ends at its old length, and the periods after
+it have the new length.
 
 The rule of Interrupt lines that every line equals its file's state once no
 operation has been accepted for 64 cycles compares with the level that
@@ -617,10 +618,10 @@ added as well.
 Each of the two lines shows the state of its new file within
 ``15 + FILES_PER_BANK`` cycles after the swap ends (79 at full size). Both
 moved files have a line change waiting when the swap ends, and at most
-``FILES_PER_BANK - 1`` changes of other files of its bank are sent ahead of
-each (see Interrupt lines). When both moved files sit in one bank, each can
-count the other among them. When no change of a third file is sent ahead of
-it, a line shows its new file within 16 cycles.
+``FILES_PER_BANK - 1`` other files of its bank are taken ahead of each (see
+Interrupt lines). When both moved files sit in one bank, each can count the
+other among them. When no third file is taken ahead of it, a line shows its
+new file within 16 cycles.
 
 A ``SLOT_FILE`` read whose transfer completes during the swap may return
 the entry before or after it, and a read that starts after
