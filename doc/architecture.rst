@@ -250,16 +250,18 @@ round-robin order, and in the next cycle its line event (slot, level) leaves
 for the line router, which sets ``o_irq`` at the end of that cycle. The
 choice and the slot select are split over two stages for timing.
 
-The round-robin pointer is a register of the files above the last one
-chosen. Two lowest-first searches run side by side, one over the marked files
-above the pointer and one over all marked files, each a log-depth prefix OR.
-The first search wins when it finds a file, and the second serves the wrap.
-The prefix OR of the winning search is also the new pointer, because the
-files with a marked file below them are exactly the files above the chosen
-one. While a file stays marked, each choice falls between the pointer and
-that file in circular order and moves the pointer past the chosen file, so a
-marked file is chosen within ``FILES_PER_BANK`` cycles, whatever the other
-files do.
+The round-robin pointer is a register of the files above the last one chosen.
+It is loaded from the choice itself, not from the slot select stage, so every
+choice starts after the one made in the cycle before. Reset clears it, and the
+first search after reset is the wrap, which starts at local file 0. Two
+lowest-first searches run side by side, one over the marked files above the
+pointer and one over all marked files, each a log-depth prefix OR. The first
+search wins when it finds a file, and the second serves the wrap. The prefix
+OR of the winning search is also the new pointer, because the files with a
+marked file below them are exactly the files above the chosen one. While a
+file stays marked, each choice falls between the pointer and that file in
+circular order and moves the pointer past the chosen file, so a marked file is
+chosen within ``FILES_PER_BANK`` cycles, whatever the other files do.
 
 The searches use the marks alone, and the freeze of a guest file swap masks
 only their result, because the freeze arrives late in the cycle. A frozen
@@ -703,8 +705,8 @@ Budgets
      - waits for the first claim's update or early rescan, about 9
    * - bank restart after its clock was stopped
      - at most 2 more
-   * - queue wait for each operation ahead
-     - at most 16: a row operation 2 (its issue and the SRAM write that can block a read), a ``CLAIM``, ``TOP`` or ``REG_READ`` behind an operation of its file up to 10, and each rescan that the operation causes 2
+   * - queue wait for each item ahead
+     - an operation or rescan 2 (its issue and the S3 write that takes the port from a read), a ``CLAIM``, ``TOP`` or ``REG_READ`` behind an operation of its file 4 more (3 in flight and the issue, 1 more behind a word read in S1), each rescan that such a read waits for 5 more
 
 Power
 -----

@@ -454,20 +454,39 @@ starts at the end of the swap.
 
 When the bank has a backlog the bounds also grow by the time that the
 operation waits in its port behind earlier transactions of the same port and
-in the bank queue. An operation waits in the bank queue at most 16 cycles for
-each operation of its bank that entered the queue before it and has not
-finished executing when it enters, where a merged entry counts once and an
-operation that causes a rescan finishes with that rescan. This figure covers
-every stall of the bank: SRAM port conflicts, rescans after claims and emptied
-words, the interlock that holds a ``CLAIM``, ``TOP`` or register read until
-the operations ahead on its file have executed, the repair of a memory error
-and the restart of a stopped bank clock. A set counts toward a moderation
-release once it has left the queue, so the same wait delays a count release
-and the opening of a window.
+in the bank queue. The queue wait is at most the sum of the items below, taken
+over the operations of its bank that entered the queue before it and have not
+finished executing when it enters (a merged entry counts once), and over the
+rescans that those operations cause.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item ahead in the bank
+     - cycles
+   * - an operation or a rescan
+     - 2
+   * - a ``CLAIM``, ``TOP`` or register read behind another operation of its
+       file
+     - 4 more, or 5 more when that operation is a word read
+   * - a rescan that a ``CLAIM``, ``TOP`` or register read waits for
+     - 5 more
+
+An operation that empties the word holding its file's best identity causes
+one rescan, and so does a ``CLAIM`` that takes the last identity of its word.
+A rescan that finds its word empty causes one more, whether an operation
+ahead emptied the word or a double-bit error in its enable word cleared it.
+The rescans of a file therefore end after at most ``WORDS_PER_FILE`` of them,
+and no stall of the bank is without a bound. The restart of a stopped bank
+clock adds 2 cycles, and only to an operation that finds the bank empty. A
+set counts toward a moderation release once it has left the queue, so the
+same wait delays a count release and the opening of a window.
 
 A claim, with no other operation of its file in the bank, answers at most 10
 cycles after its address handshake when ``rready`` is high. This holds also
-for two claims to one file accepted in consecutive cycles.
+for two claims to one file accepted in consecutive cycles. Each word that a
+rescan of the file finds emptied by a double-bit error in its enable word adds
+5 cycles to these figures.
 
 Moderation
 ----------
@@ -542,7 +561,10 @@ address and data handshakes have both completed in cycle ``A``. ``P`` is
      - ``A + 16``
 
 Each other file of the bank that is taken ahead of the file's own line
-change adds one cycle to the last column, up to ``FILES_PER_BANK - 1``.
+change adds one cycle to the last column, up to ``FILES_PER_BANK - 1``. The
+last column is therefore at most ``A + 15 + FILES_PER_BANK`` (79 cycles after
+``A`` at full size) for a count release or an urgent identity, and
+``A + 15 + T * (P + 1) + 2 * FILES_PER_BANK`` for a timer release.
 Behind a backlog the last column also grows by the queue wait of the set
 that opens the window, or for a count release of the set that brings the
 count to ``COUNT``, as Interrupt lines bounds it. The lower bounds do not
@@ -607,13 +629,14 @@ number, so a ``COMPLETE`` written after the swap names the right file
 through either slot.
 
 When every master accepts responses at once and has already given the write
-data of its accepted writes, and the banks have no other traffic, a swap
-ends within 64 cycles of its ``SWAP`` transfer. Each beat of the array bursts
-that the register port accepted before the transfer adds 3 cycles, because
-it must still reach the old file. Each ``CLAIM`` or ``TOP`` accepted before
-the transfer that follows another operation of its file adds 10 cycles. With
-a backlog in a bank, the time that those operations wait in its queue is
-added as well.
+data of its accepted writes, and the banks have no other traffic, a swap ends
+within 64 cycles of its ``SWAP`` transfer. Each beat of the array bursts that
+the register port accepted before the transfer adds 3 cycles, because it must
+still reach the old file. Each ``CLAIM`` or ``TOP`` accepted before the
+transfer that follows another operation of its file adds 10 cycles, and 5 more
+for each word that its rescans find emptied by a double-bit error. With a
+backlog in a bank, the time that those operations wait in its queue is added
+as well.
 
 Each of the two lines shows the state of its new file within
 ``15 + FILES_PER_BANK`` cycles after the swap ends (79 at full size). Both
