@@ -407,11 +407,9 @@ Findings of the line event review
 ---------------------------------
 
 The change replaces the lowest-first choice of marked files in a delivery
-slice with a round-robin choice that starts after the last file sent, and
-keeps the choice and the slot select in two stages. Under lowest first a
-change of a lower file in every cycle keeps the line of local file 63
-waiting without bound, which the change removes. The fixes below are
-proposed and are not yet in the specification or the tests.
+slice with a round-robin choice, and keeps the choice and the slot select in
+two stages. The first row is the case that called for it. The fixes of the
+other rows are in the specification.
 
 .. list-table::
    :header-rows: 1
@@ -421,6 +419,21 @@ proposed and are not yet in the specification or the tests.
      - severity
      - fix
      - test
+   * - Doorbells and claims aimed at local files 0 and 1 of one bank keep
+       the bank busy every cycle, so one of the two changes its level and is
+       marked again in every cycle. A doorbell then makes local file 63 of
+       the same bank deliverable, and its line never rises, because the
+       delivery slice sends the lowest marked file first. The line of a file
+       moved by a swap waits in the same way.
+     - serious
+     - The slice takes marked files in round-robin order, starting after the
+       file taken last, so at most ``FILES_PER_BANK - 1`` other files are
+       taken ahead of a file that is not frozen. The searches run on the
+       marks alone, and a frozen file that is taken sends nothing and keeps
+       its mark. The specification gives the line bounds with waiting
+       changes, under a backlog and after a swap as fixed figures.
+     - ``line_fair_bank``, ``line_fair_swap``, and the wait assertion of the
+       delivery slice in every test
    * - The pointer is loaded from the line event that leaves, so the choice
        in a cycle starts after the file chosen two cycles before. A file
        whose level changes again in the cycle its change is chosen is chosen
@@ -429,13 +442,13 @@ proposed and are not yet in the specification or the tests.
        other cycle), local file 63 waits for 126 changes instead of the
        stated ``FILES_PER_BANK``.
      - minor
-     - The choice starts after the file chosen in the previous cycle. This
-       is the file in the slot select stage when that stage holds an event,
-       and otherwise a register of the last choice, which resets to
-       ``FILES_PER_BANK - 1``. A marked file that is not frozen then has at
-       most ``FILES_PER_BANK - 1`` changes chosen ahead of its own.
+     - The pointer is a register of the files above the last file taken,
+       loaded from the choice in the same cycle, so every choice starts after
+       the one made in the cycle before. Reset clears it, and the first
+       search starts at local file 0. A marked file that is not frozen has at
+       most ``FILES_PER_BANK - 1`` other files taken ahead of it.
      - ``line_fair_bank`` with every file of one bank changing level once
-       or twice a cycle
+       or twice a cycle, and the wait assertion of the delivery slice
    * - The 16-cycle bounds of Interrupt lines and Moderation assume only that
        no other operation is in the file's bank. Timer releases,
        ``MODERATION`` and ``URGENCY`` writes and the slot writes of a swap
@@ -447,12 +460,12 @@ proposed and are not yet in the specification or the tests.
        both send 10 to 62 first, and the line rises 64 cycles after the
        doorbell.
      - minor
-     - The 16-cycle figures and the timer bound hold while no other file of
-       the bank has a line change waiting. Otherwise each change sent ahead
-       adds one cycle, at most ``FILES_PER_BANK - 1``. The 16-cycle figures
-       become 79 cycles at full size, and a timer release comes by
-       ``A + 16 + T * (P + 1) + 2 * FILES_PER_BANK - 1``. A bank queue
-       backlog adds its queue time as before.
+     - Each other file of the bank that is taken ahead of the file's own
+       change adds one cycle to the 16-cycle figures and the timer bound, at
+       most ``FILES_PER_BANK - 1``. The 16-cycle figures become 79 cycles at
+       full size, and a timer release comes by
+       ``A + 15 + T * (P + 1) + 2 * FILES_PER_BANK``. A bank queue backlog
+       adds its queue time.
      - ``line_fair_bank`` with the release stream and the doorbell marked
        at every offset of it
    * - The ``n`` of the bound after a swap counts only changes of files with
@@ -463,14 +476,15 @@ proposed and are not yet in the specification or the tests.
        ``swap_line_backlog`` marks files on both sides of the moved ones,
        so it can fail a correct design by those 33 cycles.
      - minor
-     - ``n`` counts every change that the bank sends after the swap ends and
-       before the moved file's own. It is at most ``FILES_PER_BANK - 1``,
-       the other moved file included, so each line shows its new file
-       within 79 cycles after the swap ends. The rule that the higher moved
-       file counts the other is dropped.
+     - The bound after a swap is ``15 + FILES_PER_BANK`` cycles (79 at full
+       size), because at most ``FILES_PER_BANK - 1`` other files, the other
+       moved file included, are taken ahead of a moved file after the swap
+       ends. The rule that the higher moved file counts the other is
+       dropped.
      - ``line_fair_swap`` with the moved file above and below the pointer
-       and both moved files in one bank, and the two swap tests counting
-       every change of the bank
+       and both moved files in one bank. ``swap_line_backlog`` and
+       ``swap_line_queue`` still allow a cycle only for each change of a
+       lower file, and they pass with the round-robin choice.
    * - The wait of a set in its bank queue has no fixed figure per
        operation ahead, because a ``CLAIM``, ``TOP`` or ``REG_READ`` ahead
        waits for the rescans of its file. Identity 5 is alone in word 0 of
@@ -482,28 +496,30 @@ proposed and are not yet in the specification or the tests.
        against 10, and a set behind it waits 5 cycles more. Each further
        word with such an error adds 5.
      - minor
-     - The wait is given per item ahead. Each operation or rescan takes 2
-       cycles. A ``CLAIM``, ``TOP`` or ``REG_READ`` adds 4 behind an
-       operation of its file, 1 behind a word read, and 5 for each rescan
-       that it waits for, which is one after a claim that empties its word
-       and one more for each word that a rescan finds empty. A bank restart
-       adds 2 only to an empty bank. The freeze and the Q-Channel hold no
-       queued operation, but a frozen file's line waits for the end of the
-       swap. The claim figures of Interrupt lines and Guest file swap
-       allow 5 more cycles for each word emptied by a double-bit error.
-     - A pair of claims to one file with one and with two such words on the
-       rescan path and a set of a held file behind them, checked against
-       the stated waits and the count release
+     - The specification gives the wait per item ahead. Each operation or
+       rescan takes 2 cycles. A ``CLAIM``, ``TOP`` or register read adds 4
+       behind an operation of its file, 5 behind a word read, and 5 for each
+       rescan that it waits for, which is one after a claim that empties its
+       word and one more for each word that a rescan finds empty. The
+       rescans of a file end after ``WORDS_PER_FILE``, so no stall is
+       without a bound. A bank restart adds 2 only to an empty bank. The
+       claim figures of Interrupt lines and Guest file swap allow 5 more
+       cycles for each word emptied by a double-bit error.
+     - Still to come: a pair of claims to one file with one and with two
+       such words on the rescan path and a set of a held file behind them,
+       checked against the stated waits and the count release
    * - At the proof size each bank holds one file, so the ``line_bound``
        proof passes with lowest first, with round robin or with a broken
        pointer. In simulation the checker and the scoreboard's late side
        expect the line 16 cycles after a quiet bank queue or after the
        handshakes, so the release stream case above fails a correct design.
      - minor
-     - The checker and the scoreboard allow ``FILES_PER_BANK - 1`` more
-       cycles while another file of the bank has a line change waiting.
-       Verification says that the block proof cannot reach the choice,
-       which the tests cover.
+     - An assertion in the delivery slice checks in every test that a
+       marked file that is not frozen is sent within ``FILES_PER_BANK``
+       cycles. The checker and the scoreboard are to allow
+       ``FILES_PER_BANK - 1`` more cycles while another file of the bank has
+       a line change waiting, and Verification is to say that the block
+       proof cannot reach the choice. Neither is done yet.
      - ``line_fair_bank`` with the checker watching local file 63
 
 Findings of the power input review
