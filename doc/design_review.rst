@@ -525,8 +525,6 @@ other rows are in the specification.
 Findings of the power input review
 ----------------------------------
 
-These fixes are proposed and not yet in the specification.
-
 .. list-table::
    :header-rows: 1
    :widths: 30 8 37 25
@@ -548,11 +546,16 @@ These fixes are proposed and not yet in the specification.
      - minor
      - ``o_qactive`` is also high while any ``o_wake_req`` is high. The
        request is a flop, so the term adds no glitch, and the clock runs
-       until the acknowledge has been taken.
-     - Still to come: a ``power_input_phase`` case with that short sleep
-       while quiescent, the clock stopped once ``o_qactive`` falls and the
-       acknowledge raised while it is stopped, and an open request counted
-       as work that needs the clock in the Wake and Q-Channel model.
+       until the acknowledge has been taken. A Q-Channel request that meets
+       an open handshake is still denied within the answer bound. Both are
+       in the Q-Channel and Wake handshake sections of the specification.
+     - Assertions in ``bc_power``: an open request keeps ``o_qactive``
+       high, no request is open at an acceptance, and a decide with an open
+       handshake denies. Still to come: a ``power_input_phase`` case with
+       that short sleep while quiescent, the clock stopped once
+       ``o_qactive`` falls and the acknowledge raised while it is stopped,
+       and an open request counted as work that needs the clock in the Wake
+       and Q-Channel model.
    * - The clock controller restarts the clock to end a quiescence for a
        reason of its own, raises ``i_qreqn`` and stops the clock after one
        more edge, which the specification allows while ``o_qacceptn`` is
@@ -563,7 +566,8 @@ These fixes are proposed and not yet in the specification.
      - spec gap
      - The clock may be stopped only while ``i_qreqn`` and ``o_qacceptn`` are
        both low. From the rise of ``i_qreqn`` it runs until ``o_qacceptn``
-       has risen.
+       has risen. The Q-Channel section states this, and the RTL is
+       unchanged.
      - None, because it is a rule of use. Still to come: the power checker
        flags a clock stop between the rise of ``i_qreqn`` and the rise of
        ``o_qacceptn``.
@@ -578,10 +582,12 @@ These fixes are proposed and not yet in the specification.
        wake is lost, but the specification has the late acknowledge arrive
        with ``o_wake_req[c]`` low.
      - spec gap
-     - The specification says that a late acknowledge can meet a new request
-       of the core, which takes it as its own, and that the request can then
-       rise while the acknowledge is already high. The controller-side
-       assertion allows both.
+     - The Wake handshake section says that a late acknowledge can meet a
+       new request of the core, which takes it as its own, and that the
+       request can then rise while the acknowledge is already high and fall
+       1 or 2 cycles later. A late acknowledge that rose with the request
+       low may fall at any time. The controller-side assertion allows both,
+       and the RTL is unchanged.
      - ``wake_handshake`` for the late acknowledge after reset. Still to
        come: the late acknowledge placed in each cycle from 2 before to 2
        after a new request of the core.
