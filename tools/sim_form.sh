@@ -1,14 +1,16 @@
 #!/bin/sh
-# usage: sim_form.sh [--strict] BUILD_LOG
+# usage: sim_form.sh [--strict | --name] BUILD_LOG
 # Names the form of every build report in the log. Without --strict it only
 # warns about a slow or unknown form and exits 0 whenever the log can be read.
-# With --strict it exits 1 unless every report names the handed form.
+# With --strict it exits 1 unless every report names the handed form. With
+# --name it prints the forms on one line, such as "handed form", and nothing else.
 strict=0
-if [ "${1:-}" = --strict ]; then
-  strict=1
-  shift
-fi
-log=${1:?usage: sim_form.sh [--strict] BUILD_LOG}
+name=0
+case "${1:-}" in
+  --strict) strict=1; shift ;;
+  --name) name=1; shift ;;
+esac
+log=${1:?usage: sim_form.sh [--strict | --name] BUILD_LOG}
 [ -r "$log" ] || { echo "sim_form.sh: cannot read $log" >&2; exit 1; }
 
 # one word for each report, which ends at its totals line
@@ -25,6 +27,11 @@ forms=$(awk '
     slow = ""; handed = 0; seen = 1
   }
   END { if (!seen) print "none" }' "$log")
+
+if [ $name -eq 1 ]; then
+  if [ "$forms" = none ]; then echo "no build report"; else echo "$(echo $forms) form"; fi
+  exit 0
+fi
 
 bad=0
 for form in $forms; do
