@@ -1509,7 +1509,7 @@ struct Scoreboard::Impl {
     }
     if (txn.decode.dropped) {
       txn.drop_event = drop_events.size();
-      drop_events.push_back(Event{cycle, cycle, COUNT_LAG});
+      drop_events.push_back(Event{cycle, OPEN, COUNT_LAG});
     }
   }
 
@@ -1594,6 +1594,7 @@ struct Scoreboard::Impl {
           resp_name(static_cast<Resp>(resp & 3)), cycle, resp_name(txn.decode.resp));
     if (txn.event != SIZE_MAX)
       (port == Port::Doorbell ? db_err_events : reg_err_events)[txn.event].last = cycle;
+    if (txn.drop_event != SIZE_MAX) drop_events[txn.drop_event].last = cycle;
     FileTrack& track = files[txn.file % files.size()];
     for (uint64_t uid : txn.uids) {
       note_end(txn.file % files.size(), uid, cycle);
