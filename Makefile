@@ -45,9 +45,13 @@ SLANG_LINT = slang -Wpedantic -Werror --top $(TOP) -f $(MACRO_F) -f $(RTL_F)
 PROOF_OVERRIDES := $(addprefix -G,$(PROOF_PARAMS))
 
 TEST_DIR := $(BUILD)/test
+TEST_DV = $(MAKE) --no-print-directory -C $(DV) BUILD_DIR=$(abspath $(BUILD))/dv
 TEST_TIMEOUT ?= 600
 JOBS ?= $(shell nproc)
 TESTS = $(shell $(MAKE) -s --no-print-directory -C $(DV) list)
+TEST_SIZES = $(shell $(MAKE) -s --no-print-directory -C $(DV) list-sizes)
+# the size of a run name, full unless it ends in @<size>
+size_of = $(if $(findstring @,$(1)),$(lastword $(subst @, ,$(1))),full)
 
 # settings of this makefile do not reach dv/
 MAKEOVERRIDES =
@@ -56,7 +60,7 @@ unexport TOP RESET RTL_F BUILD DV TEST_TIMEOUT JOBS PLATFORM_DIR PARAMS
 .PHONY: all lint lint-verilator lint-slang elab test coverage mutants formal formal-bugs synth pnr \
 	model clean \
 	lint-verilator-full lint-verilator-proof lint-slang-full lint-slang-proof \
-	test-results test-build coverage-results formal-results formal-bug-results FORCE
+	test-results test-prepare coverage-results formal-results formal-bug-results FORCE
 
 all: lint elab test
 
@@ -94,21 +98,35 @@ test:
 	  if grep -qsx PASS $(TEST_DIR)/$$name.result; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); echo "FAIL $$name (log in $(TEST_DIR)/$$name.log)"; fi; \
 	done; \
+	for size in $(TEST_SIZES); do \
+	  echo "harness at $$size size: $$(cat $(TEST_DIR)/$$size.form 2> /dev/null || echo not built)"; \
+	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 .SECONDEXPANSION:
 test-results: $$(patsubst %,$(TEST_DIR)/%.result,$$(TESTS))
 
-# The simulator is built once, before any test runs.
-test-build:
+# The harness of each size is built once, before any test of that size runs.
+# The full-size build runs alone, because the simulator builds a much slower
+# form of it when its build step passes a limit of CPU time. The smaller
+# builds follow it side by side.
+test-prepare:
 	@rm -rf $(TEST_DIR)
 	@mkdir -p $(TEST_DIR)
-	@if $(MAKE) -s --no-print-directory -C $(DV) -n build > /dev/null 2>&1; then \
-	  $(MAKE) --no-print-directory -C $(DV) build; fi
 
-$(TEST_DIR)/%.result: test-build FORCE
-	@timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory -C $(DV) run T=$* > $(TEST_DIR)/$*.log 2>&1; \
+test-build-full: test-prepare
+test-build-mid test-build-reduced: test-build-full
+
+test-build-%:
+	@if $(TEST_DV) -s -n build SIZE=$* > /dev/null 2>&1; then \
+	  $(TEST_DV) build SIZE=$* > $(TEST_DIR)/$*.build.log 2>&1 || \
+	    { tail -20 $(TEST_DIR)/$*.build.log; echo "the harness at $* size did not build"; }; \
+	  $(TEST_DV) -s form SIZE=$* > $(TEST_DIR)/$*.form 2> /dev/null; \
+	fi
+
+$(TEST_DIR)/%.result: test-build-$$(call size_of,$$*) FORCE
+	@timeout $(TEST_TIMEOUT) $(TEST_DV) run T=$* > $(TEST_DIR)/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 124 ]; then echo "stopped after $(TEST_TIMEOUT) s" >> $(TEST_DIR)/$*.log; fi; \
 	if [ $$status -eq 0 ]; then echo PASS > $@; else echo FAIL > $@; fi; \

@@ -7,6 +7,23 @@ TEST_LIST := $(CURDIR)/tests/tests.list
 JOBS ?= $(shell nproc)
 
 -include $(ROOT)/tools/tools.mk
+include $(CURDIR)/sizes.mk
+
+# T=<test>@<size> names the size along with the test
+ifneq ($(findstring @,$(T)),)
+override SIZE := $(lastword $(subst @, ,$(T)))
+override T := $(firstword $(subst @, ,$(T)))
+endif
+SIZE ?= full
+# a netlist has the parameters of its synthesis, which is full size
+ifeq ($(GATE),1)
+override SIZE := full
+endif
+ifeq ($(filter $(SIZE),$(SIZES)),)
+$(error SIZE is $(SIZE), not one of $(SIZES))
+endif
+SIZE_PARAMS := $(SIZE_$(SIZE))
+SIZE_DIR := $(BUILD_DIR)/$(SIZE)
 
 # The harness is built by the team simulator's Verilator front end. SIM=verilator
 # builds the same harness with Verilator, which also makes every coverage build,
@@ -23,10 +40,10 @@ VERILATOR ?= verilator
 ifeq ($(SIM),team)
 VERILATE = $(SIM_VERILATE_REPORTED)
 FORM_CHECK = $(SIM_FORM)
-OBJ_DIR := $(BUILD_DIR)/team$(if $(filter 1,$(GATE)),-gate)
+OBJ_DIR := $(SIZE_DIR)/team$(if $(filter 1,$(GATE)),-gate)
 else
 VERILATE = $(VERILATOR)
-OBJ_DIR := $(BUILD_DIR)/verilator
+OBJ_DIR := $(SIZE_DIR)/verilator
 endif
 
 # COVERAGE=1 keeps a separate line and branch coverage build. Each of its runs
@@ -34,7 +51,7 @@ endif
 ifeq ($(COVERAGE),1)
 OBJ_DIR := $(OBJ_DIR)-coverage
 COVERAGE_FLAGS := --coverage-line --coverage-user
-COVERAGE_RUNS ?= $(BUILD_DIR)/coverage
+COVERAGE_RUNS ?= $(SIZE_DIR)/coverage
 RUN_DIR = $(COVERAGE_RUNS)/$(T)
 else
 COVERAGE_FLAGS :=
@@ -45,13 +62,14 @@ HARNESS := $(OBJ_DIR)/harness
 RTL_F := $(ROOT)/rtl/bc_top.f
 MACRO_F := $(ROOT)/dv/macros/macros.f
 RTL_SOURCES := $(addprefix $(ROOT)/,$(strip $(file < $(RTL_F))) $(strip $(file < $(MACRO_F))))
-DESIGN_ARGS := -f $(MACRO_F) -f $(RTL_F)
+DESIGN_ARGS := -f $(MACRO_F) -f $(RTL_F) $(addprefix -G,$(SIZE_PARAMS))
 TB_SOURCES := $(filter-out %_test.cpp,$(wildcard $(CURDIR)/tb/*.cpp $(CURDIR)/model/*.cpp \
 	$(CURDIR)/tests/*.cpp))
 TB_HEADERS := $(wildcard $(CURDIR)/tb/*.h $(CURDIR)/model/*.h $(CURDIR)/tests/*.h)
 # checkers bound into the design, one file each
 BIND_SOURCES := $(sort $(wildcard $(CURDIR)/bind/*.sv))
-CXXFLAGS := -std=c++17 -I$(CURDIR)/tb -I$(CURDIR)/model -I$(CURDIR)/tests
+CXXFLAGS := -std=c++17 -I$(CURDIR)/tb -I$(CURDIR)/model -I$(CURDIR)/tests \
+	$(addprefix -DBC_,$(SIZE_PARAMS))
 
 # GATE=1 builds the same harness around a synthesized netlist of the full-size
 # design, with the ASAP7 cell models and the macro models. The platform's plain
@@ -83,11 +101,11 @@ VERILATE_FLAGS := --cc --exe --build -O2 --assert --x-assign unique --x-initial 
 	-CFLAGS "$(CXXFLAGS)" -MAKEFLAGS "$(CXX_OPT)" --Mdir $(OBJ_DIR) -o harness
 VERILATE_EXTRA ?=
 
-.PHONY: build list list-harness run test clean model-test FORCE
+.PHONY: build form list list-harness list-sizes run test clean model-test FORCE
 
 build: $(HARNESS)
 
-MODEL_TEST := $(BUILD_DIR)/model/bc_model_test
+MODEL_TEST := $(SIZE_DIR)/model/bc_model_test
 MODEL_TEST_SOURCES := $(CURDIR)/model/bc_model_test.cpp $(CURDIR)/model/bc_model.cpp \
 	$(CURDIR)/tb/scoreboard.cpp
 
@@ -114,12 +132,28 @@ $(HARNESS): $(RTL_SOURCES) $(BIND_SOURCES) $(TB_SOURCES) $(TB_HEADERS) $(RTL_F) 
 		> $(OBJ_DIR)/build.log 2>&1 || { tail -40 $(OBJ_DIR)/build.log; exit 1; }
 	$(if $(FORM_CHECK),$(FORM_CHECK) $(OBJ_DIR)/build.log)
 
-list:
-	@awk '!/^#/ && NF { print $$1 }' $(TEST_LIST)
+# Every run of the list, one line each. A run at full size has the test's own
+# name and one at another size adds @<size>, as in random_1@mid.
+# the form in which the simulator built the harness
+form:
+ifeq ($(SIM),team)
+	@$(FORM_CHECK) --name $(OBJ_DIR)/build.log
+else
+	@echo Verilator
+endif
 
-# tests that run the top-level harness
+list:
+	@awk '!/^#/ && NF { n = split($$4, sizes, ","); \
+	  for (i = 1; i <= n; ++i) print $$1 (sizes[i] == "full" ? "" : "@" sizes[i]) }' $(TEST_LIST)
+
+# tests that run the top-level harness at full size
 list-harness:
-	@awk '!/^#/ && NF && $$2 != "-" { print $$1 }' $(TEST_LIST)
+	@awk '!/^#/ && NF && $$2 != "-" && index("," $$4 ",", ",full,") { print $$1 }' $(TEST_LIST)
+
+# the sizes that some test of the list runs at
+list-sizes:
+	@awk '!/^#/ && NF { n = split($$4, sizes, ","); for (i = 1; i <= n; ++i) print sizes[i] }' \
+	  $(TEST_LIST) | sort -u
 
 ifeq ($(T),unit_bank)
 run:
@@ -131,8 +165,9 @@ else
 run: $(HARNESS)
 	@[ -n "$(T)" ] || { echo "usage: make run T=<test>"; exit 2; }
 	@set -- $$(awk -v name='$(T)' '$$1 == name { $$1 = ""; print; exit }' $(TEST_LIST)); \
-	[ $$# -ge 2 ] || { echo "unknown test $(T)"; exit 2; }; \
-	test=$$1; seed=$$2; shift 2; \
+	[ $$# -ge 3 ] || { echo "unknown test $(T)"; exit 2; }; \
+	test=$$1; seed=$$2; sizes=$$3; shift 3; \
+	[[ ",$$sizes," == *",$(SIZE),"* ]] || { echo "$(T) is not listed for size $(SIZE)"; exit 2; }; \
 	rm -f $(RUN_DIR)/coverage_*.dat; mkdir -p $(RUN_DIR); \
 	cd $(RUN_DIR) && $(abspath $(HARNESS)) +test=$$test +seed=$$seed +verilator+seed+$$seed "$$@"
 endif

@@ -164,7 +164,7 @@ harness_of() {
   if [ "$1" = unit_bank ]; then
     echo "$dir/build/bank/small/Vbank_tb $dir/build/bank/full/Vbank_tb"
   else
-    echo "$dir/build/$([ "$sim" = team ] && echo team || echo verilator)/harness"
+    echo "$dir/build/full/$([ "$sim" = team ] && echo team || echo verilator)/harness"
   fi
 }
 
@@ -262,7 +262,7 @@ form_of() {
     "$dir/tools/sim_form.sh" --strict "$1"
   else
     [ "$sim" = team ] || return 0
-    "$dir/tools/sim_form.sh" --strict "$dir/build/team/build.log"
+    "$dir/tools/sim_form.sh" --strict "$dir/build/full/team/build.log"
   fi
 }
 
@@ -285,7 +285,7 @@ build_for() {
   if ! form_of "$log" "$test" > "$log.form"; then
     [ $runner = alone ] && { echo "slow form, built alone"; return 1; }
     touch "$locks/crowded_$kind" "$log.alone"
-    rm -rf "$dir/build/team" "$dir/build/bank"
+    rm -rf "$dir/build/full" "$dir/build/bank"
     mv "$log" "$log.first"
     alone make_for "$test" > "$log" 2>&1
     case $? in

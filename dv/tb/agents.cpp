@@ -154,11 +154,7 @@ void WiredDevices::drive(uint64_t cycle) {
       level_[source] = !level_[source];
       if (level_[source]) ++edges;
     }
-    uint32_t mask = 1u << (source % 32);
-    if (level_[source])
-      bench_.top->i_wired[source / 32] |= mask;
-    else
-      bench_.top->i_wired[source / 32] &= ~mask;
+    bench_.set_wired(source, level_[source]);
   }
 }
 

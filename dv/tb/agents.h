@@ -9,17 +9,6 @@
 
 namespace bc {
 
-constexpr unsigned NUM_CORES = 128;
-constexpr unsigned FILES_PER_CORE = 4;
-constexpr unsigned NUM_FILES = NUM_CORES * FILES_PER_CORE;
-constexpr unsigned NUM_IDS = 1024;
-constexpr unsigned WORDS = NUM_IDS / 64;
-constexpr unsigned NUM_BANKS = 8;
-constexpr unsigned NUM_WIRED = 256;
-constexpr unsigned ROWS_PER_BANK = NUM_FILES / NUM_BANKS * WORDS;
-
-inline unsigned bank_of(unsigned file) { return (file ^ (file >> 3) ^ (file >> 6)) & 7; }
-
 // doorbell traffic on the mesh port
 class MeshMaster : public Agent {
  public:

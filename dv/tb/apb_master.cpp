@@ -3,6 +3,7 @@
 #include <cstdio>
 
 #include "bc_model.h"
+#include "design_size.h"
 
 namespace bc {
 
@@ -42,7 +43,7 @@ void ApbMaster::sample(uint64_t cycle) {
   if (!cur_ || !access_) return;
   if (!*pins_.pready) {
     ++cur_->waits;
-    const bool window = cfg_may_wait(cur_->addr, Geometry::full());
+    const bool window = cfg_may_wait(cur_->addr, built_size());
     if ((!window || cur_->waits > cfg::MAX_WAIT_STATES) && !late_reported_) {
       char text[96];
       std::snprintf(text, sizeof text, "apb cycle %llu: %u wait states on 0x%04x",

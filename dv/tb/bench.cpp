@@ -31,6 +31,8 @@ Bench::Bench(VerilatedContext *context_in, uint64_t seed, uint64_t cycle_limit)
       db(0, "doorbell port", BC_AXI_PINS(top, db), rng),
       rg(1, "register port", BC_AXI_PINS(top, rg), rng),
       apb(apb_pins(top), rng),
+      sb(built_size()),
+      power(NUM_CORES),
       cycle_limit_(cycle_limit) {
   db.observer = this;
   rg.observer = this;
@@ -38,9 +40,10 @@ Bench::Bench(VerilatedContext *context_in, uint64_t seed, uint64_t cycle_limit)
   sb.set_log(stderr, 20);
   top->i_clk = 0;
   top->i_rst_n = 0;
-  for (unsigned word = 0; word < top->i_wired.Words; ++word) top->i_wired[word] = 0;
-  for (unsigned word = 0; word < top->i_wake_ack.Words; ++word) top->i_wake_ack[word] = 0;
-  for (unsigned word = 0; word < top->i_core_awake.Words; ++word) top->i_core_awake[word] = ~0u;
+  set_pins(top->i_wired, NUM_WIRED, false);
+  set_pins(top->i_wake_ack, NUM_CORES, false);
+  set_pins(top->i_core_awake, NUM_CORES, true);
+  irq_words_.assign((NUM_FILES + 31) / 32, 0);
   top->i_qreqn = 1;
   top->eval();
 }
@@ -83,7 +86,12 @@ void Bench::step(unsigned cycles) {
     for (Agent *agent : agents) agent->sample(cycle);
 
     check_power(true);
-    if (scoring) sb.end_cycle(cycle, !reset_low_, top->o_irq.data(), top->o_err_irq);
+    if (scoring) {
+      std::fill(irq_words_.begin(), irq_words_.end(), 0);
+      for (unsigned slot = 0; slot < NUM_FILES; ++slot)
+        if (irq(slot)) irq_words_[slot / 32] |= 1u << (slot % 32);
+      sb.end_cycle(cycle, !reset_low_, irq_words_.data(), top->o_err_irq);
+    }
     for (auto &monitor : monitors) monitor(cycle);
 
     top->i_clk = 1;
@@ -142,23 +150,23 @@ void Bench::check_power(bool running) {
                              0 || top->i_apb_psel;
 
   // the wired term compares with the inputs of the last clock edge
-  if (sampled_wired_.size() != top->i_wired.Words) sampled_wired_.assign(top->i_wired.Words, 0);
-  for (unsigned word = 0; word < top->i_wired.Words && word < wired_watch.size(); ++word)
-    sample.wired_changed |= ((top->i_wired[word] ^ sampled_wired_[word]) & wired_watch[word]) != 0;
-  if (running)
-    for (unsigned word = 0; word < top->i_wired.Words; ++word)
-      sampled_wired_[word] = top->i_wired[word];
+  sampled_wired_.resize(NUM_WIRED, false);
+  for (unsigned source = 0; source < NUM_WIRED; ++source) {
+    const bool watched =
+        source / 32 < wired_watch.size() && ((wired_watch[source / 32] >> (source % 32)) & 1);
+    sample.wired_changed |= watched && wired(source) != sampled_wired_[source];
+    if (running) sampled_wired_[source] = wired(source);
+  }
 
-  const unsigned cores = top->o_wake_req.Words * 32;
-  sample.line.resize(cores);
-  sample.wake_req.resize(cores);
-  sample.wake_ack.resize(cores);
-  sample.awake.resize(cores);
-  for (unsigned core = 0; core < cores; ++core) {
+  sample.line.resize(NUM_CORES);
+  sample.wake_req.resize(NUM_CORES);
+  sample.wake_ack.resize(NUM_CORES);
+  sample.awake.resize(NUM_CORES);
+  for (unsigned core = 0; core < NUM_CORES; ++core) {
     sample.line[core] = core_line(core);
-    sample.wake_req[core] = (top->o_wake_req[core / 32] >> (core % 32)) & 1;
-    sample.wake_ack[core] = (top->i_wake_ack[core / 32] >> (core % 32)) & 1;
-    sample.awake[core] = (top->i_core_awake[core / 32] >> (core % 32)) & 1;
+    sample.wake_req[core] = wake_req(core);
+    sample.wake_ack[core] = pin(top->i_wake_ack, core);
+    sample.awake[core] = pin(top->i_core_awake, core);
   }
   power.cycle(sample);
 }
@@ -171,9 +179,7 @@ void Bench::check_reset_outputs() {
                !top->o_rg_wready && !top->o_rg_arready && !top->o_rg_bvalid &&
                !top->o_rg_rvalid && !top->o_apb_pready && !top->o_err_irq &&
                !top->o_qdeny && !top->o_qactive && top->o_qacceptn;
-  for (unsigned word = 0; word < top->o_irq.Words; ++word) quiet &= top->o_irq[word] == 0;
-  for (unsigned word = 0; word < top->o_wake_req.Words; ++word)
-    quiet &= top->o_wake_req[word] == 0;
+  quiet &= !any_pin(top->o_irq, NUM_FILES) && !any_pin(top->o_wake_req, NUM_CORES);
   if (reset_cycles_seen_ > 0)
     check(quiet, "cycle %llu: an output is not at its reset value while i_rst_n is low",
           (unsigned long long)cycle);
@@ -214,7 +220,7 @@ uint64_t Bench::wait_init(uint64_t limit) {
   check(rg.ready_seen_cycle == 0 || rg.ready_seen_cycle >= last_zero,
         "register port ready at cycle %llu while STATUS.INIT_DONE read 0 at %llu",
         (unsigned long long)rg.ready_seen_cycle, (unsigned long long)last_zero);
-  uint64_t bound = 1024 + 16 + 4;
+  uint64_t bound = ROWS_PER_BANK + 16 + 4;
   check(cycle - reset_release_cycle_ <= bound,
         "initialization took %llu cycles after reset, the bound is %llu",
         (unsigned long long)(cycle - reset_release_cycle_), (unsigned long long)bound);
@@ -368,11 +374,19 @@ void Bench::set_backpressure(int ready_pct) {
   rg.knobs.rready_pct = ready_pct;
 }
 
-bool Bench::irq(unsigned slot) const { return (top->o_irq[slot / 32] >> (slot % 32)) & 1; }
+bool Bench::irq(unsigned slot) const { return pin(top->o_irq, slot); }
 
 bool Bench::core_line(unsigned core) const {
-  return (top->o_irq[core / 8] >> (core % 8 * 4)) & 0xF;
+  for (unsigned slot = core * FILES_PER_CORE; slot < (core + 1) * FILES_PER_CORE; ++slot)
+    if (irq(slot)) return true;
+  return false;
 }
+
+bool Bench::wake_req(unsigned core) const { return pin(top->o_wake_req, core); }
+
+bool Bench::wired(unsigned source) const { return pin(top->i_wired, source); }
+
+void Bench::set_wired(unsigned source, bool value) { set_pin(top->i_wired, source, value); }
 
 void Bench::check(bool condition, const char *format, ...) {
   if (condition) return;

@@ -7,18 +7,53 @@
 #include <random>
 #include <stdexcept>
 #include <string>
+#include <type_traits>
 #include <vector>
 
 #include "Vbc_top.h"
 #include "apb_master.h"
 #include "axi_master.h"
 #include "bc_power_model.h"
+#include "design_size.h"
 #include "scoreboard.h"
 #include "verilated.h"
 
 namespace bc {
 
 class Bench;
+
+// A port of up to 64 bits is an integer in the model of the design, and a
+// wider one is an array of 32-bit words.
+template <typename Signal>
+bool pin(const Signal &signal, unsigned bit) {
+  if constexpr (std::is_integral_v<Signal>)
+    return (uint64_t(signal) >> bit) & 1;
+  else
+    return (signal[bit / 32] >> (bit % 32)) & 1;
+}
+
+template <typename Signal>
+void set_pin(Signal &signal, unsigned bit, bool value) {
+  if constexpr (std::is_integral_v<Signal>) {
+    const Signal mask = Signal(Signal(1) << bit);
+    signal = value ? Signal(signal | mask) : Signal(signal & ~mask);
+  } else {
+    const uint32_t mask = 1u << (bit % 32);
+    signal[bit / 32] = value ? signal[bit / 32] | mask : signal[bit / 32] & ~mask;
+  }
+}
+
+template <typename Signal>
+void set_pins(Signal &signal, unsigned width, bool value) {
+  for (unsigned bit = 0; bit < width; ++bit) set_pin(signal, bit, value);
+}
+
+template <typename Signal>
+bool any_pin(const Signal &signal, unsigned width) {
+  for (unsigned bit = 0; bit < width; ++bit)
+    if (pin(signal, bit)) return true;
+  return false;
+}
 
 class Agent {
  public:
@@ -72,6 +107,9 @@ class Bench : public AxiObserver, public ApbObserver {
   // lines
   bool irq(unsigned slot) const;
   bool core_line(unsigned core) const;
+  bool wake_req(unsigned core) const;
+  bool wired(unsigned source) const;
+  void set_wired(unsigned source, bool value);
 
   // checks
   void check(bool condition, const char *format, ...);
@@ -130,7 +168,8 @@ class Bench : public AxiObserver, public ApbObserver {
   unsigned reset_cycles_seen_ = 0;
   uint64_t reset_release_cycle_ = 0;
   uint64_t init_done_cycle_ = 0;
-  std::vector<uint32_t> sampled_wired_;
+  std::vector<bool> sampled_wired_;
+  std::vector<uint32_t> irq_words_;
   int failures_ = 0;
   unsigned printed_ = 0;
 };

@@ -29,7 +29,7 @@ void WakeController::reset() {
 }
 
 bool WakeController::requesting(unsigned core) const {
-  return (bench_.top->o_wake_req[core / 32] >> (core % 32)) & 1;
+  return bench_.wake_req(core);
 }
 
 void WakeController::sleep(unsigned core) { awake_.at(core) = false; }
@@ -50,15 +50,8 @@ void WakeController::hold_ack(unsigned core, uint64_t until) {
 void WakeController::pins() {
   auto *top = bench_.top;
   for (unsigned core = 0; core < cores_; ++core) {
-    uint32_t mask = 1u << (core % 32);
-    if (ack_[core])
-      top->i_wake_ack[core / 32] |= mask;
-    else
-      top->i_wake_ack[core / 32] &= ~mask;
-    if (awake_[core])
-      top->i_core_awake[core / 32] |= mask;
-    else
-      top->i_core_awake[core / 32] &= ~mask;
+    set_pin(top->i_wake_ack, core, ack_[core]);
+    set_pin(top->i_core_awake, core, awake_[core]);
   }
 }
 

@@ -19,11 +19,7 @@ void WiredAgent::pulse(unsigned source, unsigned width) {
 }
 
 void WiredAgent::apply(unsigned source, bool value) {
-  uint32_t mask = 1u << (source % 32);
-  if (value)
-    bench_.top->i_wired[source / 32] |= mask;
-  else
-    bench_.top->i_wired[source / 32] &= ~mask;
+  bench_.set_wired(source, value);
   if (value == level_[source]) return;
   level_[source] = value;
   if (value) {
@@ -34,10 +30,9 @@ void WiredAgent::apply(unsigned source, bool value) {
 }
 
 void WiredAgent::short_pulse(unsigned source) {
-  uint32_t mask = 1u << (source % 32);
-  bench_.top->i_wired[source / 32] |= mask;
+  bench_.set_wired(source, true);
   bench_.top->eval();
-  bench_.top->i_wired[source / 32] &= ~mask;
+  bench_.set_wired(source, false);
   bench_.top->eval();
   ++edges;
   model_.pulse(source, bench_.cycle);

@@ -8,15 +8,9 @@ namespace {
 
 uint32_t identity_of(uint32_t result) { return result & 0x3FF; }
 
-bool wake_request(Bench &bench, unsigned core) {
-  return (bench.top->o_wake_req[core / 32] >> (core % 32)) & 1;
-}
+bool wake_request(Bench &bench, unsigned core) { return bench.wake_req(core); }
 
-bool any_wake_request(Bench &bench) {
-  for (unsigned word = 0; word < bench.top->o_wake_req.Words; ++word)
-    if (bench.top->o_wake_req[word]) return true;
-  return false;
-}
+bool any_wake_request(Bench &bench) { return any_pin(bench.top->o_wake_req, NUM_CORES); }
 
 // waits for the controller to finish its request, however it was answered
 void finish_request(Bench &bench, QChannelController &qchannel, uint64_t limit = 2000) {
@@ -863,14 +857,6 @@ struct Latency {
   }
 };
 
-template <typename Pins>
-void set_bit(Pins &pins, unsigned bit, bool value) {
-  if (value)
-    pins[bit / 32] |= 1u << (bit % 32);
-  else
-    pins[bit / 32] &= ~(1u << (bit % 32));
-}
-
 }  // namespace
 
 // i_qreqn, i_wake_ack and i_core_awake changed at random points inside the cycle,
@@ -901,7 +887,7 @@ BC_TEST(power_input_phase, 800000) {
                 (unsigned long long)bench.cycle, what, limit);
     return bench.cycle - 1 - sampled;
   };
-  auto request = [&] { return bool((top->o_wake_req[core / 32] >> (core % 32)) & 1); };
+  auto request = [&] { return bench.wake_req(core); };
 
   // o_qactive follows i_core_awake at once, also with the clock stopped
   bool sleep_with_line = false;
@@ -923,7 +909,7 @@ BC_TEST(power_input_phase, 800000) {
     bench.step(unsigned(bench.rng() % 4));
 
     const uint64_t asleep = change([&] {
-      set_bit(top->i_core_awake, core, false);
+      set_pin(top->i_core_awake, core, false);
       sleep_with_line = true;
     });
     const uint64_t rise = response(request, asleep, 12, "o_wake_req rising");
@@ -933,16 +919,16 @@ BC_TEST(power_input_phase, 800000) {
     if (round % 2) claim_now(bench, slot);
     bench.step(unsigned(bench.rng() % 6));
     bench.check(request(), "round %u: o_wake_req fell before the acknowledge", round);
-    const uint64_t acknowledged = change([&] { set_bit(top->i_wake_ack, core, true); });
+    const uint64_t acknowledged = change([&] { set_pin(top->i_wake_ack, core, true); });
     if (bench.rng() % 2) bench.step(unsigned(bench.rng() % 3));
-    change([&] { set_bit(top->i_core_awake, core, true); });
+    change([&] { set_pin(top->i_core_awake, core, true); });
     const uint64_t fall = response([&] { return !request(); }, acknowledged, 12,
                                    "o_wake_req falling");
     wake_fall.add(fall);
 
     // the acknowledge may fall in the cycle after the request
     bench.step(unsigned(bench.rng() % 3));
-    change([&] { set_bit(top->i_wake_ack, core, false); });
+    change([&] { set_pin(top->i_wake_ack, core, false); });
     bench.step(8);
     bench.check(!request(), "round %u: o_wake_req rose again for an awake core", round);
     if (round % 2 == 0) claim_now(bench, slot);
@@ -989,7 +975,7 @@ BC_TEST(power_input_phase, 800000) {
       bench.step(3 + unsigned(bench.rng() % 5));
       if (line_on_awake) {
         bench.within_cycle(eighth(), [&] {
-          set_bit(top->i_core_awake, core, false);
+          set_pin(top->i_core_awake, core, false);
           sleep_with_line = true;
         });
         bench.step();
@@ -1017,11 +1003,11 @@ BC_TEST(power_input_phase, 800000) {
       const uint64_t seen = bench.cycle;
       response(request, seen, 12, "o_wake_req after the exit");
       change([&] {
-        set_bit(top->i_wake_ack, core, true);
-        set_bit(top->i_core_awake, core, true);
+        set_pin(top->i_wake_ack, core, true);
+        set_pin(top->i_core_awake, core, true);
       });
       response([&] { return !request(); }, bench.cycle, 12, "o_wake_req falling");
-      change([&] { set_bit(top->i_wake_ack, core, false); });
+      change([&] { set_pin(top->i_wake_ack, core, false); });
       claim_now(bench, slot);
     }
     if (busy)

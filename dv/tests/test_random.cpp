@@ -64,14 +64,20 @@ void random_register_op(Bench &bench, unsigned slot) {
 
 void random_traffic(Bench &bench, unsigned cycles, bool inject) {
   start(bench, 60);
+  const unsigned hot_count = 24;
   std::vector<unsigned> hot;
-  for (int n = 0; n < 24; ++n) hot.push_back(unsigned(bench.rng() % NUM_FILES));
+  for (unsigned n = 0; n < hot_count; ++n) hot.push_back(unsigned(bench.rng() % NUM_FILES));
+
+  // With fewer files than hot picks every file takes the traffic of several,
+  // and the scoreboard then tracks too many orders of the operations that race
+  // on one file. The rates are scaled down to the load of one hot file.
+  const unsigned share = std::min(NUM_FILES, hot_count);
   enable_slots(bench, hot);
   bench.apb_write(cfg::ERR_CTRL, 1);
 
   MeshMaster mesh(bench);
   mesh.enabled = true;
-  mesh.rate_pct = 50;
+  mesh.rate_pct = int(50 * share / hot_count);
   mesh.illegal_pct = 4;
   mesh.drop_pct = 2;
   mesh.pick_file = [&] {
@@ -82,7 +88,7 @@ void random_traffic(Bench &bench, unsigned cycles, bool inject) {
   };
   CoreClaimer cores(bench);
   cores.enabled = true;
-  cores.per_mille = 120;
+  cores.per_mille = 120 * share / hot_count;
   cores.max_per_slot = 2;
   cores.complete_pct = 30;
   bench.agents = {&mesh, &cores};
@@ -93,7 +99,8 @@ void random_traffic(Bench &bench, unsigned cycles, bool inject) {
   uint64_t end = bench.cycle + cycles;
   unsigned ops = 0;
   while (bench.cycle < end) {
-    if (bench.rg.writes_open() + bench.rg.reads_open() < 6 && bench.rng() % 3 == 0) {
+    const unsigned register_ops = std::max(1u, 6 * share / hot_count);
+    if (bench.rg.writes_open() + bench.rg.reads_open() < register_ops && bench.rng() % 3 == 0) {
       random_register_op(bench, hot[bench.rng() % hot.size()]);
       ++ops;
     }

@@ -27,6 +27,8 @@ struct WiredBench {
 
   explicit WiredBench(Bench &bench_in)
       : bench(bench_in),
+        expect(built_size()),
+        model(built_size()),
         devices(bench_in, model),
         wake(bench_in, NUM_CORES),
         qchannel(bench_in),
@@ -48,7 +50,7 @@ struct WiredBench {
 
   // a source counts for o_qactive once its enabling write has surely taken effect
   void watch(uint64_t cycle) {
-    bench.wired_watch.assign(NUM_WIRED / 32, 0);
+    bench.wired_watch.assign((NUM_WIRED + 31) / 32, 0);
     for (unsigned source = 0; source < NUM_WIRED; ++source) {
       if (!model.route(source).enable) {
         enabled_since[source] = UINT64_MAX;
