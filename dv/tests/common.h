@@ -70,6 +70,18 @@ inline unsigned files_in_bank(unsigned bank, unsigned index) {
   return 0;
 }
 
+// A file or slot number that a test names for the full size, folded into the
+// files of the size built. At full size it is unchanged.
+inline unsigned fold(unsigned number) { return number % NUM_FILES; }
+
+inline std::vector<unsigned> fold(const std::vector<unsigned> &numbers) {
+  std::vector<unsigned> folded;
+  for (unsigned number : numbers)
+    if (std::find(folded.begin(), folded.end(), fold(number)) == folded.end())
+      folded.push_back(fold(number));
+  return folded;
+}
+
 inline std::vector<unsigned> all_slots() {
   std::vector<unsigned> slots(NUM_FILES);
   for (unsigned slot = 0; slot < NUM_FILES; ++slot) slots[slot] = slot;

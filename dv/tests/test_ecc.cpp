@@ -32,7 +32,7 @@ struct Target {
   unsigned file;
   unsigned word;
   unsigned bank() const { return bank_of(file); }
-  unsigned row() const { return (file >> 3) * WORDS + word; }
+  unsigned row() const { return built_size().row_of(file, word); }
 };
 
 class EccBench {

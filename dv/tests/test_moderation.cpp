@@ -13,7 +13,7 @@ struct Moderated {
   Bench &bench;
   Model model;
 
-  explicit Moderated(Bench &bench_in) : bench(bench_in) {}
+  explicit Moderated(Bench &bench_in) : bench(bench_in), model(built_size()) {}
 
   void moderate(unsigned file, unsigned urgency, unsigned count, unsigned timer) {
     const uint32_t value = ModerationSettings{urgency, count, timer}.to_register();
@@ -221,7 +221,7 @@ BC_TEST(mod_timer, 3000000) {
       const uint64_t accepted = test.ring(file, 1 + unsigned(bench.rng() % 1023));
       bench.check(!test.model.line(file), "model releases a timer file at once");
       const ReleaseBounds bounds =
-          timer_release_bounds(accepted, each.timer, each.prescale, Geometry::full());
+          timer_release_bounds(accepted, each.timer, each.prescale, built_size());
       const uint64_t high = test.rise(file, bounds.high_by - bench.cycle + 200);
       bench.check(high > bounds.low_through && high != 0 && high <= bounds.high_by,
                   "file %u PRESCALE %u TIMER %u: doorbell at %llu, line high at %llu, allowed "
@@ -300,7 +300,7 @@ BC_TEST(mod_openers, 2000000) {
     }
     bench.check(test.model.moderation_state(file).window && !test.model.line(file),
                 "model: %s write leaves file %u without a held window", names[kind], file);
-    const ReleaseBounds bounds = timer_release_bounds(accepted, timer, prescale, Geometry::full());
+    const ReleaseBounds bounds = timer_release_bounds(accepted, timer, prescale, built_size());
     const uint64_t high = test.rise(file, bounds.high_by - bench.cycle + 200);
     bench.check(high > bounds.low_through && high != 0 && high <= bounds.high_by,
                 "file %u: %s write at %llu, line high at %llu, allowed %llu to %llu", file,
@@ -371,7 +371,7 @@ BC_TEST(mod_limits, 3000000) {
   test.prepare(timer_file);
   test.moderate(timer_file, 0, 0, timer);
   accepted = test.ring(timer_file, 50);
-  const ReleaseBounds bounds = timer_release_bounds(accepted, timer, prescale, Geometry::full());
+  const ReleaseBounds bounds = timer_release_bounds(accepted, timer, prescale, built_size());
   for (unsigned n = 0; n < 20; ++n) test.ring(timer_file, 51 + n);
   bench.check(bench.cycle < bounds.low_through, "timer-only sets took too long to send");
   high = test.rise(timer_file, bounds.high_by - bench.cycle + 200);
@@ -396,7 +396,7 @@ BC_TEST(mod_limits, 3000000) {
   test.fall(both_file, 64);
   test.moderate(both_file, 0, 15, 5);
   accepted = test.ring(both_file, 63);
-  const ReleaseBounds both = timer_release_bounds(accepted, 5, prescale, Geometry::full());
+  const ReleaseBounds both = timer_release_bounds(accepted, 5, prescale, built_size());
   high = test.rise(both_file, both.high_by - bench.cycle + 200);
   bench.check(high > both.low_through && high != 0 && high <= both.high_by,
               "both limits, timer first: line high at %llu, allowed %llu to %llu",
@@ -501,7 +501,7 @@ BC_TEST(mod_apb_write, 2000000) {
   bench.check(test.stays(file, false, 400), "file released before 4,095 ticks");
   written = test.moderate_posted(file, 0, 0, 100);
   high = test.rise(file, 200);
-  const uint64_t limit = written + LINE_BOUND_CYCLES + Geometry::full().files_per_bank();
+  const uint64_t limit = written + LINE_BOUND_CYCLES + built_size().files_per_bank();
   bench.check(high != 0 && high <= limit,
               "TIMER 100 written at %llu after 400 ticks, line high at %llu, allowed to %llu",
               (unsigned long long)written, (unsigned long long)high, (unsigned long long)limit);
@@ -530,7 +530,7 @@ BC_TEST(mod_apb_write, 2000000) {
   test.model.apb_write(cfg::MOD_PRESCALE, 0);
   high = test.rise(file, 2 * slow);
   const uint64_t bound = fast->done_cycle + (slow + 1) + 2 + LINE_BOUND_CYCLES +
-                         Geometry::full().files_per_bank();
+                         built_size().files_per_bank();
   bench.check(high != 0 && high <= bound,
               "PRESCALE 0 written at %llu over %u, line high at %llu, allowed to %llu",
               (unsigned long long)fast->done_cycle, slow, (unsigned long long)high,
@@ -552,7 +552,8 @@ BC_TEST(mod_apb_write, 2000000) {
 // random settings under doorbells and claims, every value from the scoreboard
 BC_TEST(mod_random, 3000000) {
   start(bench, 70);
-  const unsigned count = 24;
+  const unsigned wanted = 24;
+  const unsigned count = std::min(wanted, NUM_FILES);
   std::vector<unsigned> files;
   while (files.size() < count) {
     const unsigned file = unsigned(bench.rng() % NUM_FILES);
@@ -572,11 +573,12 @@ BC_TEST(mod_random, 3000000) {
 
   MeshMaster mesh(bench);
   mesh.enabled = true;
-  mesh.rate_pct = 30;
+  // fewer files take the same load each as at full size
+  mesh.rate_pct = int(30 * count / wanted);
   mesh.pick_file = [&] { return files[bench.rng() % files.size()]; };
   CoreClaimer cores(bench);
   cores.enabled = true;
-  cores.per_mille = 60;
+  cores.per_mille = 60 * count / wanted;
   cores.max_per_slot = 2;
   cores.slot_filter = [&](unsigned slot) {
     return std::find(files.begin(), files.end(), slot) != files.end();
@@ -717,7 +719,7 @@ BC_TEST(mod_prescale_raise, 4000000) {
   tight(bench);
   Moderated test(bench);
   const uint32_t raised = 1000;
-  const uint64_t files_per_bank = Geometry::full().files_per_bank();
+  const uint64_t files_per_bank = built_size().files_per_bank();
   unsigned strict = 0, loose = 0, loose_fast = 0;
   uint64_t worst_margin = UINT64_MAX;
 
@@ -739,7 +741,7 @@ BC_TEST(mod_prescale_raise, 4000000) {
       // The window has surely opened by A + 16, so from then on its first tick ends the
       // period that was running and comes at the old length. An earlier write may precede
       // the opening, and the first tick can then come one new period later.
-      const ReleaseBounds bounds = timer_release_bounds(accepted, 1, prescale, Geometry::full());
+      const ReleaseBounds bounds = timer_release_bounds(accepted, 1, prescale, built_size());
       const bool opened = write->done_cycle >= accepted + LINE_BOUND_CYCLES;
       const uint64_t high_by =
           opened ? bounds.high_by
@@ -777,7 +779,7 @@ BC_TEST(mod_prescale_edge, 4000000) {
   tight(bench);
   Moderated test(bench);
   const uint32_t slow = 1000, fast = 0;
-  const uint64_t files_per_bank = Geometry::full().files_per_bank();
+  const uint64_t files_per_bank = built_size().files_per_bank();
   uint64_t closest = UINT64_MAX;
   unsigned edges = 0, kept = 0;
 
@@ -816,7 +818,7 @@ BC_TEST(mod_prescale_edge, 4000000) {
     const uint64_t accepted = test.ring(file, 1 + unsigned(bench.rng() % 1023));
     bench.check(accepted > written && !test.model.line(file), "file %u not held after the write",
                 file);
-    release(file, timer_release_bounds(accepted, timer, value, Geometry::full()),
+    release(file, timer_release_bounds(accepted, timer, value, built_size()),
             "PRESCALE 0 to 1", written, accepted);
     prescale_at(bench.cycle + 2, fast);
   }
@@ -844,7 +846,7 @@ BC_TEST(mod_prescale_edge, 4000000) {
         offset < 0 ? "first cycle of a period"
                    : std::to_string(offset) + " cycles before the end of a period";
     if (offset >= 0) {
-      const ReleaseBounds bounds = timer_release_bounds(accepted, timer, fast, Geometry::full());
+      const ReleaseBounds bounds = timer_release_bounds(accepted, timer, fast, built_size());
       const uint64_t high = release(file, bounds, what.c_str(), written, accepted);
       if (high != 0 && high <= bounds.high_by) closest = std::min(closest, bounds.high_by - high);
       ++edges;

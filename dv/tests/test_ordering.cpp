@@ -48,7 +48,7 @@ BC_TEST(outstanding, 100000) {
 BC_TEST(bank_full, 200000) {
   start(bench, 100);
   tight(bench);
-  const unsigned bank = 3;
+  const unsigned bank = 3 % NUM_BANKS;
   std::vector<unsigned> files;
   for (unsigned index = 0; index < 8; ++index) files.push_back(files_in_bank(bank, index));
   enable_slots(bench, files);
@@ -81,7 +81,7 @@ BC_TEST(bank_full, 200000) {
 BC_TEST(same_cycle, 200000) {
   start(bench, 100);
   tight(bench);
-  const unsigned file = 77;
+  const unsigned file = fold(77);
   enable_slots(bench, {file});
   bench.wait(bench.doorbell(file, 900));
 
@@ -108,7 +108,7 @@ BC_TEST(same_cycle, 200000) {
 BC_TEST(same_word, 200000) {
   start(bench, 100);
   tight(bench);
-  const unsigned file = 130;
+  const unsigned file = fold(130);
   const unsigned word = 3;
   enable_slots(bench, {file});
 
@@ -149,7 +149,7 @@ BC_TEST(same_word, 200000) {
 BC_TEST(claim_pipeline, 200000) {
   start(bench, 100);
   tight(bench);
-  const unsigned file = 201;
+  const unsigned file = fold(201);
   enable_slots(bench, {file});
 
   unsigned pairs = 0;
@@ -273,7 +273,7 @@ BC_TEST(claim_empty_word, 200000) {
 
 BC_TEST(save_restore, 400000) {
   start(bench, 70);
-  const unsigned file = 333;
+  const unsigned file = fold(333);
   const unsigned other = 334;
   enable_slots(bench, {file, other});
   bench.rg_write_now(file, 0x018, 0);

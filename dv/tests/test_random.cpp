@@ -138,11 +138,11 @@ BC_TEST(random_long, 4000000) { random_traffic(bench, 120000, true); }
 // wake handshakes and Q-Channel requests under traffic, checked every cycle by the power checker
 BC_TEST(power_traffic, 400000) {
   start(bench, 70);
-  enable_slots(bench, {8, 9, 10});
+  enable_slots(bench, fold({8, 9, 10}));
   MeshMaster mesh(bench);
   mesh.enabled = true;
   mesh.rate_pct = 30;
-  mesh.pick_file = [&] { return 8 + unsigned(bench.rng() % 3); };
+  mesh.pick_file = [&] { return fold(8 + unsigned(bench.rng() % 3)); };
   CoreClaimer cores(bench);
   cores.enabled = true;
   cores.per_mille = 50;

@@ -5,7 +5,7 @@ namespace bc {
 BC_TEST(smoke, 20000) {
   start(bench, 100);
   tight(bench);
-  const unsigned file = 37;
+  const unsigned file = fold(37);
 
   enable_slots(bench, {file});
   bench.check(!bench.irq(file), "line of slot %u high before any doorbell", file);
@@ -26,7 +26,7 @@ BC_TEST(smoke, 20000) {
 // every register of the slot page, legal accesses
 BC_TEST(reg_map, 200000) {
   start(bench, 60);
-  const std::vector<unsigned> slots = {0, 1, 6, 255, 300, 511};
+  const std::vector<unsigned> slots = fold({0, 1, 6, 255, 300, 511});
   SaveRestore save(bench);
 
   for (unsigned slot : slots) {
@@ -68,7 +68,7 @@ BC_TEST(reg_map, 200000) {
 // every error response of the register port
 BC_TEST(reg_errors, 200000) {
   start(bench, 60);
-  const unsigned slot = 9;
+  const unsigned slot = fold(9);
   const uint32_t beyond = NUM_FILES * PAGE_BYTES;
   unsigned cases = 0;
   std::vector<TxnPtr> issued;
@@ -202,13 +202,15 @@ BC_TEST(apb_map, 50000) {
   for (uint16_t addr : {0x008, 0x054, 0x1800, 0xFFFC}) bench.apb_write(addr, 0xFFFFFFFF);
 
   // unit windows at both ends of their index range
-  for (uint16_t addr : {0x1000, 0x17FC}) {
+  const uint16_t last = uint16_t(4 * (NUM_FILES - 1));
+  for (uint16_t addr : {uint16_t(cfg::MODERATION), uint16_t(cfg::MODERATION + last)}) {
     bench.apb_write(addr, 0xFFFFFFFF);
     bench.apb_read(addr);
     bench.apb_write(addr, 0);
     bench.apb_read(addr);
   }
-  for (uint16_t addr : {0x2000, 0x27FC, 0x2800}) bench.apb_read(addr);
+  for (uint16_t addr : {uint16_t(cfg::SLOT_FILE), uint16_t(cfg::SLOT_FILE + last), uint16_t(cfg::SWAP)})
+    bench.apb_read(addr);
 
   // BANK_IDLE 0 is left to perf_idle, which sets it only while every bank runs
   for (uint16_t addr : mapped) {
@@ -232,7 +234,7 @@ BC_TEST(apb_map, 50000) {
 // random bursts on the four arrays
 BC_TEST(array_bursts, 400000) {
   start(bench, 60);
-  const std::vector<unsigned> slots = {3, 64, 129, 400};
+  const std::vector<unsigned> slots = fold({3, 64, 129, 400});
   const uint32_t bases[] = {0x100, 0x180, 0x200, 0x280};
   unsigned bursts = 0;
 

@@ -38,7 +38,7 @@ void check_early(Bench &bench, const EarlyAccess &early) {
 BC_TEST(init_access, 100000) {
   bench.reset(4);
   tight(bench);
-  EarlyAccess early = post_early(bench, 45);
+  EarlyAccess early = post_early(bench, fold(45));
   bench.wait_init();
   check_early(bench, early);
   bench.drain();
@@ -48,14 +48,14 @@ BC_TEST(init_access, 100000) {
 
 BC_TEST(reset_traffic, 600000) {
   start(bench, 70);
-  enable_slots(bench, {0, 1, 2, 3, 100, 101, 400});
+  enable_slots(bench, fold({0, 1, 2, 3, 100, 101, 400}));
   MeshMaster mesh(bench);
   mesh.enabled = true;
   mesh.rate_pct = 60;
   mesh.illegal_pct = 5;
   mesh.pick_file = [&] {
     static const unsigned files[] = {0, 1, 2, 3, 100, 101, 400};
-    return bench.rng() % 4 ? files[bench.rng() % 7] : unsigned(bench.rng() % NUM_FILES);
+    return bench.rng() % 4 ? fold(files[bench.rng() % 7]) : unsigned(bench.rng() % NUM_FILES);
   };
   CoreClaimer cores(bench);
   cores.enabled = true;
@@ -78,7 +78,7 @@ BC_TEST(reset_traffic, 600000) {
     bench.wait_init();
     check_early(bench, early);
     bench.drain();
-    enable_slots(bench, {0, 1, 2, 3, 100, 101, 400});
+    enable_slots(bench, fold({0, 1, 2, 3, 100, 101, 400}));
     mesh.enabled = true;
     cores.enabled = true;
   }

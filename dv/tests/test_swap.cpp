@@ -28,7 +28,7 @@ struct Swapper {
   Bench &bench;
   Model model;
 
-  explicit Swapper(Bench &bench_in) : bench(bench_in) {}
+  explicit Swapper(Bench &bench_in) : bench(bench_in), model(built_size()) {}
 
   ApbPtr post(unsigned first, unsigned second) {
     return bench.apb_post(true, uint16_t(cfg::SWAP), SwapRequest{first, second}.to_register());
@@ -199,7 +199,7 @@ BC_TEST(swap_lines, 2000000) {
   for (int offset = -4; offset <= 12; ++offset) {
     for (unsigned variant = 0; variant < 2; ++variant) {
       const unsigned bank_a = unsigned(bench.rng() % NUM_BANKS);
-      const unsigned bank_b = (bank_a + 1 + unsigned(bench.rng() % (NUM_BANKS - 1))) % NUM_BANKS;
+      const unsigned bank_b = (bank_a + 1 + unsigned(bench.rng() % std::max(1u, NUM_BANKS - 1))) % NUM_BANKS;
       const unsigned slot_a = guest_in_bank(bank_a, unsigned(bench.rng() % 20));
       const unsigned slot_b = guest_in_bank(bank_b, unsigned(bench.rng() % 20));
       const unsigned file_a = test.model.file_in_slot(slot_a);
@@ -475,7 +475,7 @@ BC_TEST(swap_moderation, 2000000) {
     bench.wait(opener);
     const ReleaseBounds bounds =
         timer_release_bounds(std::max(opener->addr_cycle, opener->last_data_cycle), timer, prescale,
-                             Geometry::full());
+                             built_size());
     bench.check(test.swap(slot_a, slot_b), "SWAP of %u and %u refused", slot_a, slot_b);
     const SwapEnd end = test.wait_end();
 
@@ -801,7 +801,7 @@ BC_TEST(swap_bound_load, 3000000) {
     const unsigned variant = round % 4;
     const unsigned bank_a = unsigned(bench.rng() % NUM_BANKS);
     const unsigned bank_b =
-        variant == 3 ? bank_a : (bank_a + 1 + unsigned(bench.rng() % (NUM_BANKS - 1))) % NUM_BANKS;
+        variant == 3 ? bank_a : (bank_a + 1 + unsigned(bench.rng() % std::max(1u, NUM_BANKS - 1))) % NUM_BANKS;
     const unsigned slot_a = guest_for_bank(bench, test.model, bank_a, {});
     const unsigned slot_b = guest_for_bank(bench, test.model, bank_b, {slot_a});
     const unsigned slot_c = host_in_bank(bench, bank_a, {});
@@ -936,7 +936,7 @@ BC_TEST(swap_bound_stretch, 3000000) {
   for (unsigned round = 0; round < 8; ++round) {
     const unsigned kind = round % 4;
     const unsigned bank_a = unsigned(bench.rng() % NUM_BANKS);
-    const unsigned bank_b = (bank_a + 1 + unsigned(bench.rng() % (NUM_BANKS - 1))) % NUM_BANKS;
+    const unsigned bank_b = (bank_a + 1 + unsigned(bench.rng() % std::max(1u, NUM_BANKS - 1))) % NUM_BANKS;
     const unsigned slot_a = guest_for_bank(bench, test.model, bank_a, {});
     const unsigned slot_b = guest_for_bank(bench, test.model, bank_b, {slot_a});
     const unsigned slot_c = host_in_bank(bench, bank_a, {});
@@ -1161,7 +1161,7 @@ BC_TEST(swap_line_backlog, 3000000) {
   tight(bench);
   Swapper test(bench);
   const unsigned bank_x = unsigned(bench.rng() % NUM_BANKS);
-  const unsigned bank_y = (bank_x + 1 + unsigned(bench.rng() % (NUM_BANKS - 1))) % NUM_BANKS;
+  const unsigned bank_y = (bank_x + 1 + unsigned(bench.rng() % std::max(1u, NUM_BANKS - 1))) % NUM_BANKS;
 
   // every file of both banks enabled and delivering
   std::vector<unsigned> files;
@@ -1371,7 +1371,7 @@ BC_TEST(swap_claim_clear, 3000000) {
     const unsigned variant = round % 4;
     const unsigned bank_a = unsigned(bench.rng() % NUM_BANKS);
     const unsigned bank_b =
-        variant == 1 ? bank_a : (bank_a + 1 + unsigned(bench.rng() % (NUM_BANKS - 1))) % NUM_BANKS;
+        variant == 1 ? bank_a : (bank_a + 1 + unsigned(bench.rng() % std::max(1u, NUM_BANKS - 1))) % NUM_BANKS;
     const unsigned slot_a = guest_for_bank(bench, test.model, bank_a, {});
     const unsigned slot_b = guest_for_bank(bench, test.model, bank_b, {slot_a});
     test.prepare(slot_a);
@@ -1526,7 +1526,7 @@ BC_TEST(swap_line_queue, 4000000) {
   tight(bench);
   Swapper test(bench);
   const unsigned bank_x = unsigned(bench.rng() % NUM_BANKS);
-  const unsigned bank_y = (bank_x + 1 + unsigned(bench.rng() % (NUM_BANKS - 1))) % NUM_BANKS;
+  const unsigned bank_y = (bank_x + 1 + unsigned(bench.rng() % std::max(1u, NUM_BANKS - 1))) % NUM_BANKS;
   unsigned bank_z = 0;
   while (bank_z == bank_x || bank_z == bank_y) ++bank_z;
   const unsigned timer = 150;

@@ -753,17 +753,22 @@ BC_TEST(wired_mixed_random, 2000000) {
   wired.start();
   wired.scoring.settle_after = 600;
   bench.set_backpressure(70);
-  std::vector<unsigned> slots;
+  // cores named for the full size are folded into the cores built
+  std::vector<unsigned> served, slots;
   for (unsigned core : {0u, 5u, 21u, 40u, 77u, 127u})
-    for (unsigned slot = 0; slot < FILES_PER_CORE; ++slot) slots.push_back(core * 4 + slot);
+    if (std::find(served.begin(), served.end(), core % NUM_CORES) == served.end())
+      served.push_back(core % NUM_CORES);
+  for (unsigned core : served)
+    for (unsigned slot = 0; slot < FILES_PER_CORE; ++slot)
+      slots.push_back(core * FILES_PER_CORE + slot);
   for (unsigned slot : slots) wired.enable(slot);
   bench.drain();
 
   // edge and level sources to fixed files and to two core sets of the same cores
   std::vector<unsigned> edge_sources, level_sources;
-  wired.core_set(1, {0, 21, 77});
-  wired.core_set(2, {5, 40, 127});
-  for (unsigned source = 0; source < 48; ++source) {
+  wired.core_set(1, {0 % NUM_CORES, 21 % NUM_CORES, 77 % NUM_CORES});
+  if (NUM_CORE_SETS > 2) wired.core_set(2, {5 % NUM_CORES, 40 % NUM_CORES, 127 % NUM_CORES});
+  for (unsigned source = 0; source < std::min(48u, NUM_WIRED); ++source) {
     unsigned slot = slots[source % slots.size()];
     unsigned identity = 1 + (source * 53) % 1000;
     bool level = source % 3 == 0;
