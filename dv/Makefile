@@ -101,7 +101,26 @@ VERILATE_FLAGS := --cc --exe --build -O2 --assert --x-assign unique --x-initial 
 	-CFLAGS "$(CXXFLAGS)" -MAKEFLAGS "$(CXX_OPT)" --Mdir $(OBJ_DIR) -o harness
 VERILATE_EXTRA ?=
 
-.PHONY: build form list list-harness list-sizes run test clean model-test FORCE
+# The testbench is compiled apart from the design and before the simulator
+# starts, so that its compiler jobs do not run beside the simulator's build
+# step, whose limit of CPU time they would bring closer. Only the harness's
+# main file includes the generated model and is compiled in that step.
+HARNESS_MAIN := $(CURDIR)/tb/main.cpp
+BENCH_SOURCES := $(filter-out $(HARNESS_MAIN),$(TB_SOURCES))
+BENCH_DIR := $(OBJ_DIR)/bench
+BENCH_OBJECTS := $(patsubst %.cpp,$(BENCH_DIR)/%.o,$(notdir $(BENCH_SOURCES)))
+BENCH_OPT ?= -O1
+vpath %.cpp $(CURDIR)/tb $(CURDIR)/model $(CURDIR)/tests
+
+$(BENCH_DIR)/%.o: %.cpp
+	@mkdir -p $(BENCH_DIR)
+	$(OBJCACHE) $(CXX) $(CXXFLAGS) $(BENCH_OPT) -MMD -MP -c -o $@ $<
+
+-include $(wildcard $(BENCH_DIR)/*.d)
+
+bench-objects: $(BENCH_OBJECTS)
+
+.PHONY: build bench-objects form list list-harness list-sizes run test clean model-test FORCE
 
 build: $(HARNESS)
 
@@ -126,9 +145,12 @@ $(SOURCE_LIST): FORCE
 
 FORCE:
 
-$(HARNESS): $(RTL_SOURCES) $(BIND_SOURCES) $(TB_SOURCES) $(TB_HEADERS) $(RTL_F) $(MACRO_F) $(SOURCE_LIST)
+$(HARNESS): $(RTL_SOURCES) $(BIND_SOURCES) $(TB_SOURCES) $(TB_HEADERS) $(RTL_F) $(MACRO_F) \
+	$(SOURCE_LIST)
 	@mkdir -p $(OBJ_DIR)
-	cd $(ROOT) && $(VERILATE) $(VERILATE_FLAGS) $(COVERAGE_FLAGS) $(VERILATE_EXTRA) $(DESIGN_ARGS) $(BIND_SOURCES) $(TB_SOURCES) \
+	@$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) bench-objects
+	cd $(ROOT) && $(VERILATE) $(VERILATE_FLAGS) $(COVERAGE_FLAGS) $(VERILATE_EXTRA) $(DESIGN_ARGS) $(BIND_SOURCES) \
+		$(HARNESS_MAIN) $(BENCH_OBJECTS) \
 		> $(OBJ_DIR)/build.log 2>&1 || { tail -40 $(OBJ_DIR)/build.log; exit 1; }
 	$(if $(FORM_CHECK),$(FORM_CHECK) $(OBJ_DIR)/build.log)
 

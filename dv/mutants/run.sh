@@ -151,6 +151,7 @@ if command -v ccache > /dev/null; then
   # each build after the first its objects. Paths below the mutant folders are
   # hashed relative to each build folder, so that every copy hits.
   export CCACHE_DIR=$build/ccache CCACHE_BASEDIR=$build/mutants
+  top+=(OBJCACHE=ccache)
   if [ "$sim" = team ]; then
     top+=(VERILATE_EXTRA='-MAKEFLAGS "OBJCACHE=ccache"')
   else

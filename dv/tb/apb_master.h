@@ -8,17 +8,15 @@
 #include <string>
 #include <vector>
 
-#include "verilated.h"
-
 namespace bc {
 
 struct ApbPins {
-  CData *psel, *penable, *pwrite;
-  SData *paddr;
-  IData *pwdata;
-  CData *pstrb, *pprot;
-  IData *prdata;
-  CData *pready, *pslverr;
+  uint8_t *psel, *penable, *pwrite;
+  uint16_t *paddr;
+  uint32_t *pwdata;
+  uint8_t *pstrb, *pprot;
+  uint32_t *prdata;
+  uint8_t *pready, *pslverr;
 };
 
 struct ApbTxn {

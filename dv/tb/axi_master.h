@@ -8,23 +8,21 @@
 #include <string>
 #include <vector>
 
-#include "verilated.h"
-
 namespace bc {
 
 enum : uint8_t { RESP_OKAY = 0, RESP_EXOKAY = 1, RESP_SLVERR = 2, RESP_DECERR = 3 };
 enum : uint8_t { BURST_FIXED = 0, BURST_INCR = 1, BURST_WRAP = 2 };
 
 struct AxiPins {
-  CData *awid, *awlen, *awsize, *awburst, *awvalid, *awready;
-  IData *awaddr;
-  QData *wdata;
-  CData *wstrb, *wlast, *wvalid, *wready;
-  CData *bid, *bresp, *bvalid, *bready;
-  CData *arid, *arlen, *arsize, *arburst, *arvalid, *arready;
-  IData *araddr;
-  QData *rdata;
-  CData *rid, *rresp, *rlast, *rvalid, *rready;
+  uint8_t *awid, *awlen, *awsize, *awburst, *awvalid, *awready;
+  uint32_t *awaddr;
+  uint64_t *wdata;
+  uint8_t *wstrb, *wlast, *wvalid, *wready;
+  uint8_t *bid, *bresp, *bvalid, *bready;
+  uint8_t *arid, *arlen, *arsize, *arburst, *arvalid, *arready;
+  uint32_t *araddr;
+  uint64_t *rdata;
+  uint8_t *rid, *rresp, *rlast, *rvalid, *rready;
 };
 
 #define BC_AXI_PINS(top, p)                                                              \

@@ -8,7 +8,7 @@ namespace bc {
 
 namespace {
 
-ApbPins apb_pins(Vbc_top *top) {
+ApbPins apb_pins(Top *top) {
   return ApbPins{&top->i_apb_psel,  &top->i_apb_penable, &top->i_apb_pwrite,
                  &top->i_apb_paddr, &top->i_apb_pwdata,  &top->i_apb_pstrb,
                  &top->i_apb_pprot, &top->o_apb_prdata,  &top->o_apb_pready,
@@ -24,9 +24,8 @@ std::vector<TestEntry> &test_table() {
   return table;
 }
 
-Bench::Bench(VerilatedContext *context_in, uint64_t seed, uint64_t cycle_limit)
-    : top(new Vbc_top{context_in}),
-      context(context_in),
+Bench::Bench(Top *top_in, uint64_t seed, uint64_t cycle_limit)
+    : top(top_in),
       rng(seed),
       db(0, "doorbell port", BC_AXI_PINS(top, db), rng),
       rg(1, "register port", BC_AXI_PINS(top, rg), rng),
@@ -48,10 +47,7 @@ Bench::Bench(VerilatedContext *context_in, uint64_t seed, uint64_t cycle_limit)
   top->eval();
 }
 
-Bench::~Bench() {
-  top->final();
-  delete top;
-}
+Bench::~Bench() { top->final(); }
 
 void Bench::step(unsigned cycles) {
   for (unsigned n = 0; n < cycles; ++n) {
@@ -76,7 +72,7 @@ void Bench::step(unsigned cycles) {
     changes_until(3);
     top->i_clk = 0;
     top->eval();
-    context->timeInc(1);
+    top->time_inc(1);
     changes_until(7);
 
     if (reset_low_) check_reset_outputs();
@@ -96,7 +92,7 @@ void Bench::step(unsigned cycles) {
 
     top->i_clk = 1;
     top->eval();
-    context->timeInc(1);
+    top->time_inc(1);
     ++cycle;
   }
 }
@@ -123,7 +119,7 @@ void Bench::stopped_step() {
   rg.drive(cycle);
   top->eval();
   changes_until(7);
-  context->timeInc(2);
+  top->time_inc(2);
   check_power(false);
   for (auto &monitor : monitors) monitor(cycle);
   ++stopped_cycles;

@@ -10,13 +10,12 @@
 #include <type_traits>
 #include <vector>
 
-#include "Vbc_top.h"
 #include "apb_master.h"
 #include "axi_master.h"
 #include "bc_power_model.h"
 #include "design_size.h"
 #include "scoreboard.h"
-#include "verilated.h"
+#include "top.h"
 
 namespace bc {
 
@@ -69,7 +68,7 @@ struct Hang : std::runtime_error {
 
 class Bench : public AxiObserver, public ApbObserver {
  public:
-  Bench(VerilatedContext *context, uint64_t seed, uint64_t cycle_limit);
+  Bench(Top *top, uint64_t seed, uint64_t cycle_limit);
   ~Bench() override;
 
   // clock
@@ -118,8 +117,7 @@ class Bench : public AxiObserver, public ApbObserver {
   int finish();
   bool failed() const { return failures_ > 0; }
 
-  Vbc_top *top;
-  VerilatedContext *context;
+  Top *top;
   std::mt19937_64 rng;
   uint64_t cycle = 0;
   AxiMaster db;

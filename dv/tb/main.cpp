@@ -4,10 +4,65 @@
 #include <memory>
 #include <string>
 
+#include <type_traits>
+
+#include "Vbc_top.h"
 #include "bench.h"
+#include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
 #endif
+
+namespace {
+
+// an integer port by reference, a wide one by its words
+template <typename Signal>
+decltype(auto) port(Signal &signal) {
+  if constexpr (std::is_integral_v<Signal>)
+    return (signal);
+  else
+    return signal.data();
+}
+
+bc::Top ports_of(Vbc_top &model, VerilatedContext &context) {
+  return bc::Top{
+      model.i_clk,          model.i_rst_n,
+
+      model.i_db_awid,      model.i_db_awaddr,   model.i_db_awlen,    model.i_db_awsize,
+      model.i_db_awburst,   model.i_db_awvalid,  model.o_db_awready,  model.i_db_wdata,
+      model.i_db_wstrb,     model.i_db_wlast,    model.i_db_wvalid,   model.o_db_wready,
+      model.o_db_bid,       model.o_db_bresp,    model.o_db_bvalid,   model.i_db_bready,
+      model.i_db_arid,      model.i_db_araddr,   model.i_db_arlen,    model.i_db_arsize,
+      model.i_db_arburst,   model.i_db_arvalid,  model.o_db_arready,  model.o_db_rid,
+      model.o_db_rdata,     model.o_db_rresp,    model.o_db_rlast,    model.o_db_rvalid,
+      model.i_db_rready,
+
+      model.i_rg_awid,      model.i_rg_awaddr,   model.i_rg_awlen,    model.i_rg_awsize,
+      model.i_rg_awburst,   model.i_rg_awvalid,  model.o_rg_awready,  model.i_rg_wdata,
+      model.i_rg_wstrb,     model.i_rg_wlast,    model.i_rg_wvalid,   model.o_rg_wready,
+      model.o_rg_bid,       model.o_rg_bresp,    model.o_rg_bvalid,   model.i_rg_bready,
+      model.i_rg_arid,      model.i_rg_araddr,   model.i_rg_arlen,    model.i_rg_arsize,
+      model.i_rg_arburst,   model.i_rg_arvalid,  model.o_rg_arready,  model.o_rg_rid,
+      model.o_rg_rdata,     model.o_rg_rresp,    model.o_rg_rlast,    model.o_rg_rvalid,
+      model.i_rg_rready,
+
+      model.i_apb_psel,     model.i_apb_penable, model.i_apb_pwrite,  model.i_apb_paddr,
+      model.i_apb_pwdata,   model.i_apb_pstrb,   model.i_apb_pprot,   model.o_apb_prdata,
+      model.o_apb_pready,   model.o_apb_pslverr,
+
+      port(model.i_wired),  port(model.o_irq),
+
+      port(model.o_wake_req), port(model.i_wake_ack), port(model.i_core_awake),
+      model.i_qreqn,        model.o_qacceptn,    model.o_qdeny,       model.o_qactive,
+
+      model.o_err_irq,
+
+      [&model] { model.eval(); },
+      [&model] { model.final(); },
+      [&context](uint64_t time) { context.timeInc(time); }};
+}
+
+}  // namespace
 
 int main(int argc, char **argv) {
   auto context = std::make_unique<VerilatedContext>();
@@ -34,7 +89,9 @@ int main(int argc, char **argv) {
   }
 
   std::printf("test %s seed %llu\n", name.c_str(), (unsigned long long)seed);
-  bc::Bench bench(context.get(), seed, entry->cycle_limit);
+  Vbc_top model{context.get()};
+  bc::Top top = ports_of(model, *context);
+  bc::Bench bench(&top, seed, entry->cycle_limit);
   bench.trace = std::string(context->commandArgsPlusMatch("trace")) == "+trace";
   int status = 0;
   try {
