@@ -1,9 +1,10 @@
 Verification
 ============
 
-The top-level testbench is a C++ harness around ``bc_top`` at full size. It
-is built with the team simulator's Verilator front end, or with Verilator,
-and steps the clock one cycle at a time. In every cycle the bus-functional models
+The top-level testbench is a C++ harness around ``bc_top``, built at the full
+size or at one of two smaller sizes (see Sizes). It is built with the team
+simulator's Verilator front end, or with Verilator, and steps the clock one
+cycle at a time. In every cycle the bus-functional models
 drive their inputs, the combinational outputs settle, every handshake is
 sampled before the rising edge, and the scoreboard is told of each handshake,
 of each APB transfer and of ``o_irq`` and ``o_err_irq``. The transaction-level
@@ -27,9 +28,11 @@ Running
    * - command
      - action
    * - ``make -C dv list``
-     - print the test names, one a line
+     - print the runs, one a line, ``<name>`` at full size and ``<name>@<size>`` at another size
    * - ``make -C dv run T=<name>``
-     - build the harness into ``build/dv/`` if needed and run one test
+     - build the full-size harness into ``build/dv/full/`` if needed and run one test
+   * - ``make -C dv run T=<name>@<size>``, ``make -C dv run SIZE=<size> T=<name>``
+     - the same at another size, with the harness in ``build/dv/<size>/``
    * - ``make -C dv test``
      - run every test and close with ``N passed, N failed``
    * - ``make -C dv run T=<name> SIM=verilator``
@@ -41,13 +44,16 @@ Running
    * - ``make formal-bugs``
      - run each proof against its deliberate test bug, outside CI
 
-The harness is built once and every test runs from that build, with
-``--assert`` on. The team simulator builds it in about a minute and runs the
-tests about three times as fast as Verilator, with the same results (see
-Tools). A Verilator build spends most of its time in the C++ compiler, which
-compiles the generated model and the harness at ``-O1`` and the model's
-run-once code at ``-O0``, with ``--output-split`` at 10,000 and one compiler
-job per core. On an 8-core machine that build took 278 s at a load average
+The harness is built once for each size and every test runs from that
+build, with ``--assert`` on. The testbench C++ is compiled first, into
+objects of its own, and only ``dv/tb/main.cpp``, which binds the ports of the
+generated model to the testbench's view of them in ``dv/tb/top.h``, is
+compiled with the design. The team simulator builds the full-size harness in
+about a minute and runs the tests about three times as fast as Verilator,
+with the same results (see Tools). A Verilator build spends most of its time
+in the C++ compiler, which compiles the generated model and the harness at
+``-O1`` and the model's run-once code at ``-O0``, with ``--output-split`` at
+10,000 and one compiler job per core. On an 8-core machine that build took 278 s at a load average
 near 20 and 537 s at one near 37.
 
 A property that calls a function with loops moves the whole design into a
@@ -55,11 +61,102 @@ slower form of the team simulator, many times slower than Verilator. The
 assertions therefore read such values from nets, and the build of ``dv/``
 warns when the simulator reports the slow form.
 
-The test names, their seeds and extra arguments are listed in
-``dv/tests/tests.list``. The runs ``random_init_1`` and ``random_init_2`` start
+The test names, their seeds, the sizes they run at and extra arguments are
+listed in ``dv/tests/tests.list``. The runs ``random_init_1`` and ``random_init_2`` start
 the design from random flop and memory contents
 (``+verilator+rand+reset+2`` with the run's seed). Tests that fail on the
 current design are listed with their reason in ``dv/known_issues.txt``.
+
+Sizes
+-----
+
+The harness is built for one size at a time, and the harness, the reference
+model and the scoreboard take that size from the build. ``dv/sizes.mk`` holds
+the RTL parameters of each size. The build passes them to the design as
+``-G`` overrides and to the C++ as ``BC_<parameter>`` defines, and each size is
+built in a folder of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - size
+     - ``NUM_CORES``
+     - ``FILES_PER_CORE``
+     - ``NUM_IDS``
+     - ``NUM_BANKS``
+     - ``NUM_WIRED``
+     - ``NUM_CORE_SETS``
+     - files
+   * - ``full``
+     - 128
+     - 4
+     - 1,024
+     - 8
+     - 256
+     - 16
+     - 512
+   * - ``mid``
+     - 16
+     - 4
+     - 1,024
+     - 8
+     - 256
+     - 16
+     - 64
+   * - ``reduced``
+     - 1
+     - 4
+     - 1,024
+     - 1
+     - 4
+     - 2
+     - 4
+
+The full size is the design's default. The mid size keeps the structure of
+every unit, all eight banks and all wired sources at an eighth of the files,
+and the reduced size is the top of the layout. ``make test`` builds the
+full-size harness first and alone, because the team simulator builds a much
+slower form when its build step passes its limit of CPU time (see Tools), and
+then the two smaller harnesses side by side. It prints the form of each
+harness, and the CI log repeats those lines.
+
+Tests written for the full size name some files and slots above those of the
+smaller sizes. Where the number is only a choice, ``fold()`` maps it to that
+number modulo ``NUM_FILES``, which leaves every full-size run unchanged. A
+random test with fewer files than its hot picks lowers its traffic rates in
+proportion, so that each file carries the load of one hot file at full size.
+Without that, the operations racing on each of the four files of the reduced
+size gave the scoreboard more than its 4,096 allowed states of a file.
+
+Every test at mid or reduced size passes. These tests run at full size only:
+
+.. list-table::
+   :header-rows: 1
+
+   * - tests
+     - reason
+   * - ``perf_throughput``, ``perf_line_latency``, ``perf_claim_latency``, ``perf_storm``, ``perf_idle``
+     - the targets are stated for the full-size block
+   * - ``model_selftest``, ``wired_model_selftest``, ``unit_bank``
+     - they do not use the harness
+   * - ``claim_file_number``, ``mod_count``, ``mod_openers``, ``mod_urgency``, ``mod_apb_write``, ``mod_masked_merge``, ``mod_prescale_raise``, ``mod_prescale_edge``, ``swap_errors``, ``swap_lines``, ``swap_moderation``, ``swap_line_backlog``, ``idle_bank_min``
+     - they name files or slots above the 64 of the mid size, or need more than the eight files of a bank at mid size
+   * - ``steer_burst_wake``, ``steer_round_robin``, ``steer_sleep_race``, ``steer_mixed_sets``, ``wake_handshake``, ``q_race_doorbell``, ``q_sleep_after_accept``, ``q_swap_race``, ``q_count_window``, ``q_stopped_edge``, ``q_stopped_gap``, ``q_line_race``, ``q_level_race``, ``power_input_phase``
+     - they name cores, files or slots above those of the mid size
+   * - ``wired_edge_all``, ``wired_level_rearm``, ``wired_disabled_inverted``, ``wired_drop``, ``wired_swap_complete``, ``wired_level_complete_bready``
+     - they route sources to files above the 64 of the mid size
+   * - ``queue_merge_limit``, ``steer_membership_backlog``, ``wired_level_to_edge``, ``swap_queued_init``
+     - they queue traffic during initialization, which takes 1,024 cycles at full size and 128 at mid size
+
+At reduced size the ECC tests (``ecc_single``, ``ecc_double``,
+``ecc_double_twice``, ``ecc_forward_stage``, ``err_irq_enable``,
+``err_loc_word``) are left out because they push a row out of the forwarding
+window with writes to five other files of its bank, and the bank holds only
+four files. ``swap_bound_load``, ``swap_bound_stretch``, ``swap_line_queue``
+and ``swap_queued`` are left out there because they swap files of two
+different banks, and ``idle_all_units``, ``mod_limits``,
+``wired_route_traffic`` and ``wired_wait_bound`` because they name files,
+cores or wired sources above those of the reduced size.
 
 Scoreboard
 ----------
