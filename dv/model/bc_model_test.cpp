@@ -1006,12 +1006,27 @@ void test_scoreboard_moderation() {
   slow.step(80);
   slow.doorbell(56, 40);
   slow.step(100);
-  slow.delay = 30;
+  slow.delay = 90;
   expect(flags(slow, [&] {
            slow.doorbell(56, 12);
-           slow.step(100);
+           slow.step(200);
          }),
-         "urgent identity shown 30 cycles late flagged");
+         "urgent identity shown 90 cycles late flagged");
+
+  // up to 63 line changes of other files of the bank may go ahead
+  Bench behind;
+  behind.reset_and_init();
+  behind.enable(59, {12, 40});
+  behind.apb_write(cfg::MODERATION + 4 * 59, 0x00009000 | 13);
+  behind.step(80);
+  behind.doorbell(59, 40);
+  behind.step(100);
+  behind.delay = 70;
+  expect(!flags(behind, [&] {
+           behind.doorbell(59, 12);
+           behind.step(200);
+         }),
+         "urgent identity shown 70 cycles late accepted");
 
   Bench counted;
   counted.reset_and_init();
@@ -1031,14 +1046,14 @@ void test_scoreboard_moderation() {
   late_count.enable(58, {12, 13});
   late_count.apb_write(cfg::MODERATION + 4 * 58, 0x00002000);
   late_count.step(80);
-  late_count.delay = 24;
+  late_count.delay = 90;
   late_count.doorbell(58, 12);
-  late_count.step(30);
+  late_count.step(100);
   expect(flags(late_count, [&] {
            late_count.doorbell(58, 13);
-           late_count.step(100);
+           late_count.step(200);
          }),
-         "count release 24 cycles after the set flagged");
+         "count release 90 cycles after the set flagged");
 
   Bench stuck;
   stuck.reset_and_init();

@@ -345,6 +345,9 @@ struct Scoreboard::Impl {
   std::vector<uint64_t> bank_any_start;
   std::vector<unsigned> bank_open;
   std::vector<uint64_t> bank_popped;
+  // bounds of operations that left the history while they may still be queued
+  std::vector<std::multiset<uint64_t>> bank_lingering;
+  mutable std::map<uint64_t, uint64_t> settled_memo;
   std::map<uint64_t, Choice> choices;
   std::unordered_set<uint64_t> choice_ops;
   uint64_t current_cycle = 0;
@@ -446,6 +449,8 @@ struct Scoreboard::Impl {
     bank_any_start.assign(geometry.num_banks, 0);
     bank_open.assign(geometry.num_banks, 0);
     bank_popped.assign(geometry.num_banks, 0);
+    bank_lingering.assign(geometry.num_banks, {});
+    settled_memo.clear();
     choices.clear();
     choice_ops.clear();
     doorbell = PortState{};
@@ -791,48 +796,68 @@ struct Scoreboard::Impl {
     return entry == nullptr ? OPEN : entry->end;
   }
 
-  // The cycle by which an operation shows on the lines: 16 cycles after it
-  // left its port, and later by the time the operations ahead of it in the
-  // bank take. An operation with none ahead of it within BANK_QUIET cycles
-  // finds the bank empty. Operations accepted in the same cycle may be queued
-  // in any order, so each waits for all the others. OPEN where the interface
-  // gives no bound.
+  // The cycle by which an operation has executed and changed its file's
+  // level: 16 cycles after it left its port, and 16 more for each operation
+  // of its bank that may have entered the queue before it and not finished
+  // by then. Any operation accepted up to the cycle it left its port may have
+  // entered first. The line change itself may wait behind up to
+  // FILES_PER_BANK - 1 others, which release_due() adds. OPEN for a wired
+  // message, which has no bound on its way into the queue.
   uint64_t line_by(unsigned bank, uint64_t uid, std::map<uint64_t, uint64_t>& memo) const {
     auto known = memo.find(uid);
     if (known != memo.end()) return known->second;
     const BankStart* entry = bank_entry(bank, uid);
     if (entry != nullptr && entry->bound != 0) return entry->bound;
-    uint64_t result = OPEN;
-    bool final = entry == nullptr || entry->wired;
-    const auto anchor_of = [](const BankStart& each) {
-      return each.wired ? OPEN : each.port_quiet ? each.start : each.end;
-    };
-    const uint64_t from = entry == nullptr || entry->start < BANK_QUIET ? 0
-                                                                        : entry->start - BANK_QUIET;
-    if (entry != nullptr && from < bank_popped[bank]) final = true;
-    if (entry != nullptr && anchor_of(*entry) != OPEN && from >= bank_popped[bank]) {
-      final = true;
-      result = anchor_of(*entry);
-      uint64_t waits = 1;
-      const auto& starts = bank_starts[bank];
-      for (auto it = starts.rbegin(); it != starts.rend() && it->start >= from; ++it) {
-        const BankStart& other = *it;
-        if (other.uid == uid || other.start > entry->start) continue;
-        const bool together = other.start == entry->start;
-        const uint64_t ahead = together ? anchor_of(other) : line_by(bank, other.uid, memo);
-        if (ahead == OPEN) {
-          final = together ? other.wired : other.bound == OPEN;
-          result = OPEN;
-          break;
-        }
-        result = std::max(result, ahead);
-        if (together) ++waits;
-      }
-      if (result != OPEN) result += waits * LINE_BOUND;
-    }
+    memo[uid] = OPEN;
+    if (entry == nullptr || entry->wired) return OPEN;
+    bool final = false;
+    const uint64_t result = executed_by(bank, *entry, entry->port_quiet ? entry->start : entry->end,
+                                        memo, final);
     memo[uid] = result;
-    if (final && entry != nullptr && entry->start < current_cycle) entry->bound = result;
+    if (final) entry->bound = result;
     return result;
+  }
+
+  // A wired message is taken as queued once it has settled, and counts as
+  // unfinished for the operations behind it until then.
+  uint64_t settled_by(unsigned bank, const BankStart& entry, std::map<uint64_t, uint64_t>& memo,
+                      bool& final) const {
+    auto known = settled_memo.find(entry.uid);
+    if (known != settled_memo.end()) {
+      final = true;
+      return known->second;
+    }
+    final = false;
+    if (entry.end == OPEN) return OPEN;
+    const uint64_t result = executed_by(bank, entry, entry.end, memo, final);
+    if (final) settled_memo[entry.uid] = result;
+    return result;
+  }
+
+  uint64_t executed_by(unsigned bank, const BankStart& entry, uint64_t anchor,
+                       std::map<uint64_t, uint64_t>& memo, bool& final) const {
+    final = anchor != OPEN && anchor < current_cycle;
+    if (anchor == OPEN) return OPEN;
+    uint64_t ahead = 0;
+    for (uint64_t each : bank_lingering[bank])
+      if (each > entry.start) ++ahead;
+    for (const BankStart& other : bank_starts[bank]) {
+      if (other.uid == entry.uid || other.start > anchor) continue;
+      if (other.start >= entry.start) {
+        ++ahead;
+        continue;
+      }
+      bool other_final = true;
+      const uint64_t by = other.wired ? settled_by(bank, other, memo, other_final)
+                                      : line_by(bank, other.uid, memo);
+      if (!other.wired) other_final = other.bound != 0 || by == OPEN;
+      if (by == OPEN || by > entry.start) {
+        ++ahead;
+        continue;
+      }
+      final = final && other_final;
+    }
+    return anchor + (1 + ahead) * LINE_BOUND;
   }
 
   // the latest line_by of the operations of a file accepted in (after, until],
@@ -2317,7 +2342,7 @@ struct Scoreboard::Impl {
         if (it->start <= after || choice_ops.count(it->uid)) continue;
         if (alone && !opens_alone(file, it->identity)) continue;
         const uint64_t by = line_by(bank, it->uid, memo);
-        if (by == OPEN) return OPEN;
+        if (by == OPEN) continue;
         due = std::max(due, by);
         ++counted;
       }
@@ -2339,8 +2364,10 @@ struct Scoreboard::Impl {
     const uint64_t written = settings_cycle[file] + LINE_BOUND;
     const uint64_t compared = geometry.files_per_bank();
     std::map<uint64_t, uint64_t> memo;
-    if (track.opener_due == OPEN)
-      track.opener_due = latest_line_by(file, track.last_surely_closed, track.steady_from, memo);
+    // the bound may still grow while operations ahead are unanswered, and the
+    // last one is kept once the opener has left the history
+    const uint64_t fresh = latest_line_by(file, track.last_surely_closed, track.steady_from, memo);
+    if (fresh != OPEN || track.opener_due == OPEN) track.opener_due = fresh;
     const uint64_t opener = track.opener_due == 0 ? OPEN : track.opener_due;
     uint64_t due = OPEN;
     if (each.off() && opener != OPEN) due = std::max(opener, written);
@@ -2357,6 +2384,7 @@ struct Scoreboard::Impl {
       const uint64_t counted = count_due(file, each.count, memo);
       if (counted != OPEN) due = std::min(due, std::max(counted, written));
     }
+    if (due != OPEN) due += geometry.files_per_bank() - 1;
     return due;
   }
 
@@ -2514,8 +2542,18 @@ struct Scoreboard::Impl {
     bound_checks = std::move(kept);
     for (unsigned bank = 0; bank < bank_starts.size(); ++bank) {
       auto& starts = bank_starts[bank];
+      auto& lingering = bank_lingering[bank];
+      while (!lingering.empty() && *lingering.begin() + BANK_RETENTION < cycle)
+        lingering.erase(lingering.begin());
       while (!starts.empty() && starts.front().start + BANK_RETENTION < cycle) {
-        bank_popped[bank] = std::max(bank_popped[bank], starts.front().start + 1);
+        const BankStart& front = starts.front();
+        std::map<uint64_t, uint64_t> memo;
+        bool final = true;
+        const uint64_t by = front.wired ? settled_by(bank, front, memo, final)
+                                        : line_by(bank, front.uid, memo);
+        if (by == OPEN || by > cycle) lingering.insert(by);
+        settled_memo.erase(front.uid);
+        bank_popped[bank] = std::max(bank_popped[bank], front.start + 1);
         starts.pop_front();
       }
     }
