@@ -31,8 +31,9 @@ module bc_proof_checker
   localparam int WORDS = NUM_IDS / WORD_BITS;
   localparam int BANK_BITS = $clog2(NUM_BANKS);
   localparam int ID_BITS = $clog2(NUM_IDS);
-  localparam int LINE_BOUND = 16;
-  localparam int QUIET_W = 6;
+  // up to FILES_PER_BANK - 1 line changes of other files may be sent first
+  localparam int LINE_WAIT = 16 + NUM_FILES / NUM_BANKS - 1;
+  localparam int QUIET_W = $clog2(LINE_WAIT + 1);
 
   // watched file and identity
   // A proof takes both from i_free_file and i_free_id, which its harness
@@ -303,7 +304,7 @@ module bc_proof_checker
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || bank_push || !bank_queue_empty) quiet_r <= '0;
-    else if (quiet_r != QUIET_W'(LINE_BOUND)) quiet_r <= quiet_r + 1'b1;
+    else if (quiet_r != QUIET_W'(LINE_WAIT)) quiet_r <= quiet_r + 1'b1;
   end
 
   // checked conditions
@@ -333,7 +334,7 @@ module bc_proof_checker
 
   // the line follows the file once its bank has been quiet for the bound
   assign line_bounded = !(active && !moderated_r && !swapped_r
-      && quiet_r == QUIET_W'(LINE_BOUND) && o_irq[watch_file] != deliverable);
+      && quiet_r == QUIET_W'(LINE_WAIT) && o_irq[watch_file] != deliverable);
 
 `ifdef FORMAL
   // A violation at any rising edge is kept, so a bounded proof that checks
@@ -391,12 +392,12 @@ module bc_proof_checker
 
   line_checked :
   cover property (@(posedge i_clk) active && !moderated_r && !swapped_r
-                  && quiet_r == QUIET_W'(LINE_BOUND) && deliverable);
+                  && quiet_r == QUIET_W'(LINE_WAIT) && deliverable);
 
   line_bound_check :
   assert property (@(posedge i_clk) line_bounded)
   else $error("line of file %0d is %b after %0d quiet cycles", watch_file, o_irq[watch_file],
-              LINE_BOUND);
+              LINE_WAIT);
 `endif
 
 endmodule
