@@ -73,7 +73,7 @@ end;
 function qactive() : boolean;
 begin
   return doorbell_valid | swap_request | edge_held | level_pin != level_stage2
-       | (exists c : core_t do line[c] & !(awake[c] & awake_view[c]) endexists)
+       | (exists c : core_t do line[c] & !(awake[c] & awake_view[c]) | wake_req[c] endexists)
        | !idle();
 end;
 
@@ -84,7 +84,7 @@ begin
   return doorbell_valid | swap_request | edge_held | swap_busy
        | level_pin != level_stage2 | (level_stage2 & !level_outstanding)
        | (exists c : core_t do in_flight[c] | change[c] != NO_CHANGE | (line[c] & !awake[c])
-          endexists);
+          | wake_req[c] endexists);
 end;
 
 function handshake_open() : boolean;
