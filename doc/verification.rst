@@ -325,8 +325,11 @@ and ``i_core_awake`` as the clock edge samples them and derives from them the
 views that the block acts on, each the value sampled two edges earlier, which
 hold while the clock is stopped. In every cycle it checks that ``o_qactive``
 is high while a valid input or ``PSEL`` is high, a watched wired input (one of
-an enabled source) differs from its last sample, or a line of a core whose
-``i_core_awake`` or its view is low is asserted, also with the clock stopped.
+an enabled source) differs from its last sample, a line of a core whose
+``i_core_awake`` or its view is low is asserted, or an ``o_wake_req`` is high,
+also with the clock stopped. In every cycle with the clock stopped it checks
+that ``i_qreqn`` and ``o_qacceptn`` are both low. This is a rule of the clock
+controller, so the check guards the tests that stop the clock.
 It follows each Q-Channel request through its states, counted from the edge
 ``Q`` that first samples ``i_qreqn`` low: no answer before the cycle after edge
 ``Q + 2`` and an answer within 6 cycles of edge ``Q``, no ready output high
@@ -341,7 +344,9 @@ before that view rises. For each core it checks that ``o_wake_req`` rises
 only after an asserted line on a core whose awake and acknowledge views are
 low, within 2 cycles once that has held for 2 cycles, never falls before the
 acknowledge view is high, and is low once that view has been high for 2
-cycles.
+cycles. A request that rises while ``i_wake_ack`` was sampled high at its
+rising edge or the edge before, which only a late acknowledge after reset
+does, must be high for at most 2 cycles.
 
 Reset checks run in the harness for every test. From the second cycle of a
 reset every ready and valid output, ``o_irq``, ``o_wake_req``, ``o_err_irq``,

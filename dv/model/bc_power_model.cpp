@@ -34,6 +34,7 @@ void PowerChecker::reset() {
   ack_since_rise_.assign(num_cores_, false);
   condition_run_.assign(num_cores_, 0);
   ack_run_.assign(num_cores_, 0);
+  late_run_.assign(num_cores_, 0);
 }
 
 void PowerChecker::check(bool condition, const char* format, ...) {
@@ -73,14 +74,18 @@ void PowerChecker::cycle(const PowerSample& sample) {
   // o_qactive must follow the conditions that the ports show, also with the clock stopped;
   // a line of a core whose input or view is low counts
   bool sleeping_line = false;
-  for (unsigned core = 0; core < num_cores_ && core < sample.line.size(); ++core)
+  bool wake_open = false;
+  for (unsigned core = 0; core < num_cores_ && core < sample.line.size(); ++core) {
     sleeping_line |= sample.line[core] && (!sample.awake[core] || !awake_view(0, core, true));
-  if (sample.any_valid || sample.wired_changed || sleeping_line)
+    wake_open |= sample.wake_req[core];
+  }
+  if (sample.any_valid || sample.wired_changed || sleeping_line || wake_open)
     check(sample.qactive,
-          "cycle %llu: o_qactive low with%s%s%s",
+          "cycle %llu: o_qactive low with%s%s%s%s",
           (unsigned long long)sample.cycle, sample.any_valid ? " a valid input or PSEL high" : "",
           sample.wired_changed ? " a wired input changed" : "",
-          sleeping_line ? " a line asserted on a sleeping core" : "");
+          sleeping_line ? " a line asserted on a sleeping core" : "",
+          wake_open ? " a wake request open" : "");
 
   if (sample.wired_changed) {
     wired_change_ = sample.cycle;
@@ -93,9 +98,11 @@ void PowerChecker::cycle(const PowerSample& sample) {
     }
   prev_awake_ = sample.awake;
 
+  // the clock controller may stop the clock only while i_qreqn and o_qacceptn are both low
   if (!sample.clock_running) {
-    check(state_ == QState::Quiescent, "cycle %llu: clock stopped in Q-Channel state %s",
-          (unsigned long long)sample.cycle, qstate_name(state_));
+    check(!sample.qreqn && !sample.qacceptn,
+          "cycle %llu: clock stopped with i_qreqn %d and o_qacceptn %d (Q-Channel state %s)",
+          (unsigned long long)sample.cycle, sample.qreqn, sample.qacceptn, qstate_name(state_));
     return;
   }
 
@@ -126,10 +133,22 @@ void PowerChecker::check_wake(const PowerSample& sample) {
             at, core);
       ++wake_requests_;
       ack_since_rise_[core] = false;
+
+      // An acknowledge sampled at the rising edge or the edge before is not yet in the view.
+      // Only a late acknowledge after reset can do this, and the request takes it as its own.
+      bool late = last.wake_ack[core];
+      if (const PowerSample* earlier = back(2)) late |= earlier->wake_ack[core];
+      late_run_[core] = late ? 1 : 0;
+    } else if (request && late_run_[core] != 0) {
+      ++late_run_[core];
     }
     if (!request && before)
       check(ack_since_rise_[core], "cycle %llu: o_wake_req[%u] fell before i_wake_ack was high",
             at, core);
+    if (!request) late_run_[core] = 0;
+    check(late_run_[core] <= power::LATE_ACK_REQUEST,
+          "cycle %llu: o_wake_req[%u] high %u cycles after rising against a late i_wake_ack", at,
+          core, late_run_[core]);
 
     // the condition held for the allowed cycles and more
     check(condition_run_[core] <= power::WAKE_RISE || request,

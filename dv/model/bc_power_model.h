@@ -11,6 +11,8 @@ namespace power {
 constexpr unsigned VIEW_LAG = 2;
 constexpr unsigned WAKE_RISE = 2;
 constexpr unsigned WAKE_FALL = 2;
+// a request that rises against an acknowledge not yet in its view
+constexpr unsigned LATE_ACK_REQUEST = 2;
 constexpr unsigned Q_ANSWER = 6;
 constexpr unsigned Q_DENY_FALL = 4;
 constexpr unsigned Q_EXIT = 4;
@@ -85,6 +87,7 @@ class PowerChecker {
   std::vector<bool> ack_since_rise_;
   std::vector<unsigned> condition_run_;
   std::vector<unsigned> ack_run_;
+  std::vector<unsigned> late_run_;
   uint64_t requests_ = 0;
   uint64_t accepted_ = 0;
   uint64_t denied_ = 0;

@@ -7,6 +7,7 @@ namespace bc {
 WakeController::WakeController(Bench &bench, unsigned cores) : bench_(bench), cores_(cores) {
   held_until_.assign(cores_, 0);
   late_at_.assign(cores_, 0);
+  late_met_request_.assign(cores_, false);
   requested_at_.assign(cores_, 0);
   ack_.assign(cores_, false);
   reset();
@@ -22,6 +23,7 @@ void WakeController::reset() {
   ack_.assign(cores_, false);
   requested_at_.assign(cores_, 0);
   release_at_.assign(cores_, 0);
+  late_met_request_.assign(cores_, false);
   wakes.assign(cores_, 0);
   for (unsigned core = 0; core < cores_; ++core)
     ack_[core] = held_until_[core] > bench_.cycle && late_at_[core] == 0;
@@ -47,6 +49,12 @@ void WakeController::hold_ack(unsigned core, uint64_t until) {
   ack_.at(core) = true;
 }
 
+void WakeController::acknowledge_late(unsigned core, uint64_t at, uint64_t until) {
+  late_at_.at(core) = std::max<uint64_t>(at, 1);
+  held_until_.at(core) = std::max(until, at + 1);
+  late_met_request_.at(core) = false;
+}
+
 void WakeController::pins() {
   auto *top = bench_.top;
   for (unsigned core = 0; core < cores_; ++core) {
@@ -61,12 +69,14 @@ void WakeController::drive(uint64_t cycle) {
 
     // an acknowledge left over from before a reset
     if (held_until_[core] != 0) {
-      if (cycle < held_until_[core]) {
-        if (late_at_[core] != 0 && cycle >= late_at_[core]) ack_[core] = true;
-        continue;
+      if (late_at_[core] != 0 && cycle >= late_at_[core] && !ack_[core]) {
+        ack_[core] = true;
+        late_met_request_[core] = request;
       }
+      if (cycle < held_until_[core] || (late_met_request_[core] && request)) continue;
       held_until_[core] = 0;
       late_at_[core] = 0;
+      late_met_request_[core] = false;
       ack_[core] = false;
     }
 

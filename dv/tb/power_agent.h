@@ -31,6 +31,9 @@ class WakeController : public Agent {
   void hold_ack(unsigned core, uint64_t until);
   // a request that a reset withdrew is still acknowledged after the reset, as a slow controller does
   bool late_ack_after_reset = false;
+  // the late acknowledge of such a request, high from cycle at until the cycle until; one that
+  // rises while a new request is high is kept until that request has fallen
+  void acknowledge_late(unsigned core, uint64_t at, uint64_t until);
 
   std::vector<uint64_t> wakes;
   uint64_t acknowledged = 0;
@@ -46,6 +49,7 @@ class WakeController : public Agent {
   std::vector<uint64_t> release_at_;
   std::vector<uint64_t> held_until_;
   std::vector<uint64_t> late_at_;
+  std::vector<bool> late_met_request_;
 };
 
 class QChannelController : public Agent {
