@@ -212,10 +212,9 @@ BC_TEST(wired_model_selftest, 10000) {
   clean.run(5);
   clean.sample.wake_ack[1] = true;
   clean.sample.awake[1] = true;
-  clean.run(2);
-  clean.sample.qactive = false;
-  clean.run(1);
+  clean.run(3);
   clean.sample.wake_req[1] = false;
+  clean.sample.qactive = false;
   clean.run(2);
   clean.sample.wake_ack[1] = false;
   clean.sample.qreqn = false;
@@ -234,8 +233,63 @@ BC_TEST(wired_model_selftest, 10000) {
   PowerScript stray;
   stray.run(2);
   stray.sample.wake_req[2] = true;
+  stray.sample.qactive = true;
   stray.run(1);
   expect_true(stray.errors() == 1, "request without a cause flagged");
+
+  // an open request keeps o_qactive high, also once the core is awake again
+  PowerScript hidden;
+  hidden.run(3);
+  hidden.sample.line[1] = true;
+  hidden.sample.awake[1] = false;
+  hidden.sample.qactive = true;
+  hidden.run(3);
+  hidden.sample.wake_req[1] = true;
+  hidden.sample.awake[1] = true;
+  hidden.run(3);
+  hidden.sample.qactive = false;
+  hidden.run(1);
+  expect_true(hidden.errors() == 1, "o_qactive low with a wake request open flagged");
+
+  // a request that rises against a late acknowledge falls once it is in the view
+  PowerScript late;
+  late.run(3);
+  late.sample.line[3] = true;
+  late.sample.awake[3] = false;
+  late.sample.qactive = true;
+  late.run(2);
+  late.sample.wake_ack[3] = true;
+  late.run(1);
+  late.sample.wake_req[3] = true;
+  late.sample.line[3] = false;
+  late.run(2);
+  late.sample.wake_req[3] = false;
+  late.sample.wake_ack[3] = false;
+  late.run(2);
+  const size_t late_errors = late.errors();
+  late.sample.wake_ack[3] = true;
+  late.sample.line[3] = true;
+  late.run(1);
+  late.sample.wake_req[3] = true;
+  late.sample.line[3] = false;
+  late.run(3);
+  expect_true(late_errors == 0 && late.errors() == 1,
+              "late acknowledge: 2 cycles of request pass, 3 flagged");
+
+  // the clock stays running from the rise of i_qreqn until o_qacceptn has risen
+  PowerScript stop;
+  stop.run(2);
+  stop.sample.qreqn = false;
+  stop.run(3);
+  stop.sample.qacceptn = false;
+  stop.run(1);
+  stop.sample.clock_running = false;
+  stop.run(2);
+  const size_t stop_errors = stop.errors();
+  stop.sample.qreqn = true;
+  stop.run(1);
+  expect_true(stop_errors == 0 && stop.errors() == 1,
+              "clock stopped while quiescent passes, with i_qreqn high flagged");
 
   // the view of i_core_awake is still high one cycle after the input fell
   PowerScript early;
