@@ -281,7 +281,9 @@ Bus-functional models
      - answers ``o_wake_req`` with ``i_wake_ack`` after a wake latency, wakes
        the core with the acknowledge, drops the acknowledge once the request
        has fallen, lets cores fall asleep at random or on command, and can
-       hold an acknowledge through a reset
+       hold an acknowledge through a reset or raise a late one after it at
+       a chosen cycle. A late acknowledge that rises while a new request is
+       high is kept until that request falls
    * - power inputs inside the cycle
      - a test can place a change of any input at an eighth of the clock
        period after the rising edge, with the clock running or stopped. The
@@ -726,6 +728,35 @@ R channels of both ports are held off at random.
        gives: edge and level sources while quiescent with the clock running,
        a doorbell, ``THRESHOLD`` and ``DELIVER`` writes that move the line,
        and the doorbell that brings a moderated file to its ``COUNT``
+   * - ``wake_qactive_open``
+     - 4 rounds in which the block is quiescent with the clock running and
+       a core with an asserted line sleeps for 3 cycles. ``o_qactive`` must
+       be high in every cycle of the wake request, also once the core is
+       awake again, and the quiescence must hold. The clock is stopped in the
+       first cycle with ``o_qactive`` low, which must come after the request
+       has fallen, and ``o_qactive`` must stay low while it is stopped. Then
+       back-to-back Q-Channel requests during a handshake of 70 cycles, each
+       of them denied within the answer bound while the request is open,
+       until one is accepted after the handshake
+   * - ``wake_late_ack``
+     - a request withdrawn by a reset and acknowledged after initialization,
+       with the acknowledge sampled from 2 edges before to 2 edges after the
+       edge at which a new request of the core rises, twice at each offset.
+       At offset -2 the request must wait until the acknowledge has left the
+       view, at -1 and 0 it must be high for 1 and 2 cycles, and at +1 and
+       +2 it takes the acknowledge as its own. The late acknowledge does not
+       wake the core, so it must be requested again and woken exactly once,
+       and its identity must still be claimed. A late acknowledge of one
+       cycle at offset -1 or 0 makes an assertion of ``bc_power`` fire,
+       although the outputs are right, so the test is a known issue
+   * - ``power_short_sleep``
+     - 48 sleeps of a core with an asserted line, from a random eighth of the
+       cycle and one eighth to 3 cycles long, 12 of them while quiescent with
+       the clock stopped. ``o_qactive`` is checked right after each fall. A
+       sleep that no clock edge samples must raise no request, one sampled
+       by 3 edges or more must raise one, and every request must stay open
+       with ``o_qactive`` high until the acknowledge, which comes at a random
+       eighth
    * - ``idle_bank_min``
      - ``BANK_IDLE`` 1 with wired messages and claims that empty their words
        in a quiet system, so each rescan starts in a stopped bank
@@ -1569,3 +1600,9 @@ same result on the RTL:
 The response outputs are now held at 0 while their valid is low. The same
 testbench on the RTL then found all 24 outputs known from the first reset
 edge. The netlist has not been run again since that change.
+
+After the power checker gained the open wake request, the clock stop and the
+late acknowledge checks, every harness test of the list ran once from the
+harness of ``make -C dv build``, up to four side by side. All passed except
+``wake_late_ack``, which ``dv/known_issues.txt`` lists. ``make test`` and the
+Verilator harness were not run for this change.
