@@ -1604,5 +1604,8 @@ edge. The netlist has not been run again since that change.
 After the power checker gained the open wake request, the clock stop and the
 late acknowledge checks, every harness test of the list ran once from the
 harness of ``make -C dv build``, up to four side by side. All passed except
-``wake_late_ack``, which ``dv/known_issues.txt`` lists. ``make test`` and the
-Verilator harness were not run for this change.
+``wake_late_ack``, in which the wake check of ``bc_power`` fired on an
+acknowledge that was high for one cycle only. That check compared the fall
+of a request with the acknowledge view of the edge of the fall, not of the
+edge before it that ended the request. With the check corrected,
+``wake_late_ack`` and the other power tests pass.

@@ -195,7 +195,8 @@ module bc_power
 
     // release counted from the pin, and no gap in the open handshake
     assert property (o_wake_req[c] && $rose(i_wake_ack[c]) |-> ##[1:4] !o_wake_req[c]);
-    assert property ($fell(o_wake_req[c]) |-> wake_ack_view[c]);
+    // the view that ended the request is the one of the edge before the fall
+    assert property ($fell(o_wake_req[c]) |-> $past(wake_ack_view[c]));
 
     // power controller side, on the pins
     assert property ($rose(i_wake_ack[c]) |-> o_wake_req[c] || late_ack_r[c])

@@ -8,19 +8,6 @@ namespace bc {
 
 namespace {
 
-template <typename Pins>
-bool pin(const Pins &pins, unsigned bit) {
-  return (pins[bit / 32] >> (bit % 32)) & 1;
-}
-
-template <typename Pins>
-void drive_pin(Pins &pins, unsigned bit, bool value) {
-  if (value)
-    pins[bit / 32] |= 1u << (bit % 32);
-  else
-    pins[bit / 32] &= ~(1u << (bit % 32));
-}
-
 // lowers i_qreqn in the current cycle and returns the cycles from its sampling edge to the answer
 unsigned quiescence_request(Bench &bench, bool &accepted) {
   auto *top = bench.top;
@@ -222,7 +209,6 @@ BC_TEST(wake_late_ack, 600000) {
 
   std::string shapes;
   unsigned rounds = 0;
-  bool assertion_seen = false;
   for (unsigned pass = 0; pass < 2; ++pass) {
     for (int offset = -2; offset <= 2; ++offset) {
       bench.reset(3);
@@ -260,16 +246,6 @@ BC_TEST(wake_late_ack, 600000) {
           },
           600, "wake handshakes not closed after the late acknowledge");
       bench.monitors.pop_back();
-      if (bench.context->gotError() && !assertion_seen) {
-        assertion_seen = true;
-        std::string starts;
-        for (const auto &pulse : pulses)
-          starts += " " + std::to_string(pulse.first) + " to " + std::to_string(pulse.second);
-        bench.note("a design assertion fired by cycle %llu at offset %d: acknowledge driven in "
-                   "cycles %llu to %llu, request shown in cycles%s (first edge after each)",
-                   (unsigned long long)bench.cycle, offset, (unsigned long long)ack_at,
-                   (unsigned long long)(ack_at + length - 1), starts.c_str());
-      }
 
       // the expected shape follows from the edge at which the acknowledge enters the view
       const unsigned expected_pulses = offset == -2 ? 1 : 2;
@@ -365,10 +341,10 @@ BC_TEST(power_short_sleep, 600000) {
     if (end % 8 == 0) ++end;
     const unsigned edges = stop ? 0 : end / 8;
     bench.within_cycle(start_eighth, [&] {
-      drive_pin(top->i_core_awake, core, false);
+      set_pin(top->i_core_awake, core, false);
       watch_fall = true;
     });
-    auto wake_up = [&] { drive_pin(top->i_core_awake, core, true); };
+    auto wake_up = [&] { set_pin(top->i_core_awake, core, true); };
     if (end < 8) {
       bench.within_cycle(end, wake_up);
       bench.step();
@@ -410,7 +386,7 @@ BC_TEST(power_short_sleep, 600000) {
         ++kept_open;
         bench.step();
       }
-      bench.within_cycle(eighth(), [&] { drive_pin(top->i_wake_ack, core, true); });
+      bench.within_cycle(eighth(), [&] { set_pin(top->i_wake_ack, core, true); });
       bench.step();
       for (unsigned n = 0; n < 12 && request(); ++n) {
         bench.check(top->o_qactive, "round %u: o_qactive low with o_wake_req high", round);
@@ -418,7 +394,7 @@ BC_TEST(power_short_sleep, 600000) {
       }
       bench.check(!request(), "round %u: o_wake_req still high after the acknowledge", round);
       bench.step(unsigned(bench.rng() % 3));
-      bench.within_cycle(eighth(), [&] { drive_pin(top->i_wake_ack, core, false); });
+      bench.within_cycle(eighth(), [&] { set_pin(top->i_wake_ack, core, false); });
       bench.step();
     }
     bench.step(8);
