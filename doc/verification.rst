@@ -1231,8 +1231,9 @@ resized cells and clock tree. The SRAM macros are compared at their pins. The
 claim is made from a reset: every power-up of the netlist behaves at the
 outputs as some power-up of the RTL. This form is needed because synthesis
 may fix the power-up value of a register without reset that can only ever
-load one value. The doorbell port's read response is such a case, and the
-netlist drives ``o_db_rresp[1]`` high from power-up. In the top each wired
+load one value. The request register of the doorbell port is such a case.
+Its bit behind ``o_req[1]`` is a constant in the netlist, so under a claim
+from reset alone the check reports a difference there. In the top each wired
 source clocks its own edge capture cell, so the check of the top counts
 every wired input as a clock, and glitches on clocks and resets are left to
 the timing checks. Only a proof passes. A difference, a run that ends
@@ -1548,58 +1549,115 @@ testing document). The whole list also passed with ``make test`` on the
 same design before and after the proof checker was added, 100 passed and
 0 failed each time.
 
-``make equiv`` proved all 14 routed netlists that the layout run had
-written, each in one check. They are the top at its reduced size (1 core of
-4 files, 1 bank, 4 wired sources and 2 SRAM macros, 43,141 cells) and, at
-full size, ``bc_doorbell_port``, ``bc_reg_port``, ``bc_bank_router``,
-``bc_select``, ``bc_remap``, ``bc_deliver``, ``bc_moderation``,
-``bc_line_router``, ``bc_gateway_route``, ``bc_wired_arbiter``,
-``bc_steering``, ``bc_power`` and ``bc_apb_cfg``. The run took 733 s at load
-averages between 20 and 30 on 8 cores, and its longest check was that of
-``bc_gateway_route`` (272 s, 37,057 cells). A copy of the
-``bc_wired_arbiter`` netlist with one AND cell changed to an OR cell was
-reported as not equivalent. The runs ``top``, ``power``, ``steering``,
-``doorbell`` and ``register`` were laid out again after the last change of
-their RTL, and ``make equiv`` proved those five netlists again (105 s for the
-top, under 15 s for each unit).
+The sign-off runs below were made on the design as it is now. ``make synth``
+at full size gave 573,947 cells, 104,460 of them registers, with 61 ps of
+setup slack with ideal clocks and 31 ps by the layout estimate. The 14 runs
+of ``make pnr`` all routed every net with no DRC violation and no negative
+setup or hold slack at either corner. Their figures are listed in the README
+under Layout.
 
-The full-size top is not routed. Its netlist of ``make synth`` (568,155
-cells, 64 SRAM macros) was given to the same check by hand, with every wired
-input as a clock. Without stages the checker gave no answer within its
-budget of 1,500 s, with eight bits of ``window_rdata_r`` in ``bc_apb_cfg``,
-the read register of the route table window, still open. With the stages of
-a second synthesis of the same design, whose netlist was the same byte for
-byte, it proved the netlist equal to the RTL in 1,601 s of its 1,800 s
-budget, at 7.9 GB. No make target repeats that check.
-
-``make gate`` ran on the full-size netlist of ``make synth``. ``smoke``
-passed with 3,223 scoreboard checks in 1,091 cycles. A copy of the netlist
-with the inverter that drives ``o_irq[37]`` changed to a buffer failed
-``smoke`` at the first cycle of reset. The four-state reset check of the
-full-size netlist ran in about a minute, and the same testbench gave the
-same result on the RTL:
+``make equiv`` proved all 14 routed netlists equal to the RTL in one run of
+280 s on 8 shared cores. A copy of the routed ``bc_select`` netlist with one
+AND cell changed to an OR cell was reported as not equivalent.
 
 .. list-table::
    :header-rows: 1
 
-   * - outputs
-     - after a reset from X
-   * - ``o_db_awready``, ``o_db_wready``, ``o_db_bvalid``, ``o_db_arready``,
-       ``o_db_rvalid`` and the same of the register port
-     - known from the first reset edge
-   * - ``o_apb_pready``, ``o_apb_pslverr``
-     - known from the first reset edge
-   * - ``o_irq``, ``o_wake_req``, ``o_qacceptn``, ``o_qdeny``, ``o_qactive``,
-       ``o_err_irq``
-     - known from the first reset edge
-   * - ``o_db_bresp``, ``o_db_rresp``, ``o_db_rlast`` and the same of the
-       register port
-     - unknown to the end of the run, because they come from registers
-       without reset
+   * - run
+     - top
+     - parameters
+     - cells
+     - result
+   * - ``top``
+     - ``bc_top``
+     - 1 core of 4 files, 1 bank, 4 wired sources, 2 core sets
+     - 44,034
+     - proved
+   * - ``select``
+     - ``bc_select``
+     - full size
+     - 19,596
+     - proved
+   * - ``remap``
+     - ``bc_remap``
+     - full size
+     - 31,229
+     - proved
+   * - ``route``
+     - ``bc_gateway_route``
+     - full size
+     - 37,057
+     - proved
+   * - ``steering``
+     - ``bc_steering``
+     - full size
+     - 15,810
+     - proved
+   * - ``arbiter``
+     - ``bc_wired_arbiter``
+     - full size
+     - 2,482
+     - proved
+   * - ``moderation``
+     - ``bc_moderation``
+     - full size
+     - 18,017
+     - proved
+   * - ``deliver``
+     - ``bc_deliver``
+     - full size
+     - 28,963
+     - proved
+   * - ``lines``
+     - ``bc_line_router``
+     - full size
+     - 10,638
+     - proved
+   * - ``power``
+     - ``bc_power``
+     - full size
+     - 3,517
+     - proved
+   * - ``config``
+     - ``bc_apb_cfg``
+     - full size
+     - 3,433
+     - proved
+   * - ``doorbell``
+     - ``bc_doorbell_port``
+     - full size
+     - 3,423
+     - proved
+   * - ``register``
+     - ``bc_reg_port``
+     - full size
+     - 26,315
+     - proved
+   * - ``router``
+     - ``bc_bank_router``
+     - full size
+     - 2,014
+     - proved
 
-The response outputs are now held at 0 while their valid is low. The same
-testbench on the RTL then found all 24 outputs known from the first reset
-edge. The netlist has not been run again since that change.
+The cell counts are those of the layout report, without fill, decap and tap
+cells.
+
+The full-size top is not routed. Its netlist of ``make synth`` (573,947
+cells, 64 SRAM macros) was given to the same check by hand, with every wired
+input as a clock and with the stages of a second synthesis run of the same
+design, whose netlist was the same byte for byte. It was proved equal to the
+RTL in 971 s of a budget of 2,400 s. No make target repeats that check. In an
+earlier round the check of an older full-size netlist without stages gave no
+answer within 1,500 s.
+
+``make gate`` ran on the full-size netlist of ``make synth`` and passed all
+25 of its checks. ``smoke`` passed with 3,223 scoreboard checks in 1,091
+cycles. The four-state reset check found every one of its 24 control outputs
+known from the first reset edge to the end of the run. In an earlier round a
+copy of the netlist with the inverter that drives ``o_irq[37]`` changed to a
+buffer failed ``smoke`` at the first cycle of reset, and the reset check found
+the six response outputs of the two AXI ports unknown, because they came from
+registers without reset. They are now held at 0 while their valid is low.
 
 After the power checker gained the open wake request, the clock stop and the
 late acknowledge checks, every harness test of the list ran once from the
