@@ -608,6 +608,7 @@ R channels of both ports are held off at random.
        change of a lower file of its bank seen from the last busy read until
        it shows. Counting seen changes from the last busy read counts those
        sent just before the end as well, which loosens the bound by those
+       changes
    * - ``swap_claim_clear``
      - 16 swaps written right after eight ``CLAIM`` reads alternating with
        eight ``CLEAR_PEND`` writes on one slot, each claim emptying its word
@@ -619,8 +620,8 @@ R channels of both ports are held off at random.
        transfer plus 10 for each claim behind another operation of its file.
        Each claim result is checked by the scoreboard, and a ledger checks
        that every identity was claimed at most once and is pending afterwards
-       exactly when it was neither claimed nor cleared
-     - claims and clears of one file racing its rescans
+       exactly when it was neither claimed nor cleared. It covers claims
+       and clears of one file racing its rescans
    * - ``power_input_phase``
      - ``i_core_awake``, ``i_wake_ack`` and ``i_qreqn`` changed at a random
        eighth of the clock period: 24 wake handshakes, half of them with the
@@ -778,7 +779,6 @@ R channels of both ports are held off at random.
        address and data of another write
    * - ``unit_bank``
      - the bitmap bank's own testbench, run by ``make -C dv/unit/bank run``
-     -
 
 Cover points
 ------------
