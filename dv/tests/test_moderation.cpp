@@ -258,7 +258,7 @@ BC_TEST(mod_openers, 2000000) {
 
   for (unsigned round = 0; round < 20; ++round) {
     const unsigned kind = round % 5;
-    const unsigned file = 100 + 3 * round;
+    const unsigned file = fold(100 + 3 * round);
     const uint32_t identity = 256 + 44;
     test.prepare(file, kind != 0, kind != 2);
     test.moderate(file, 0, 0, timer);
@@ -313,7 +313,7 @@ BC_TEST(mod_openers, 2000000) {
 
   // a RESTORE beat counts as a set
   for (unsigned round = 0; round < 4; ++round) {
-    const unsigned file = 200 + round;
+    const unsigned file = fold(200 + round);
     test.prepare(file);
     test.moderate(file, 0, 1, 0);
     const uint64_t accepted = test.write(file, reg::RESTORE + 8 * round, 1ull << 9);
@@ -413,7 +413,7 @@ BC_TEST(mod_urgency, 1000000) {
   start(bench, 100);
   tight(bench);
   Moderated test(bench);
-  const unsigned file = 77;
+  const unsigned file = fold(77);
   test.prepare(file);
   test.moderate(file, 100, 15, 0);
 
@@ -475,7 +475,7 @@ BC_TEST(mod_apb_write, 2000000) {
   Moderated test(bench);
 
   // a lower count limit releases at once
-  const unsigned file = 300;
+  const unsigned file = fold(300);
   test.prepare(file);
   test.moderate(file, 0, 4, 0);
   test.ring(file, 9);
@@ -725,7 +725,7 @@ BC_TEST(mod_prescale_raise, 4000000) {
 
   for (uint32_t prescale : {1u, 99u}) {
     for (unsigned round = 0; round < 12; ++round) {
-      const unsigned file = 140 + 12 * (prescale == 1 ? 0 : 1) + round;
+      const unsigned file = fold(140 + 12 * (prescale == 1 ? 0 : 1) + round);
       test.prescale(prescale);
       bench.step(raised + 100);
       test.prepare(file);
@@ -810,7 +810,7 @@ BC_TEST(mod_prescale_edge, 4000000) {
 
   // first write after reset
   {
-    const unsigned file = 7, timer = 2;
+    const unsigned file = fold(7), timer = 2;
     const uint32_t value = 1;
     test.prepare(file);
     test.moderate(file, 0, 0, timer);
@@ -830,7 +830,7 @@ BC_TEST(mod_prescale_edge, 4000000) {
     const int offset = offsets[round % 4];
     const unsigned timer = 1 + round % 2;
     const unsigned periods = 1 + round / 4;
-    const unsigned file = 160 + 29 * round;
+    const unsigned file = fold(160 + 29 * round);
     test.prepare(file);
     test.moderate(file, 0, 0, timer);
 

@@ -145,7 +145,7 @@ BC_TEST(steer_round_robin, 400000) {
 BC_TEST(wake_handshake, 400000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned core = 50, slot = core * FILES_PER_CORE;
+  const unsigned core = 50 % NUM_CORES, slot = core * FILES_PER_CORE;
   wired.wake.wake_latency = 30;
   enable_slots(bench, {slot});
 
@@ -303,7 +303,7 @@ BC_TEST(steer_sleep_race, 300000) {
 BC_TEST(q_line_race, 300000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned core = 70, slot = core * FILES_PER_CORE + 2;
+  const unsigned core = 70 % NUM_CORES, slot = core * FILES_PER_CORE + 2;
   enable_slots(bench, {slot});
   wired.wake.wake_latency = 40;
   wired.qchannel.hold_cycles = 30;
@@ -352,7 +352,7 @@ BC_TEST(q_line_race, 300000) {
 BC_TEST(q_level_race, 300000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned source = 33, file = 150, identity = 70;
+  const unsigned source = 33, file = fold(150), identity = 70;
   wired.enable(file);
   bench.drain();
   wired.route(source, Route::fixed(file, identity, true));
@@ -396,7 +396,7 @@ BC_TEST(q_level_race, 300000) {
 BC_TEST(q_race_doorbell, 400000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned slot = 300;
+  const unsigned slot = fold(300);
   enable_slots(bench, {slot});
   wired.qchannel.hold_cycles = 30;
 
@@ -433,7 +433,7 @@ BC_TEST(q_race_doorbell, 400000) {
 BC_TEST(q_sleep_after_accept, 300000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned core = 60, slot = core * FILES_PER_CORE;
+  const unsigned core = 60 % NUM_CORES, slot = core * FILES_PER_CORE;
   enable_slots(bench, {slot});
   wired.qchannel.hold_cycles = 400;
   bench.wait(bench.doorbell(slot, 7));
@@ -499,7 +499,7 @@ BC_TEST(q_swap_race, 300000) {
 BC_TEST(q_count_window, 300000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned file = 90;
+  const unsigned file = fold(90);
   enable_slots(bench, {file});
   wired.qchannel.hold_cycles = 30;
   bench.apb_write(0x050, 2000);
@@ -530,7 +530,7 @@ BC_TEST(q_count_window, 300000) {
 BC_TEST(q_stopped_edge, 300000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned source = 200, file = 77;
+  const unsigned source = 200, file = fold(77);
   wired.enable(file);
   bench.drain();
   wired.route(source, Route::fixed(file, 55));
@@ -569,7 +569,7 @@ BC_TEST(q_stopped_edge, 300000) {
 BC_TEST(idle_bank_min, 300000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned files[2] = {5, 300};
+  const unsigned files[2] = {5, fold(300)};
   for (unsigned file : files) wired.enable(file);
   bench.drain();
   const unsigned identities[4] = {3, 64 * 7 + 9, 64 * 2 + 40, 64 * 15 + 1};
@@ -741,7 +741,8 @@ BC_TEST(q_stopped_gap, 400000) {
   wired.start();
   GapTrace trace(bench);
   const unsigned edge_source = 40, level_source = 41;
-  const unsigned edge_file = 120, level_file = 261, threshold_slot = 333, moderated = 410;
+  const unsigned edge_file = fold(120), level_file = fold(261), threshold_slot = fold(333),
+                 moderated = fold(410);
   for (unsigned slot : {edge_file, level_file, threshold_slot, moderated}) wired.enable(slot);
   bench.drain();
   wired.route(edge_source, Route::fixed(edge_file, 90));
@@ -864,7 +865,7 @@ struct Latency {
 BC_TEST(power_input_phase, 800000) {
   start(bench, 100);
   tight(bench);
-  const unsigned core = 77, slot = core * FILES_PER_CORE + 1, busy_slot = 200;
+  const unsigned core = 77 % NUM_CORES, slot = core * FILES_PER_CORE + 1, busy_slot = fold(200);
   enable_slots(bench, {slot, busy_slot});
   auto *top = bench.top;
   auto eighth = [&] { return 1 + unsigned(bench.rng() % 7); };
