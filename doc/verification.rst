@@ -128,7 +128,9 @@ proportion, so that each file carries the load of one hot file at full size.
 Without that, the operations racing on each of the four files of the reduced
 size gave the scoreboard more than its 4,096 allowed states of a file.
 
-Every test at mid or reduced size passes. These tests run at full size only:
+At mid size 71 tests run and pass. At reduced size 53 tests run, and all
+but ``mod_prescale_raise`` pass (see the end of this section). These tests
+run at full size only:
 
 .. list-table::
    :header-rows: 1
@@ -139,13 +141,15 @@ Every test at mid or reduced size passes. These tests run at full size only:
      - the targets are stated for the full-size block
    * - ``model_selftest``, ``wired_model_selftest``, ``unit_bank``
      - they do not use the harness
-   * - ``claim_file_number``, ``mod_count``, ``mod_openers``, ``mod_urgency``, ``mod_apb_write``, ``mod_masked_merge``, ``mod_prescale_raise``, ``mod_prescale_edge``, ``swap_errors``, ``swap_lines``, ``swap_moderation``, ``swap_line_backlog``, ``idle_bank_min``
+   * - ``claim_file_number``, ``mod_count``, ``mod_masked_merge``, ``swap_errors``, ``swap_lines``, ``swap_moderation``, ``q_swap_race``
      - they name files or slots above the 64 of the mid size, or need more than the eight files of a bank at mid size
-   * - ``steer_burst_wake``, ``steer_round_robin``, ``steer_sleep_race``, ``steer_mixed_sets``, ``wake_handshake``, ``q_race_doorbell``, ``q_sleep_after_accept``, ``q_swap_race``, ``q_count_window``, ``q_stopped_edge``, ``q_stopped_gap``, ``q_line_race``, ``q_level_race``, ``power_input_phase``
-     - they name cores, files or slots above those of the mid size
+   * - ``steer_burst_wake``, ``steer_round_robin``, ``steer_sleep_race``, ``steer_mixed_sets``
+     - they name cores above the 16 of the mid size
+   * - ``swap_line_backlog``, ``swap_queued_init``
+     - at mid size the test itself stops, on a division by zero and on a bad access, which has not been traced
    * - ``wired_edge_all``, ``wired_level_rearm``, ``wired_disabled_inverted``, ``wired_drop``, ``wired_swap_complete``, ``wired_level_complete_bready``
      - they route sources to files above the 64 of the mid size
-   * - ``queue_merge_limit``, ``steer_membership_backlog``, ``wired_level_to_edge``, ``swap_queued_init``
+   * - ``queue_merge_limit``, ``steer_membership_backlog``, ``wired_level_to_edge``
      - they queue traffic during initialization, which takes 1,024 cycles at full size and 128 at mid size
 
 At reduced size the ECC tests (``ecc_single``, ``ecc_double``,
@@ -154,9 +158,18 @@ At reduced size the ECC tests (``ecc_single``, ``ecc_double``,
 window with writes to five other files of its bank, and the bank holds only
 four files. ``swap_bound_load``, ``swap_bound_stretch``, ``swap_line_queue``
 and ``swap_queued`` are left out there because they swap files of two
-different banks, and ``idle_all_units``, ``mod_limits``,
+different banks, and ``idle_all_units``, ``idle_bank_min``, ``mod_limits``,
+``q_level_race``, ``q_stopped_edge``, ``q_stopped_gap``,
 ``wired_route_traffic`` and ``wired_wait_bound`` because they name files,
 cores or wired sources above those of the reduced size.
+
+At reduced size ``mod_prescale_raise`` fails in one of its 24 rounds, with
+its listed seed and with seeds 1, 2 and 3. With ``PRESCALE`` 1 and ``TIMER`` 1, and ``MOD_PRESCALE``
+written to 1,000 in cycle ``A + 23``, the line of the file rose in cycle
+``A + 24``, two cycles past the bound ``A + 16 + T * (P + 1) +
+FILES_PER_BANK`` of the interface specification (``A + 22`` with four files
+in the bank). The run is listed in ``dv/known_issues.txt`` until the design
+or the specification settles it.
 
 Scoreboard
 ----------
