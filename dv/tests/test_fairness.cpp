@@ -10,11 +10,8 @@ namespace {
 
 constexpr unsigned FILES_PER_BANK = NUM_FILES / NUM_BANKS;
 
-// a waiting line change has at most this many changes of other files of its
-// bank sent ahead of it, and a queued operation waits at most
-// QUEUE_CYCLES_PER_OP for each operation ahead of it
+// at most this many other files of the bank are taken ahead of a line change
 constexpr uint64_t EVENTS_AHEAD = FILES_PER_BANK - 1;
-constexpr uint64_t QUEUE_CYCLES_PER_OP = 16;
 constexpr uint64_t NEVER = UINT64_MAX;
 
 unsigned local_index(unsigned file) { return file / NUM_BANKS; }
@@ -25,77 +22,135 @@ uint64_t accepted_cycle(const AxiTxn &txn) {
   return txn.write ? std::max(txn.addr_cycle, txn.last_data_cycle) : txn.addr_cycle;
 }
 
-// Doorbells and claims on a few files of one bank, one identity each, so that
-// nearly every operation flips a line. The files stay in their reset slots.
+uint32_t page_of(const AxiTxn &txn) { return txn.addr & ~(PAGE_BYTES - 1); }
+
+// Line changes of a few lower files of one bank, which stay in their reset
+// slots. Doorbells and claims flip the rung files, one identity each, and
+// THRESHOLD writes of 1 and 0 flip the toggled files, which keep one pending
+// identity. TOP reads of the toggled files show when their writes executed.
 class LevelStream : public Agent {
  public:
-  LevelStream(Bench &bench, std::vector<unsigned> files) : bench_(bench), files_(std::move(files)) {}
+  LevelStream(Bench &bench, std::vector<unsigned> rung, std::vector<unsigned> toggled)
+      : bench_(bench), rung_(std::move(rung)), toggled_(std::move(toggled)) {}
 
   void drive(uint64_t) override {
     if (doorbells && bench_.db.writes_open() - bench_.db.writes_unanswered() < 2) {
-      const unsigned file = files_[rung % files_.size()];
-      track(bench_.doorbell(file, identity(file)));
-      ++rung;
+      const unsigned file = rung_[sets_++ % rung_.size()];
+      ops_.push_back(bench_.doorbell(file, identity(file)));
+      doorbell_ops_.push_back(ops_.back());
     }
     if (claims && bench_.rg.reads_open() - bench_.rg.reads_unanswered() < 2) {
-      track(bench_.rg_read(files_[claimed % files_.size()], reg::CLAIM));
-      ++claimed;
+      const size_t turn = reads_++ % (rung_.size() + (toggles ? toggled_.size() : 0));
+      ops_.push_back(turn < rung_.size()
+                         ? bench_.rg_read(rung_[turn], reg::CLAIM)
+                         : bench_.rg_read(toggled_[turn - rung_.size()], reg::TOP));
+    }
+    if (toggles && bench_.rg.writes_open() - bench_.rg.writes_unanswered() < 2) {
+      const unsigned file = toggled_[writes_ % toggled_.size()];
+      const uint32_t threshold = writes_ / toggled_.size() % 2 ? 0 : 1;
+      ops_.push_back(bench_.rg_write32(file, reg::THRESHOLD, threshold));
+      ++writes_;
     }
   }
 
   unsigned identity(unsigned file) const { return 2 + unsigned(file % 64); }
 
   // The cycle by which an operation of the stream has surely finished, or
-  // NEVER. A claim has executed when it is answered, and its rescan ends
-  // within the 16-cycle line bound, whose queue wait is already over by then.
-  // A doorbell has executed once a claim of its file is answered whose address
-  // came after the doorbell's response.
+  // NEVER. A read has executed when it is answered, and the rescan of a claim
+  // ends within the 16-cycle line bound, whose queue wait is over by then. A
+  // write has executed once a read of its file is answered whose address came
+  // after the write's response.
   uint64_t finished_by(const AxiTxn &txn) const {
     if (!txn.done) return NEVER;
-    if (!txn.write) return txn.resp_cycle + LINE_BOUND_CYCLES;
+    if (!txn.write)
+      return txn.resp_cycle + ((txn.addr & (PAGE_BYTES - 1)) == reg::CLAIM ? LINE_BOUND_CYCLES : 0);
     uint64_t by = NEVER;
-    for (const TxnPtr &claim : ops_)
-      if (!claim->write && claim->done && claim->addr == (txn.addr & ~(PAGE_BYTES - 1)) &&
-          claim->addr_cycle > txn.resp_cycle)
-        by = std::min(by, claim->resp_cycle);
+    for (const TxnPtr &read : ops_)
+      if (!read->write && read->done && page_of(*read) == page_of(txn) &&
+          read->addr_cycle > txn.resp_cycle)
+        by = std::min(by, read->resp_cycle);
     return by;
   }
 
-  // Operations of the stream that may have entered the bank queue before a
-  // set accepted in cycle accepted and answered in cycle answered, and may
-  // not have finished when it entered.
-  unsigned ahead_of(uint64_t accepted, uint64_t answered) const {
-    unsigned count = 0;
+  // The queue wait that the operations of the stream can cause for a set
+  // accepted in cycle accepted and answered in cycle answered: those that may
+  // have entered the bank queue before it and may not have finished then. An
+  // operation takes 2 cycles, a read 5 more behind another operation of its
+  // file, and a claim a rescan for each word of its file at most, each 2
+  // cycles and 5 more for a read that waits for it.
+  uint64_t wait_ahead(uint64_t accepted, uint64_t answered) const {
+    uint64_t wait = 0;
     for (const TxnPtr &txn : ops_) {
       const bool taken = txn->addr_done && (!txn->write || txn->data_done);
-      if (taken && accepted_cycle(*txn) <= answered && finished_by(*txn) > accepted) ++count;
+      if (!taken || accepted_cycle(*txn) > answered || finished_by(*txn) <= accepted) continue;
+      wait += 2;
+      if (!txn->write) wait += 5;
+      if (!txn->write && (txn->addr & (PAGE_BYTES - 1)) == reg::CLAIM) wait += WORDS * (2 + 5);
     }
-    return count;
+    return wait;
   }
 
   // a doorbell of the stream still open when another was accepted
   bool doorbell_open_at(uint64_t accepted) const {
-    for (const TxnPtr &txn : ops_)
-      if (txn->write && txn->addr_done && txn->addr_cycle < accepted &&
-          (!txn->done || txn->resp_cycle >= accepted))
+    for (const TxnPtr &txn : doorbell_ops_)
+      if (txn->addr_done && txn->addr_cycle < accepted && (!txn->done || txn->resp_cycle >= accepted))
         return true;
     return false;
   }
 
-  void stop() { doorbells = claims = false; }
-  void forget() { ops_.clear(); }
+  // back to threshold 0 with every file emptied, each claim checked by the scoreboard
+  void settle() {
+    stop();
+    bench_.drain();
+    for (unsigned file : toggled_) bench_.rg_write_now(file, reg::THRESHOLD, 0);
+    for (unsigned file : rung_) empty(file);
+    for (unsigned file : toggled_) empty(file);
+    ops_.clear();
+    doorbell_ops_.clear();
+    writes_ = 0;
+  }
+
+  void stop() { doorbells = claims = toggles = false; }
+
+  // Stops the stream and reads every file with TOP once its writes are
+  // answered, so that every operation so far is known to have finished.
+  void pause() {
+    stop();
+    bench_.drain();
+    for (unsigned file : slots()) ops_.push_back(bench_.rg_read(file, reg::TOP));
+    bench_.drain();
+    bench_.step(LINE_BOUND_CYCLES);
+  }
+
+  // an operation outside the stream on a file of the same bank
+  void add(const TxnPtr &txn) { ops_.push_back(txn); }
+
+  std::vector<unsigned> slots() const {
+    std::vector<unsigned> all = rung_;
+    all.insert(all.end(), toggled_.begin(), toggled_.end());
+    return all;
+  }
+
+  const std::vector<unsigned> &toggled() const { return toggled_; }
 
   bool doorbells = false;
   bool claims = false;
-  uint64_t rung = 0;
-  uint64_t claimed = 0;
+  bool toggles = false;
 
  private:
-  void track(const TxnPtr &txn) { ops_.push_back(txn); }
+  void empty(unsigned slot) {
+    for (int n = 0; n < 64 && claim_now(bench_, slot) != 0; ++n) {
+    }
+  }
 
   Bench &bench_;
-  std::vector<unsigned> files_;
+  std::vector<unsigned> rung_;
+  std::vector<unsigned> toggled_;
   std::vector<TxnPtr> ops_;
+  std::vector<TxnPtr> doorbell_ops_;
+  uint64_t sets_ = 0;
+  uint64_t reads_ = 0;
+  uint64_t writes_ = 0;
 };
 
 // level changes seen on a group of slots
@@ -103,6 +158,8 @@ struct ChangeCount {
   Bench &bench;
   std::vector<unsigned> slots;
   std::vector<bool> level;
+  std::vector<uint64_t> cycles;
+  std::vector<unsigned> changed;
   uint64_t changes = 0;
 
   ChangeCount(Bench &bench_in, std::vector<unsigned> slots_in)
@@ -110,12 +167,24 @@ struct ChangeCount {
     for (unsigned slot : slots) level.push_back(bench.irq(slot));
   }
 
-  void operator()(uint64_t) {
+  void operator()(uint64_t cycle) {
     for (size_t n = 0; n < slots.size(); ++n)
       if (bench.irq(slots[n]) != level[n]) {
         level[n] = bench.irq(slots[n]);
+        cycles.push_back(cycle);
+        changed.push_back(slots[n]);
         ++changes;
       }
+  }
+
+  // changes seen in cycles from first to last, of slots from low to high
+  unsigned between(uint64_t first, uint64_t last, unsigned low = 0,
+                   unsigned high = UINT32_MAX) const {
+    unsigned count = 0;
+    for (size_t n = 0; n < cycles.size(); ++n)
+      if (cycles[n] >= first && cycles[n] <= last && changed[n] >= low && changed[n] <= high)
+        ++count;
+    return count;
   }
 };
 
@@ -143,11 +212,7 @@ void prepare(Bench &bench, Model &model, unsigned file) {
   model.execute(file, FileOp{OpKind::WriteDeliver, 0, 1});
 }
 
-// claims until the slot reads empty, each result checked by the scoreboard
-void empty_slot(Bench &bench, unsigned slot) {
-  for (int n = 0; n < 64 && claim_now(bench, slot) != 0; ++n) {
-  }
-}
+uint64_t at_or_now(uint64_t seen, uint64_t now) { return seen != 0 ? seen : now; }
 
 // first cycle with the line at the level, or 0 past the limit
 uint64_t line_seen(Bench &bench, unsigned slot, bool level, uint64_t limit) {
@@ -158,37 +223,125 @@ uint64_t line_seen(Bench &bench, unsigned slot, bool level, uint64_t limit) {
   return 0;
 }
 
+// Timer windows of the files between the stream and the watched file, timed
+// so that their releases come one a cycle in a single comparison sweep and
+// add to the stream's changes. A bank takes a doorbell every other cycle at
+// best, so the even local files are rung in one sweep period and the odd
+// ones in the next with a TIMER one period shorter. Each doorbell goes out
+// in the cycle of the file's local index within its period, which lines the
+// releases up when the comparisons run in local order.
+struct HeldFiles {
+  Bench &bench;
+  std::vector<unsigned> files;
+  unsigned timer;
+
+  void setup(Model &model) {
+    for (unsigned file : files) {
+      ModerationSettings held;
+      held.timer = local_index(file) % 2 ? timer - FILES_PER_BANK : timer;
+      bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * file), held.to_register()),
+                  "MODERATION of file %u refused", file);
+      model.apb_write(cfg::MODERATION + 4 * file, held.to_register());
+    }
+    bench.check(bench.apb_write(cfg::MOD_PRESCALE, 0), "MOD_PRESCALE refused");
+    model.apb_write(cfg::MOD_PRESCALE, 0);
+  }
+
+  // the doorbells, and then a TOP of each file, which shows that they executed
+  std::vector<TxnPtr> open() {
+    std::vector<TxnPtr> ops;
+    const uint64_t base = bench.cycle + 8;
+    for (unsigned odd = 0; odd < 2; ++odd)
+      for (unsigned file : files)
+        if (local_index(file) % 2 == odd)
+          ops.push_back(bench.doorbell(file, 7, base + odd * FILES_PER_BANK + local_index(file)));
+    bench.drain();
+    for (unsigned file : files) ops.push_back(bench.rg_read(file, reg::TOP));
+    bench.drain();
+    return ops;
+  }
+
+  bool any_line() const {
+    for (unsigned file : files)
+      if (bench.irq(file)) return true;
+    return false;
+  }
+
+  // the first release of the sweep
+  bool wait_release(uint64_t limit) {
+    for (uint64_t n = 0; n < limit && !any_line(); ++n) bench.step();
+    return any_line();
+  }
+
+  void close() {
+    for (unsigned file : files)
+      for (int n = 0; n < 4 && claim_now(bench, file) != 0; ++n) {
+      }
+  }
+};
+
 }  // namespace
 
-// local file 63 of a bank made deliverable while doorbells and claims keep
-// local files 0 and 1 changing level
+// Local file 63 of a bank made deliverable while doorbells and claims keep
+// local files 0 and 1 changing level. The first two rounds run that stream
+// alone. In the others THRESHOLD writes also flip local files 2 and 3, the
+// stream pauses just before the doorbell so that no operation is ahead of it
+// in the queue, and the timer releases of local files 4 to 62 come in the
+// cycles after it, so that changes arrive faster than the bank sends them.
 BC_TEST(line_fair_bank, 2000000) {
   start(bench, 100);
   tight(bench);
   Model model;
   const unsigned bank = unsigned(bench.rng() % NUM_BANKS);
-  const unsigned low[2] = {files_in_bank(bank, 0), files_in_bank(bank, 1)};
+  std::vector<unsigned> lower;
+  for (unsigned index = 0; index < FILES_PER_BANK - 1; ++index)
+    lower.push_back(files_in_bank(bank, index));
   const unsigned high = files_in_bank(bank, FILES_PER_BANK - 1);
-  bench.check(local_index(low[0]) == 0 && local_index(low[1]) == 1 &&
-                  local_index(high) == FILES_PER_BANK - 1 && bank_of(high) == bank,
-              "files %u, %u and %u are not local files 0, 1 and %u of bank %u", low[0], low[1], high,
-              FILES_PER_BANK - 1, bank);
-  for (unsigned file : {low[0], low[1], high}) prepare(bench, model, file);
+  for (unsigned index = 0; index < lower.size(); ++index)
+    bench.check(local_index(lower[index]) == index && bank_of(lower[index]) == bank,
+                "file %u is not local file %u of bank %u", lower[index], index, bank);
+  bench.check(local_index(high) == FILES_PER_BANK - 1 && bank_of(high) == bank,
+              "file %u is not local file %u of bank %u", high, FILES_PER_BANK - 1, bank);
+  for (unsigned file : lower) prepare(bench, model, file);
+  prepare(bench, model, high);
   bench.drain();
+  HeldFiles held{bench, std::vector<unsigned>(lower.begin() + 4, lower.end()), 350};
+  held.setup(model);
 
-  LevelStream stream(bench, {low[0], low[1]});
+  LevelStream stream(bench, {lower[0], lower[1]}, {lower[2], lower[3]});
   bench.agents = {&stream};
   const unsigned rounds = 6;
   uint64_t worst_wait = 0;
+  unsigned most_ahead = 0;
   double worst_margin = -1e9;
   for (unsigned round = 0; round < rounds; ++round) {
-    stream.forget();
+    const bool swept = round >= 2;
+    uint64_t opened = bench.cycle;
+    if (swept) {
+      for (unsigned file : stream.toggled()) bench.wait(bench.doorbell(file, stream.identity(file)));
+      const std::vector<TxnPtr> ops = held.open();
+      for (const TxnPtr &txn : ops) stream.add(txn);
+      opened = accepted_cycle(*ops.front());
+    }
+    ChangeCount stream_changes(bench, stream.slots());
+    ChangeCount releases(bench, held.files);
+    bench.monitors.push_back([&](uint64_t cycle) {
+      stream_changes(cycle);
+      releases(cycle);
+    });
     stream.doorbells = stream.claims = true;
-    bench.step(150 + unsigned(bench.rng() % 100));
+    stream.toggles = swept;
+    if (swept) {
+      // the pause ends before the first window can be released
+      bench.run_until([&] { return bench.cycle + 80 >= opened + held.timer; }, held.timer,
+                      "timer windows open");
+      stream.pause();
+      bench.check(held.wait_release(opened + held.timer + 200 - bench.cycle),
+                  "round %u: no timer release of the held files", round);
+    } else {
+      bench.step(120 + unsigned(bench.rng() % 30));
+    }
 
-    ChangeCount lows(bench, {low[0], low[1]});
-    const uint64_t stream_from = bench.cycle;
-    bench.monitors.push_back([&](uint64_t cycle) { lows(cycle); });
     const unsigned identity = 1 + round;
     TxnPtr set = bench.doorbell(high, identity);
     model.set(high, identity);
@@ -196,36 +349,60 @@ BC_TEST(line_fair_bank, 2000000) {
     const uint64_t accepted = accepted_cycle(*set);
     bench.check(model.line(model.slot_of(high)), "round %u: the model gives no line for file %u",
                 round, high);
+    // Doorbells and THRESHOLD writes resume at once and reads once the set is
+    // answered, so that the operations that may still be ahead of it are cheap.
+    if (swept) {
+      stream.doorbells = stream.toggles = true;
+      bench.wait(set);
+      stream.claims = true;
+    }
 
     // the stream runs until the line rises or long past any bound it can have
     const uint64_t shown = line_seen(bench, model.slot_of(high), true, 4000);
     const uint64_t seen = shown ? shown : bench.cycle;
-    const double rate = double(lows.changes) / double(std::max<uint64_t>(1, seen - stream_from));
-    bench.monitors.pop_back();
     stream.stop();
     bench.drain();
-    for (unsigned file : low) empty_slot(bench, file);
 
-    // the bound, once the claims behind the set have shown what had executed
+    // A change seen on another line of the bank from 16 cycles after the
+    // doorbell was sent after the file's own change was waiting.
+    const unsigned sent_ahead = stream_changes.between(accepted + LINE_BOUND_CYCLES, seen - 1) +
+                                releases.between(accepted + LINE_BOUND_CYCLES, seen - 1);
+    bench.check(sent_ahead <= EVENTS_AHEAD,
+                "round %u: %u line changes of other files of bank %u seen from cycle %llu until "
+                "file %u showed at %llu",
+                round, sent_ahead, bank, (unsigned long long)(accepted + LINE_BOUND_CYCLES), high,
+                (unsigned long long)seen);
+
+    // the bound, once the reads behind the set have shown what had executed
     const bool queued_behind = stream.doorbell_open_at(accepted);
     const uint64_t anchor = queued_behind ? set->resp_cycle : accepted;
-    const unsigned ahead = stream.ahead_of(accepted, set->resp_cycle);
-    const uint64_t due = anchor + LINE_BOUND_CYCLES + ahead * QUEUE_CYCLES_PER_OP + EVENTS_AHEAD;
+    const uint64_t wait = stream.wait_ahead(accepted, set->resp_cycle);
+    const uint64_t due = anchor + LINE_BOUND_CYCLES + wait + EVENTS_AHEAD;
     bench.check(shown != 0 && shown <= due,
                 "round %u: o_irq[%u] (local file %u of bank %u) %s at cycle %llu, doorbell "
-                "accepted at %llu and answered at %llu with up to %u operations ahead, due by "
-                "%llu; %llu line changes of local files 0 and 1 seen meanwhile",
+                "accepted at %llu and answered at %llu with a queue wait of up to %llu, due by %llu",
                 round, model.slot_of(high), FILES_PER_BANK - 1, bank,
                 shown ? "asserted" : "still low", (unsigned long long)seen,
-                (unsigned long long)accepted, (unsigned long long)set->resp_cycle, ahead,
-                (unsigned long long)due, (unsigned long long)lows.changes);
+                (unsigned long long)accepted, (unsigned long long)set->resp_cycle,
+                (unsigned long long)wait, (unsigned long long)due);
     worst_wait = std::max(worst_wait, seen - accepted);
     worst_margin = std::max(worst_margin, double(seen) - double(due));
-    bench.note("round %u: file %u asserted %s%llu cycles after its doorbell, bound %llu with %u "
-               "operations ahead, local files 0 and 1 changed %.2f times a cycle",
+    most_ahead = std::max(most_ahead, sent_ahead);
+    bench.note("round %u: file %u asserted %s%llu cycles after its doorbell, bound %llu with a "
+               "queue wait of %llu, %u changes of other files seen after its own was waiting, %u "
+               "of the stream files and %u of %zu timer releases from the doorbell on",
                round, high, shown ? "" : "not within ", (unsigned long long)(seen - accepted),
-               (unsigned long long)(due - accepted), ahead, rate);
+               (unsigned long long)(due - accepted), (unsigned long long)wait, sent_ahead,
+               stream_changes.between(accepted, seen), releases.between(accepted, seen),
+               held.files.size());
+    if (swept && !releases.cycles.empty())
+      bench.note("round %u: timer releases seen from cycle %lld to %lld after the doorbell", round,
+                 (long long)releases.cycles.front() - (long long)accepted,
+                 (long long)releases.cycles.back() - (long long)accepted);
+    bench.monitors.pop_back();
 
+    stream.settle();
+    if (swept) held.close();
     const uint32_t claimed = claim_now(bench, model.slot_of(high));
     std::vector<uint64_t> expected;
     model.register_read(AddrPhase{model.slot_of(high) * PAGE_BYTES + reg::CLAIM, 0, 2, 1},
@@ -234,19 +411,20 @@ BC_TEST(line_fair_bank, 2000000) {
                 round, high, claimed, uint32_t(expected[0]));
     bench.check(wait_line(bench, model.slot_of(high), false, 64),
                 "round %u: line of file %u still asserted after its claim", round, high);
+    bench.drain();
     bench.step(80);
   }
   bench.agents.clear();
-  bench.drain();
-  bench.note("%u rounds on bank %u, files %u and %u streamed, file %u waited up to %llu cycles",
-             rounds, bank, low[0], low[1], high, (unsigned long long)worst_wait);
+  bench.note("%u rounds on bank %u, file %u waited up to %llu cycles behind up to %u changes of "
+             "other files", rounds, bank, high, (unsigned long long)worst_wait, most_ahead);
   bench.measure("line of local file 63 past its bound", worst_margin, 0, true);
 }
 
-// A guest file with the highest local index of its bank is swapped with a
-// file of another bank while local files 0 and 1 keep changing. Timer
-// releases and doorbells of the other lower files land around the end of the
-// swap, which the stream's claims take over once the register port reopens.
+// The guest file with the highest local index of a bank is swapped with a
+// file of another bank while local files 0 to 3 keep changing. The register
+// port takes no address during the swap, so the swap is ended just as the
+// timer releases of the files in between begin, which carry the changes
+// until the stream resumes.
 BC_TEST(line_fair_swap, 4000000) {
   start(bench, 100);
   tight(bench);
@@ -255,7 +433,6 @@ BC_TEST(line_fair_swap, 4000000) {
   const unsigned bank_y = (bank_x + 1 + unsigned(bench.rng() % (NUM_BANKS - 1))) % NUM_BANKS;
   unsigned bank_z = 0;
   while (bank_z == bank_x || bank_z == bank_y) ++bank_z;
-  const unsigned timer = 150;
 
   std::vector<unsigned> files_x;
   for (unsigned index = 0; index < FILES_PER_BANK; ++index)
@@ -267,48 +444,36 @@ BC_TEST(line_fair_swap, 4000000) {
     if (guest(file) && bank_of(file) == bank_y) partner = file;
     if (!guest(file) && bank_of(file) == bank_z && parked == 0) parked = file;
   }
-  const unsigned low[2] = {files_x[0], files_x[1]};
-
-  // the other lower files, every other one held by a timer window
-  std::vector<unsigned> timed, rung;
-  for (unsigned file : files_x) {
-    if (file == low[0] || file == low[1] || local_index(file) >= local_index(high)) continue;
-    (local_index(file) % 2 ? timed : rung).push_back(file);
-  }
   for (unsigned file : files_x)
     if (local_index(file) <= local_index(high)) prepare(bench, model, file);
   for (unsigned file : {partner, parked}) prepare(bench, model, file);
   bench.drain();
-  ModerationSettings held;
-  held.timer = timer;
-  for (unsigned file : timed) {
-    bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * file), held.to_register()),
-                "MODERATION of file %u refused", file);
-    model.apb_write(cfg::MODERATION + 4 * file, held.to_register());
-  }
-  bench.check(bench.apb_write(cfg::MOD_PRESCALE, 0), "MOD_PRESCALE refused");
-  model.apb_write(cfg::MOD_PRESCALE, 0);
+  HeldFiles held{bench, {}, 250};
+  for (unsigned file : files_x)
+    if (local_index(file) >= 4 && local_index(file) < local_index(high)) held.files.push_back(file);
+  held.setup(model);
 
   const unsigned identity = 5;
   bench.wait(bench.doorbell(high, identity));
   model.set(high, identity);
   bench.check(wait_line(bench, model.slot_of(high), true, 40), "line of file %u not asserted", high);
 
-  LevelStream stream(bench, {low[0], low[1]});
+  LevelStream stream(bench, {files_x[0], files_x[1]}, {files_x[2], files_x[3]});
   bench.agents = {&stream};
   const unsigned rounds = 8;
   uint64_t worst_late = 0;
+  unsigned most_ahead = 0;
   double worst_margin = -1e9;
   for (unsigned round = 0; round < rounds; ++round) {
     const unsigned slot_high = model.slot_of(high);
     const unsigned slot_partner = model.slot_of(partner);
-    stream.doorbells = stream.claims = true;
-    bench.step(100 + unsigned(bench.rng() % 60));
-
+    for (unsigned file : stream.toggled()) bench.wait(bench.doorbell(file, stream.identity(file)));
+    held.open();
     const uint64_t opened = bench.cycle;
-    for (unsigned file : timed) bench.doorbell(file, 7);
+    stream.doorbells = stream.claims = stream.toggles = true;
+    bench.step(60 + unsigned(bench.rng() % 40));
 
-    // late write data holds the swap open until the middle of the release sweep
+    // late write data holds the swap open until the first timer release
     auto stalled = std::make_shared<AxiTxn>();
     stalled->write = true;
     stalled->id = uint8_t(bench.rng());
@@ -327,27 +492,23 @@ BC_TEST(line_fair_swap, 4000000) {
     FirstLevel stayed{bench, slot_high, false};
     bench.monitors.push_back([&](uint64_t cycle) { moved(cycle); });
     bench.monitors.push_back([&](uint64_t cycle) { stayed(cycle); });
-    const uint64_t release = opened + timer + 24 + 8 * (round % 4);
+    bench.check(held.wait_release(opened + held.timer + 200 - bench.cycle),
+                "round %u: no timer release of the held files", round);
+    const uint64_t release = bench.cycle;
     stalled->data_not_before = release;
-    bench.run_until([&] { return bench.cycle + 20 >= release; }, 2000, "release");
-    stream.doorbells = false;
-    for (unsigned file : rung) bench.doorbell(file, 9, release - 12);
 
-    uint64_t last_busy = 0, first_idle = 0;
+    uint64_t first_idle = 0;
     while (first_idle == 0 && bench.cycle < release + 4000) {
       ApbPtr status = bench.apb_post(false, uint16_t(cfg::STATUS));
       bench.wait(status);
-      if (status->rdata & cfg::STATUS_SWAP_BUSY)
-        last_busy = status->done_cycle;
-      else
-        first_idle = status->done_cycle;
+      if (!(status->rdata & cfg::STATUS_SWAP_BUSY)) first_idle = status->done_cycle;
     }
     bench.check(first_idle != 0, "round %u: swap still busy", round);
     model.apb_write(cfg::SWAP, swap->wdata);
     model.swap_end();
-    stream.doorbells = true;
-    ChangeCount lows(bench, {low[0], low[1]});
-    bench.monitors.push_back([&](uint64_t cycle) { lows(cycle); });
+    std::vector<unsigned> others(files_x.begin(), files_x.begin() + local_index(high));
+    ChangeCount changes(bench, others);
+    bench.monitors.push_back([&](uint64_t cycle) { changes(cycle); });
 
     // the moved file of bank x on its new slot, and its partner on the old one
     const unsigned new_slot = model.slot_of(high);
@@ -361,35 +522,40 @@ BC_TEST(line_fair_swap, 4000000) {
     const uint64_t shown = moved.seen;
     bench.check(shown != 0 && shown <= due,
                 "round %u: o_irq[%u] showed file %u %s%llu, the swap ended by %llu, due by %llu; "
-                "%llu line changes of local files 0 and 1 seen after the swap ended",
+                "%llu line changes of lower files seen after the swap ended",
                 round, new_slot, high, shown ? "at cycle " : "not by ",
                 (unsigned long long)(shown ? shown : bench.cycle), (unsigned long long)first_idle,
-                (unsigned long long)due, (unsigned long long)lows.changes);
+                (unsigned long long)due, (unsigned long long)changes.changes);
+    // changes seen from two cycles after the idle read were sent after the swap ended
+    const unsigned sent_ahead =
+        changes.between(first_idle + 2, at_or_now(shown, bench.cycle) - 1);
+    bench.check(sent_ahead <= EVENTS_AHEAD,
+                "round %u: %u line changes of other files of bank %u seen from the end of the "
+                "swap until file %u showed",
+                round, sent_ahead, bank_x, high);
+    most_ahead = std::max(most_ahead, sent_ahead);
     bench.check(stayed.seen != 0 && stayed.seen <= first_idle + LINE_BOUND_CYCLES + 1,
                 "round %u: o_irq[%u] did not show file %u within 16 cycles of the swap end", round,
                 slot_high, partner);
     const uint64_t at = shown ? shown : bench.cycle;
     worst_margin = std::max(worst_margin, double(at) - double(due));
     if (at > first_idle) worst_late = std::max(worst_late, at - first_idle);
-    bench.note("round %u: swap ended by %llu, file %u shown %llu cycles later, %llu changes of "
-               "local files 0 and 1 seen meanwhile",
-               round, (unsigned long long)first_idle, high,
+    bench.note("round %u: first release %llu, swap ended by %llu, file %u shown %llu cycles "
+               "later, %llu changes of lower files seen meanwhile",
+               round, (unsigned long long)release, (unsigned long long)first_idle, high,
                (unsigned long long)(at - std::min(at, first_idle)),
-               (unsigned long long)lows.changes);
+               (unsigned long long)changes.changes);
 
-    // every lower file emptied again, which closes the timer windows
-    stream.stop();
     bench.wait(stalled);
-    bench.drain();
-    for (unsigned file : files_x)
-      if (file != high && local_index(file) < local_index(high)) empty_slot(bench, file);
+    stream.settle();
+    held.close();
     bench.drain();
     bench.step(80);
   }
   bench.agents.clear();
   bench.note("%u swaps of file %u in bank %u with file %u, the moved line showed up to %llu "
-             "cycles after the swap ended",
-             rounds, high, bank_x, partner, (unsigned long long)worst_late);
+             "cycles after the swap ended behind up to %u changes of other files",
+             rounds, high, bank_x, partner, (unsigned long long)worst_late, most_ahead);
   bench.measure("moved line past its bound", worst_margin, 0, true);
 }
 
