@@ -346,8 +346,11 @@ struct Scoreboard::Impl {
   std::vector<unsigned> bank_open;
   std::vector<uint64_t> bank_popped;
   // bounds of operations that left the history while they may still be queued
-  std::vector<std::multiset<uint64_t>> bank_lingering;
+  std::vector<std::multimap<uint64_t, uint64_t>> bank_lingering;
   mutable std::map<uint64_t, uint64_t> settled_memo;
+  // last cycle in which a file of the bank may have been marked without an
+  // operation, by a moderation release or write or by a swap
+  std::vector<uint64_t> bank_marked;
   std::map<uint64_t, Choice> choices;
   std::unordered_set<uint64_t> choice_ops;
   uint64_t current_cycle = 0;
@@ -450,6 +453,7 @@ struct Scoreboard::Impl {
     bank_open.assign(geometry.num_banks, 0);
     bank_popped.assign(geometry.num_banks, 0);
     bank_lingering.assign(geometry.num_banks, {});
+    bank_marked.assign(geometry.num_banks, 0);
     settled_memo.clear();
     choices.clear();
     choice_ops.clear();
@@ -797,12 +801,12 @@ struct Scoreboard::Impl {
   }
 
   // The cycle by which an operation has executed and changed its file's
-  // level: 16 cycles after it left its port, and 16 more for each operation
-  // of its bank that may have entered the queue before it and not finished
-  // by then. Any operation accepted up to the cycle it left its port may have
-  // entered first. The line change itself may wait behind up to
-  // FILES_PER_BANK - 1 others, which release_due() adds. OPEN for a wired
-  // message, which has no bound on its way into the queue.
+  // level: 16 cycles after it left its port, and later by the queue wait that
+  // the operations of its bank may cause that entered the queue before it
+  // and have not finished by then. Any operation accepted up to the cycle it
+  // left its port may have entered first. The line change itself may wait
+  // behind up to FILES_PER_BANK - 1 other files, which release_due() adds.
+  // OPEN for a wired message, which has no bound on its way into the queue.
   uint64_t line_by(unsigned bank, uint64_t uid, std::map<uint64_t, uint64_t>& memo) const {
     auto known = memo.find(uid);
     if (known != memo.end()) return known->second;
@@ -834,17 +838,39 @@ struct Scoreboard::Impl {
     return result;
   }
 
+  // The most queue wait that an operation ahead can cause: 2 cycles, 5 more
+  // for a read held behind another operation of its file, and for one that
+  // can empty a word a chain of rescans, one for each word of the file at
+  // most, each 2 cycles and 5 more for a read that waits for it.
+  uint64_t wait_cost(const FileOp& op) const {
+    uint64_t cost = 2;
+    if (op_is_read(op.kind)) cost += 5;
+    switch (op.kind) {
+      case OpKind::ClearPend:
+      case OpKind::ClearEn:
+      case OpKind::WritePend:
+      case OpKind::WriteEn:
+      case OpKind::Take:
+      case OpKind::Claim:
+        cost += geometry.words() * (2 + 5);
+        break;
+      default:
+        break;
+    }
+    return cost;
+  }
+
   uint64_t executed_by(unsigned bank, const BankStart& entry, uint64_t anchor,
                        std::map<uint64_t, uint64_t>& memo, bool& final) const {
     final = anchor != OPEN && anchor < current_cycle;
     if (anchor == OPEN) return OPEN;
-    uint64_t ahead = 0;
-    for (uint64_t each : bank_lingering[bank])
-      if (each > entry.start) ++ahead;
+    uint64_t wait = 0;
+    for (const auto& each : bank_lingering[bank])
+      if (each.first > entry.start) wait += each.second;
     for (const BankStart& other : bank_starts[bank]) {
       if (other.uid == entry.uid || other.start > anchor) continue;
       if (other.start >= entry.start) {
-        ++ahead;
+        wait += wait_cost(other.op);
         continue;
       }
       bool other_final = true;
@@ -852,12 +878,12 @@ struct Scoreboard::Impl {
                                       : line_by(bank, other.uid, memo);
       if (!other.wired) other_final = other.bound != 0 || by == OPEN;
       if (by == OPEN || by > entry.start) {
-        ++ahead;
+        wait += wait_cost(other.op);
         continue;
       }
       final = final && other_final;
     }
-    return anchor + (1 + ahead) * LINE_BOUND;
+    return anchor + LINE_BOUND + wait;
   }
 
   // the latest line_by of the operations of a file accepted in (after, until],
@@ -1835,6 +1861,8 @@ struct Scoreboard::Impl {
       FileTrack& track = files[slot_file[slot]];
       track.lines_unchecked_until =
           std::max(track.lines_unchecked_until, cycle + LINE_BOUND + SWAP_LINE_SLACK);
+      bank_marked[geometry.bank_of(slot_file[slot])] =
+          std::max(bank_marked[geometry.bank_of(slot_file[slot])], cycle + LINE_BOUND + SWAP_LINE_SLACK);
     }
   }
 
@@ -1862,6 +1890,9 @@ struct Scoreboard::Impl {
       FileTrack& track = files[slot_file[slot]];
       track.lines_unchecked_until = std::max(track.lines_unchecked_until, until);
     }
+    for (unsigned slot : {first, second})
+      bank_marked[geometry.bank_of(slot_file[slot])] =
+          std::max(bank_marked[geometry.bank_of(slot_file[slot])], until);
   }
 
   void apb_write(uint64_t cycle, uint32_t addr, uint32_t data) {
@@ -2428,6 +2459,7 @@ struct Scoreboard::Impl {
       track.line = line;
 
       const bool held_back = moderated(file, cycle);
+      if (held_back) bank_marked[geometry.bank_of(file)] = cycle;
       if (held_back && line && track.release_timed) {
         pass("moderation release");
         track.release_timed = false;
@@ -2499,8 +2531,12 @@ struct Scoreboard::Impl {
       const bool line = line_of(irq_words, file);
       if (cycle <= files[file].lines_unchecked_until) continue;
 
-      // the line must show the change in the outputs after edge start + 16
-      const uint64_t due = bound.start + LINE_BOUND + 1;
+      // the line must show the change in the outputs after edge start + 16,
+      // later by one cycle for each file of the bank that a release, a
+      // MODERATION write or a swap may have marked without an operation
+      uint64_t due = bound.start + LINE_BOUND + 1;
+      if (bank_marked[bank] != 0 && bank_marked[bank] + LINE_LAG >= bound.start)
+        due += geometry.files_per_bank() - 1;
       if (!bound.known) {
         bool after = false;
         if (effect_known(bound, after)) {
@@ -2543,7 +2579,7 @@ struct Scoreboard::Impl {
     for (unsigned bank = 0; bank < bank_starts.size(); ++bank) {
       auto& starts = bank_starts[bank];
       auto& lingering = bank_lingering[bank];
-      while (!lingering.empty() && *lingering.begin() + BANK_RETENTION < cycle)
+      while (!lingering.empty() && lingering.begin()->first + BANK_RETENTION < cycle)
         lingering.erase(lingering.begin());
       while (!starts.empty() && starts.front().start + BANK_RETENTION < cycle) {
         const BankStart& front = starts.front();
@@ -2551,7 +2587,7 @@ struct Scoreboard::Impl {
         bool final = true;
         const uint64_t by = front.wired ? settled_by(bank, front, memo, final)
                                         : line_by(bank, front.uid, memo);
-        if (by == OPEN || by > cycle) lingering.insert(by);
+        if (by == OPEN || by > cycle) lingering.emplace(by, wait_cost(front.op));
         settled_memo.erase(front.uid);
         bank_popped[bank] = std::max(bank_popped[bank], front.start + 1);
         starts.pop_front();
