@@ -197,7 +197,10 @@ A line may rise only within 64 cycles of an allowed state in which its file
 was deliverable, and fall likewise. Each line must equal its file's state 64
 cycles after the last accepted operation. The 16-cycle bounds are checked on
 single-beat operations that meet no other operation of their bank within 64
-cycles and no earlier open transaction of their port. Counters and status bits are checked against a window of 4 cycles
+cycles and no earlier open transaction of their port. They allow
+``FILES_PER_BANK - 1`` more cycles when a file of the bank was moderated or
+took part in a swap within 64 cycles, because such a file may have a line
+change waiting without an operation. Counters and status bits are checked against a window of 4 cycles
 around the events that they count.
 
 The register port's pages are mapped to files with the slot map in force at
@@ -221,15 +224,28 @@ be released: limits off, an urgent best identity, ``COUNT`` sets accepted, or
 (the lower timer bound of the interface specification). It may still rise
 up to 64 cycles after such a state has ended.
 
-The late side uses a bound for each operation, the cycle by which it shows on
-the lines. It is 16 cycles after the address and data handshakes, or after
-the response when an earlier transaction of its port was still open. When
-other operations of the bank started within the 64 cycles before it, it is
-16 cycles after the latest of their bounds if that is later, because the
-operation waits behind them in the queue. Operations of a bank accepted in the same
-cycle may be queued in either order, so each of them adds 16 cycles to the
-bound of the others. A wired message has no bound, and a check that needs one
-is skipped. The window was opened by one of the operations accepted since the
+The late side uses a bound for each operation, the cycle by which it has
+executed. It is 16 cycles after the address and data handshakes, or after
+the response when an earlier transaction of its port was still open, plus
+the queue wait that the operations of the bank may cause that entered the
+queue before it and have not finished. Every other operation accepted up to
+that handshake or response is counted, unless its own bound came before the
+operation's first handshake. Each counts with the most that the interface
+specification lets it add: 2 cycles, 5 more for a read, and for an
+operation that can empty a word (``CLEAR_PEND``, ``CLEAR_EN``, ``PENDING``
+and ``ENABLE`` writes, ``TAKE`` and ``CLAIM``) a chain of up to
+``WORDS_PER_FILE`` rescans of 7 cycles each. An operation that has left the
+scoreboard's history of 1,024 cycles still counts while its bound lies
+ahead. A wired message counts as unfinished until it is taken as ordered,
+and from then on it is bounded like an operation that left its port in that
+cycle. Its own line has no bound in the interface specification, so a check
+that needs one is skipped: a window opened by a wired message, or a count
+release for which fewer than ``COUNT`` sets from the ports surely count. The
+ports do not show when an operation leaves the queue, so while a bank takes
+operations faster than their counted waits for a long time, the bounds grow
+without limit and the late check cannot fail.
+
+The window was opened by one of the operations accepted since the
 file was last surely closed, and is taken as open at the latest of their
 bounds. While the window has surely stayed open, a low line is flagged from
 the first of these cycles:
@@ -239,14 +255,17 @@ the first of these cycles:
   last surely not urgent, when it is urgent now,
 * that opening, plus ``TIMER`` tick periods at the longest ``PRESCALE`` in
   force and ``FILES_PER_BANK`` cycles for the comparison,
-* the latest bound of the first ``COUNT`` sets that surely count. These are
+* the latest bound of the first ``COUNT`` sets from the ports that surely
+  count. These are
   the sets accepted after the window surely opened, or the sets that would
   open the window alone and were accepted after the bound of the last
   operation that can close the window or enable an identity.
 
 None of these comes earlier than 16 cycles after the transfer of the last
 ``MODERATION`` write (16 + ``FILES_PER_BANK`` for the timer), and a tick
-period that runs when ``MOD_PRESCALE`` is written ends at its old length. The
+period that runs when ``MOD_PRESCALE`` is written ends at its old length.
+The bound that results is extended by ``FILES_PER_BANK - 1`` cycles for the
+other files of the bank that may be taken ahead of the file's line change. The
 settled-line check accepts a low line on a file that is still held, and the
 16-cycle rising bound applies only to unmoderated files.
 
@@ -622,6 +641,31 @@ R channels of both ports are held off at random.
        it shows. Counting seen changes from the last busy read counts those
        sent just before the end as well, which loosens the bound by those
        changes
+   * - ``line_fair_bank``
+     - local file 63 of a bank made deliverable by a doorbell while lower
+       files of the bank change level. In the first two rounds doorbells and
+       claims keep local files 0 and 1 changing. In the four others
+       ``THRESHOLD`` writes of 1 and 0 flip local files 2 and 3 as well, the
+       timer windows of local files 4 to 62 are opened so that they fall due
+       in one comparison sweep, and the stream pauses until a read of every
+       file shows that its operations have finished. The doorbell follows
+       the first timer release seen. Doorbells and writes resume at once,
+       reads once the doorbell is answered. The line must rise within 16
+       cycles of the doorbell's handshake (or its response behind earlier
+       doorbells), plus the queue wait that the stream may cause and
+       ``FILES_PER_BANK - 1``, and at most ``FILES_PER_BANK - 1`` changes of
+       other lines of the bank may be seen from 16 cycles after the
+       handshake until it rises
+   * - ``line_fair_swap``
+     - eight swaps of the guest file with the highest local index of a bank
+       with a file of another bank, while doorbells, claims and
+       ``THRESHOLD`` writes keep local files 0 to 3 changing. Late write data
+       holds each swap open until the first timer release of the files in
+       between is seen. The moved line must show its new file within
+       ``15 + FILES_PER_BANK`` cycles of the first read of
+       ``STATUS.SWAP_BUSY`` as 0, with at most ``FILES_PER_BANK - 1``
+       changes of lower files of its bank seen from two cycles after that
+       read, and the partner's line must show within 16
    * - ``swap_claim_clear``
      - 16 swaps written right after eight ``CLAIM`` reads alternating with
        eight ``CLEAR_PEND`` writes on one slot, each claim emptying its word
@@ -1367,9 +1411,10 @@ Properties
      - the reply of the watched claim or top
    * - ``line_bound``
      - Once the watched file's bank queue has been empty and has taken no
-       operation for 16 cycles, the line of the watched file equals the
-       shadow's deliverable state, so it is asserted within the bound when
-       the file is deliverable and never asserted when it is not.
+       operation for ``15 + FILES_PER_BANK`` cycles (16 at the proof size),
+       the line of the watched file equals the shadow's deliverable state,
+       so it is asserted within the bound when the file is deliverable and
+       never asserted when it is not.
      - every cycle
 
 The checks stop for good after an ``INJECT`` write that arms a double-bit
@@ -1380,12 +1425,13 @@ once any ``SWAP`` write has been accepted, because the line then belongs to
 another rule or another slot. At the proof size no swap can be accepted,
 since a core has only one guest slot.
 
-The line check counts its 16 cycles from the later of the last operation
+The line check counts its cycles from the later of the last operation
 queued in the bank and the cycle in which the queue became empty. This is
-the specification's bound with the time in the queue added, as Interrupt
-lines allows, but it starts at the queue rather than at the port's
-handshakes. The port's share of the 16 cycles is measured by
-``perf_line_latency``.
+the specification's bound of 16 cycles, with one more for each of the
+``FILES_PER_BANK - 1`` other files that may be taken ahead and the time in
+the queue added, as Interrupt lines allows, but it starts at
+the queue rather than at the port's handshakes. The port's share of the 16
+cycles is measured by ``perf_line_latency``.
 
 Runs
 ~~~~
@@ -1547,6 +1593,18 @@ setting of the design.
 
 Results
 -------
+
+``line_fair_bank`` and ``line_fair_swap`` were run with
+``make -C dv run T=<name>`` on the RTL with the lowest-first line event
+choice and on the RTL with the round-robin choice. With lowest first, local
+file 63 rose 105 cycles after its doorbell in each of the four rounds with
+timer releases, behind 89 changes of other lines of its bank (bound 87), and
+a moved line showed its new file up to 96 cycles after the swap ended,
+behind up to 94 changes (bound 80). The two rounds with doorbells and claims
+alone passed, with the line 45 cycles after the doorbell. With the
+round-robin choice both tests passed: the line rose at most 59 cycles after
+its doorbell behind 43 changes, and a moved line showed at most 50 cycles
+after the swap ended behind 48 changes.
 
 The last run of ``.ci/run`` on a fresh clone was made before
 ``ecc_forward_stage`` was added and was stopped in its mutant step. In that
