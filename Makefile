@@ -136,8 +136,8 @@ FORCE:
 
 # mutants
 # Rows run only for the units listed here, which are those whose own tests pass.
-# Their tests also run once on an unchanged copy, and a row counts as passed
-# only if it was killed and its test passed there.
+# Each test of a row also runs on an unchanged copy at the row's size, and a
+# row counts as passed only if its test passed there.
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_UNITS ?= rtl/bc_bitmap_bank.sv rtl/bc_bank_sram.sv rtl/bc_bank_issue.sv \
 	rtl/bc_bank_rmw.sv rtl/bc_bank_window.sv rtl/bc_word_scan.sv \
@@ -146,45 +146,36 @@ MUTANT_UNITS ?= rtl/bc_bitmap_bank.sv rtl/bc_bank_sram.sv rtl/bc_bank_issue.sv \
 	rtl/bc_bank_router.sv rtl/bc_coalescer.sv rtl/bc_moderation.sv rtl/bc_remap.sv \
 	rtl/bc_gateway.sv rtl/bc_gateway_route.sv rtl/bc_wired_arbiter.sv rtl/bc_steering.sv \
 	rtl/bc_power.sv
-# Each mutant builds its own harness in its own copy. The team simulator's
-# build of its fast form stops at a limit of CPU time, which the full-size
-# harness passes whenever another build runs beside it, so builds run one at a
-# time (MUTANT_BUILDS), the unchanged copy first. The tests run side by side
-# with the builds.
-MUTANT_SIM ?= team
 MUTANT_JOBS ?= $(shell nproc)
-MUTANT_BUILDS ?= 1
-# no build starts after this many seconds of the step, which leaves room for
-# every row within the two hours of a CI run
-MUTANT_TIME ?= 4500
+# no build starts after this many seconds of the step
+MUTANT_TIME ?= 1200
 # at most two survivors may be waived, each with its reason
 MUTANT_WAIVERS := dv/mutants/waivers.tsv
 MUTANT_DIR := $(BUILD)/mutants
+# id:test:size of each row to run
+# The base runs come first in the queue and the full-size rows next, so that
+# their builds, made one at a time, start early.
 MUTANT_ROWS = $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
-	'NR > 1 && index(units, " " $$2 " ") { print $$1 ":" $$7 }' $(MUTANT_TABLE))
-MUTANT_TESTS = $(filter-out equivalence,$(sort $(foreach row,$(MUTANT_ROWS),$(lastword $(subst :, ,$(row))))))
-MUTANT_ENV = BUILD=$(BUILD) SIM=$(MUTANT_SIM) MUTANT_BUILDS=$(MUTANT_BUILDS)
+	'NR > 1 && index(units, " " $$2 " ") { print $$1 ":" $$7 ":" $$8 }' $(MUTANT_TABLE))
 
 mutants:
 	@rm -rf $(MUTANT_DIR)
 	@[ -n "$(strip $(MUTANT_ROWS))" ] || { echo "no mutant rows to run"; exit 1; }
 	@[ $$(awk 'NR > 1 && NF' $(MUTANT_WAIVERS) | wc -l) -le 2 ] || { echo "more than two waivers"; exit 1; }
-	@[ "$(MUTANT_SIM)" = team ] || $(MUTANT_ENV) BUILD_JOBS=$(JOBS) dv/mutants/run.sh warm
 	@start=$$(date +%s); \
 	export MUTANT_DEADLINE=$$((start + $(MUTANT_TIME))); \
-	if $(MUTANT_ENV) BUILD_JOBS=2 dv/mutants/run.sh build $(MUTANT_TESTS); then \
-	  printf '%s\n' $(foreach test,$(MUTANT_TESTS),"base $(test)") \
-	    $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row)))) | \
-	    $(MUTANT_ENV) BUILD_JOBS=2 xargs -P $(MUTANT_JOBS) -L 1 dv/mutants/run.sh; \
-	else echo "the unchanged copy did not build, so no row ran"; fi; \
-	[ -n "$$MUTANT_KEEP" ] || rm -rf $(MUTANT_DIR)/base/build $(MUTANT_DIR)/base/built; \
-	echo "$(words $(MUTANT_ROWS)) rows and $(words $(MUTANT_TESTS)) base tests in $$(( $$(date +%s) - start )) s," \
-	  "$$(find $(MUTANT_DIR) -name '*.log.alone' | wc -l) builds made alone"; \
+	{ printf '%s\n' $(MUTANT_ROWS) | awk -F: '$$2 != "equivalence" && !seen[$$3 " " $$2]++ { print "base", $$3, $$2 }'; \
+	  printf '%s\n' $(MUTANT_ROWS) | awk -F: '{ print ($$3 == "full" ? 0 : 1), $$1 }' | sort -s -k1,1 | cut -d' ' -f2; } | \
+	  BUILD=$(BUILD) xargs -P $(MUTANT_JOBS) -L 1 dv/mutants/run.sh; \
+	[ -n "$$MUTANT_KEEP" ] || rm -rf $(MUTANT_DIR)/base/*/build; \
+	echo "$(words $(MUTANT_ROWS)) rows in $$(( $$(date +%s) - start )) s," \
+	  "$$(find $(MUTANT_DIR) -name again.log | wc -l) builds made again alone"; \
 	passed=0; failed=0; \
 	for row in $(MUTANT_ROWS); do \
-	  id=$${row%%:*}; test=$${row#*:}; \
-	  if [ "$$test" != equivalence ] && ! grep -qsx "$$test passed" $(MUTANT_DIR)/base/result; then \
-	    failed=$$((failed + 1)); echo "FAIL $$id ($$test fails unchanged, see $(MUTANT_DIR)/base)"; \
+	  IFS=: read -r id test size <<< "$$row"; \
+	  [ "$$test" = unit_bank ] && base=bank-$$size || base=$$size; \
+	  if [ "$$test" != equivalence ] && ! grep -qs '^passed' $(MUTANT_DIR)/base/$$base/$$test.result; then \
+	    failed=$$((failed + 1)); echo "FAIL $$id ($$test fails unchanged at $$size, see $(MUTANT_DIR)/base)"; \
 	  elif grep -qsE '^(killed|equivalent):' $(MUTANT_DIR)/$$id/result; then passed=$$((passed + 1)); \
 	  elif grep -qs '^survived' $(MUTANT_DIR)/$$id/result && \
 	    awk -F'\t' -v id=$$id 'NR > 1 && $$1 == id { found = 1 } END { exit !found }' $(MUTANT_WAIVERS); then \
