@@ -17,16 +17,19 @@ lock=${MUTANT_LOCK:-$build/mutants/build.lock}
 if [ "${1:-}" = base ]; then
   size=${2:?usage: run.sh base SIZE TEST}
   test=${3:?usage: run.sh base SIZE TEST}
-  [ "$test" = unit_bank ] && key=bank-$size || key=$size
-  dir=$build/mutants/base/$key
-  result=$dir/$test.result
 else
   id=${1:?usage: run.sh ID | run.sh base SIZE TEST}
   row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$root/dv/mutants/mutants.tsv")
   [ -n "$row" ] || { echo "no row $id in the mutant table"; exit 2; }
   IFS=$'\t' read -r _ unit line _ old new test size <<< "$row"
+fi
+[ "$test" = unit_bank ] && key=bank-$size || key=$size
+if [ -n "${id:-}" ]; then
   dir=$build/mutants/$id
   result=$dir/result
+else
+  dir=$build/mutants/base/$key
+  result=$dir/$test.result
 fi
 
 # The copy holds the testbench too, so the mutant and its test stay as they
@@ -96,6 +99,13 @@ if [ "$test" = unit_bank ]; then
     VERILATE='$(SIM_VERILATE_REPORTED) -Wno-fatal')
 else
   target=(-C "$dir/dv" BUILD_DIR="$dir/build" SIZE="$size" JOBS="$jobs")
+fi
+
+# The testbench's C++ is the same in every copy of a size. Paths below the
+# mutant folders are hashed relative to each build folder, so every copy hits.
+if command -v ccache > /dev/null; then
+  export CCACHE_DIR=$build/ccache CCACHE_BASEDIR=$build/mutants
+  target+=(VERILATE_EXTRA='-MAKEFLAGS "OBJCACHE=ccache"')
 fi
 
 # Full-size builds run alone, because the simulator's fast form has a limit of
@@ -202,9 +212,15 @@ if [ -z "${id:-}" ]; then
 fi
 
 # mutant
+# A mutant build waits for the unchanged copy of its size, which fills the
+# compiler cache, so that copies built side by side do not all compile the
+# testbench.
 copy
 apply
 [ "$test" = equivalence ] && prove
+exec {guard}> "$build/mutants/base-$key.lock"
+flock -s "$guard"
+exec {guard}>&-
 why=$(built) || finish "unbuilt: $why, see $dir"
 run_test "$dir/run.log"
 case $? in
