@@ -189,8 +189,10 @@ run_test() {
   wait "$pid"
 }
 
+# the harness's closing line on an assertion names no assertion, so it comes last
 evidence() {
-  grep -m1 -E "$first_failure" "$1" | cut -c1-200
+  { grep -E "$first_failure" "$1" | grep -v '^FAIL simulation error'; grep -m1 -E "$first_failure" "$1"; } |
+    head -1 | cut -c1-200
 }
 
 # unchanged copy
