@@ -198,8 +198,9 @@ Running
 harness of the copied ``dv/`` at the row's size and runs the row's test
 against it. The mutant and its test therefore stay as they were when the run
 started, even while the sources are edited. ``run.sh base SIZE TEST`` runs a
-test on an unchanged copy at that size. The first base run of a size builds
-that copy, and the others wait for it. The row's text is looked for at its
+test on an unchanged copy at that size and leaves ``passed`` or ``failed``
+in ``build/mutants/base/<size>/<test>.result``. The first base run of a
+size builds that copy, and the others wait for it. The row's text is looked for at its
 line, and then anywhere in the file if it occurs there exactly once. The
 outcome is the first word of ``build/mutants/<id>/result``:
 
@@ -257,7 +258,8 @@ another build ran beside it. Every build of the flow therefore takes one
 lock file (``MUTANT_LOCK``, ``build/mutants/build.lock`` by default). A
 full-size build holds it alone, and every other build holds it shared, so
 the smaller copies build side by side and a full-size build waits until none
-of them is building. After every build ``run.sh`` reads the simulator's build
+of them is building. On a machine shared with other builds, ``MUTANT_LOCK``
+can name the lock that those builds take. After every build ``run.sh`` reads the simulator's build
 report with ``sim_form.sh --strict``. A build in any other form, or one whose
 form cannot be read, is deleted and made once more while it holds the lock
 alone. A copy that still is not in the handed form leaves its row
@@ -580,7 +582,7 @@ that of the row at its size, and the evidence is the first failing check.
      - ``bc_power``
      - control
      - ``q_race_doorbell``
-     - full
+     - reduced
      - killed
      - assertion in ``bc_power``, a request accepted although the block was
        busy in its second held cycle
@@ -610,35 +612,32 @@ that of the row at its size, and the evidence is the first failing check.
 
 The rows of ``random_1`` were run at reduced size first, and all but M01
 were killed there. M01 survived at reduced size and was killed at mid size.
-The rows of ``claim_pair_latency``, ``swap_random_1``, ``mod_random_1`` and
-``wired_mixed_random`` were killed at reduced size, where each of these
-tests passes on the unchanged copy. ``err_irq_enable`` and ``err_loc_word``
-report none of their injected errors on the unchanged copy at reduced size,
-and ``wired_wait_bound`` stops there on a source number above the reduced
-size's four, so their rows run at mid size. On the unchanged copy at mid
-size ``steer_round_robin`` and ``steer_mixed_sets`` fail on core numbers
-above 15, and ``q_race_doorbell`` reads empty claims, so M40, M43 and M44
-stay at full size. None of the three is on logic that only exists at full
-size, so they can move once their tests run at a smaller size. The bank rows
-were killed in the small configuration of the bank bench, and M12 survives
-in both of its configurations.
+The rows of ``claim_pair_latency``, ``swap_random_1``, ``mod_random_1``,
+``wired_mixed_random`` and ``q_race_doorbell`` were killed at reduced size,
+where each of these tests passes on the unchanged copy. ``err_irq_enable``
+and ``err_loc_word`` report none of their injected errors on the unchanged
+copy at reduced size, and ``wired_wait_bound`` stops there on a source
+number above the reduced size's four, so their rows run at mid size. On the
+unchanged copy at mid size ``steer_round_robin`` and ``steer_mixed_sets``
+fail on core numbers above 15, so M40 and M43 stay at full size. Neither is
+on logic that only exists at full size, so both can move once their tests
+run at a smaller size. The bank rows were killed in the small configuration
+of the bank bench, and M12 survives in both of its configurations.
 
-``make mutants`` ran on 8 cores shared with other builds, in two parts,
-because there every full-size build also had to wait for a lock that the
-other builds of the machine hold (``MUTANT_LOCK`` named that lock). The 37
-rows outside ``bc_steering`` and ``bc_power`` printed ``37 passed, 0 failed``
-in 139 s at load averages between 16 and 27, with M12 waived. Their
-unchanged copies were built in 15 s (bank bench), 86 s (reduced) and 95 s
-(mid) from an empty compiler cache, and each mutant copy then took 1 s to
-26 s (5 s at the median). The five rows of ``bc_steering`` and ``bc_power``
-printed ``5 passed, 0 failed`` in 591 s, nearly all of it spent waiting for
-the lock, and their four full-size builds were in the handed form. No build
-had to be made again.
+``make mutants`` ran on a fresh clone, on 8 cores shared with other builds
+at load averages between 11 and 29, with ``MUTANT_LOCK`` naming the lock
+that those builds take for their full-size builds. It printed ``42 passed,
+0 failed`` in 476 s, with M12 waived, and no build had to be made again. The
+unchanged copies of the bank bench, the reduced and the mid size were built
+within 3.3 minutes of the start, most of it spent waiting for that lock.
+Each mutant copy at those sizes then took 10 s or less to build (3 s at the
+median), apart from four that waited for a full-size build. The three
+full-size builds (the unchanged copy, M40 and M43) followed one at a time in
+about 106 s, 127 s and 46 s, all in the handed form.
 
 The step was not run on an idle machine. There it should take about
-7 minutes: the four full-size builds one at a time, each of 60 s to 95 s
-(``make -C dv build`` at full size alone took 95 s at a load average near
-9), and the other rows side by side in about 2 minutes.
+5 minutes: the three full-size builds one at a time, and the other rows side
+by side in about 2 minutes.
 
 Removed rows
 ------------
