@@ -160,7 +160,7 @@ read against the reference model.
    :header-rows: 1
 
    * - Test
-     - Rows
+     - Written for
      - Checks
    * - ``err_irq_enable``
      - M05
@@ -551,10 +551,10 @@ that of the row at its size, and the evidence is the first failing check.
    * - M40
      - ``bc_steering``
      - control
-     - ``steer_round_robin``
-     - full
+     - ``wired_mixed_random``
+     - reduced
      - killed
-     - ``o_irq[37]`` rose at cycle 1186 with nothing deliverable
+     - ``CLAIM`` of file 2 read ``0x2006b``, allowed ``0x203ea``
    * - M41
      - ``bc_gateway_route``
      - data
@@ -573,11 +573,10 @@ that of the row at its size, and the evidence is the first failing check.
    * - M43
      - ``bc_steering``
      - data
-     - ``steer_mixed_sets``
-     - full
+     - ``wired_mixed_random``
+     - mid
      - killed
-     - cycle 1510, the line of slot 385 (core 96) asserted where the model
-       expects it low
+     - assertion in ``bc_steering``, a picked core not among the candidates
    * - M44
      - ``bc_power``
      - control
@@ -617,27 +616,30 @@ The rows of ``claim_pair_latency``, ``swap_random_1``, ``mod_random_1``,
 where each of these tests passes on the unchanged copy. ``err_irq_enable``
 and ``err_loc_word`` report none of their injected errors on the unchanged
 copy at reduced size, and ``wired_wait_bound`` stops there on a source
-number above the reduced size's four, so their rows run at mid size. On the
-unchanged copy at mid size ``steer_round_robin`` and ``steer_mixed_sets``
-fail on core numbers above 15, so M40 and M43 stay at full size. Neither is
-on logic that only exists at full size, so both can move once their tests
-run at a smaller size. The bank rows were killed in the small configuration
-of the bank bench, and M12 survives in both of its configurations.
+number above the reduced size's four, so their rows run at mid size.
+
+M40 and M43 were killed by ``steer_round_robin`` and ``steer_mixed_sets`` at
+full size, but both tests fail on the unchanged copy at mid size, on core
+numbers above 15. Both rows were moved to ``wired_mixed_random``, which sends
+steered messages at every size. It kills M40 at reduced size and M43 at mid
+size, and M43 survives it at reduced size, which has one core. Both rows
+also survived ``power_traffic``, ``wake_handshake``, ``random_1`` and
+``q_line_race`` at reduced and mid size. No row now needs a full-size build.
+The bank rows were killed in the small configuration of the bank bench, and
+M12 survives in both of its configurations.
 
 ``make mutants`` ran on a fresh clone, on 8 cores shared with other builds
-at load averages between 11 and 29, with ``MUTANT_LOCK`` naming the lock
-that those builds take for their full-size builds. It printed ``42 passed,
-0 failed`` in 476 s, with M12 waived, and no build had to be made again. The
-unchanged copies of the bank bench, the reduced and the mid size were built
-within 3.3 minutes of the start, most of it spent waiting for that lock.
-Each mutant copy at those sizes then took 10 s or less to build (3 s at the
-median), apart from four that waited for a full-size build. The three
-full-size builds (the unchanged copy, M40 and M43) followed one at a time in
-about 106 s, 127 s and 46 s, all in the handed form.
+at load averages between 15 and 23, and printed ``42 passed, 0 failed`` in
+87 s, with M12 waived. No build had to be made again. The unchanged copies
+were built in 4 s (bank bench), 37 s (reduced) and 41 s (mid) from an empty
+compiler cache, and each mutant copy then took 18 s or less to build (4 s at
+the median).
 
-The step was not run on an idle machine. There it should take about
-5 minutes: the three full-size builds one at a time, and the other rows side
-by side in about 2 minutes.
+Before M40 and M43 moved, a run with those two rows at full size printed
+``42 passed, 0 failed`` in 476 s. Its three full-size builds (the unchanged
+copy, M40 and M43) ran one at a time in about 106 s, 127 s and 46 s, all in
+the handed form, after waits for the lock of the other builds of the machine
+(``MUTANT_LOCK`` named that lock).
 
 Removed rows
 ------------
