@@ -105,7 +105,7 @@ fi
 # mutant folders are hashed relative to each build folder, so every copy hits.
 if command -v ccache > /dev/null; then
   export CCACHE_DIR=$build/ccache CCACHE_BASEDIR=$build/mutants
-  target+=(VERILATE_EXTRA='-MAKEFLAGS "OBJCACHE=ccache"')
+  target+=(OBJCACHE=ccache VERILATE_EXTRA='-MAKEFLAGS "OBJCACHE=ccache"')
 fi
 
 # Full-size builds run alone, because the simulator's fast form has a limit of
