@@ -54,10 +54,14 @@ def logic_lines(path):
     with open(path) as handle:
         source = handle.read()
     code = COMMENT.sub(lambda m: "\n" * m.group().count("\n"), source).split("\n")
-    until, braces, head = None, 0, None
+    until, braces, head, checks = None, 0, None, 0
     for number, (raw, text) in enumerate(zip(source.split("\n"), code), 1):
         text = text.strip()
         if not text:
+            continue
+        # the assertion section and what it nests are checker code, not logic
+        if checks or re.match(r"^`ifndef\s+SYNTHESIS\b", text):
+            checks += bool(re.match(r"^`if(n?def)\b", text)) - bool(re.match(r"^`endif\b", text))
             continue
         if until:
             until = None if until.search(text) else until
