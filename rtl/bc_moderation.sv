@@ -306,6 +306,17 @@ module bc_moderation #(
     assert property (open |-> !unmoderated[f] || $past(!unmoderated[f]));
     assert property (open && limits.count != '0 |-> $changed(limits) || count_r[f] < limits.count);
     assert property (expired |-> ##[0:FILES_PER_BANK+2] $changed(limits) || !open);
+
+    // timer release latency
+    // A tick count that reaches TIMER waits up to FILES_PER_BANK - 1 cycles
+    // for its scan visit, and the check stage and the state register add one
+    // cycle each. The timer bound of the line counts on these two cycles.
+    logic [STAMP_W-1:0] elapsed;
+    logic due;
+    assign elapsed = now_r - stamp_r[f];
+    assign due = open && limits.timer != '0 && elapsed >= STAMP_W'(limits.timer);
+
+    assert property (due |-> ##[1:FILES_PER_BANK+1] $changed(limits) || !open);
   end
 `endif
 
