@@ -12,7 +12,9 @@ sources, steering, the wake handshake and the Q-Channel) and added nine. A
 review of the RTL of those units, once built, found three faults and two gaps
 in the specification. A review of the change from the lowest-first line event
 choice to a round-robin choice found five, and a review of the two-stage
-synchronizers on the power inputs found one fault and two gaps.
+synchronizers on the power inputs found one fault and two gaps. A failure of
+the testbench at reduced size was traced to the test, and its row is given
+last.
 
 Each finding below gives the failing case, its severity, the fix as the
 interface specification now states it, and the test that covers it. Test
@@ -591,6 +593,34 @@ Findings of the power input review
      - ``wake_handshake`` for the late acknowledge after reset. Still to
        come: the late acknowledge placed in each cycle from 2 before to 2
        after a new request of the core.
+
+Findings of the reduced-size runs
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - failing case
+     - severity
+     - fix
+     - test
+   * - One bank holds four files. ``MOD_PRESCALE`` is 1, and a doorbell
+       accepted in cycle ``A`` opens a window of file 3 with ``TIMER`` 1 in
+       a quiet bank. ``MOD_PRESCALE`` is then written to 1000, and the write
+       completes in ``A + 23``. The test reports the line asserted in
+       ``A + 24``, past the timer bound of ``A + 22``.
+     - minor
+     - None in the RTL or the specification. The line rises in ``A + 16``.
+       The test starts to watch the line only when its write has completed,
+       which at mid and full size still falls inside the bound. The test is
+       to record the rise from the doorbell on. An assertion in
+       ``bc_moderation`` now holds the release to ``FILES_PER_BANK + 1``
+       cycles after the tick count reaches ``TIMER``, the fixed latency that
+       the timer bound counts on.
+     - ``mod_prescale_raise@reduced``, listed as a known issue until the test
+       is changed, and ``mod_timer`` and ``mod_prescale_edge`` at every size
+       for the assertion
 
 Checked and held
 ----------------

@@ -164,12 +164,22 @@ different banks, and ``idle_all_units``, ``idle_bank_min``, ``mod_limits``,
 cores or wired sources above those of the reduced size.
 
 At reduced size ``mod_prescale_raise`` fails in one of its 24 rounds, with
-its listed seed and with seeds 1, 2 and 3. With ``PRESCALE`` 1 and ``TIMER`` 1, and ``MOD_PRESCALE``
-written to 1,000 in cycle ``A + 23``, the line of the file rose in cycle
-``A + 24``, two cycles past the bound ``A + 16 + T * (P + 1) +
-FILES_PER_BANK`` of the interface specification (``A + 22`` with four files
-in the bank). The run is listed in ``dv/known_issues.txt`` until the design
-or the specification settles it.
+its listed seed and with seeds 1, 2 and 3. The fault is in the test. Each
+round waits for its ``MOD_PRESCALE`` write to complete before it watches the
+line, and it takes the first cycle in which it sees the line high as the
+cycle of the rise. In the last round with ``PRESCALE`` 1 the write completes
+in cycle ``A + 23``, so a line that rose earlier is reported in ``A + 24``,
+past the bound ``A + 16 + T * (P + 1) + FILES_PER_BANK`` (``A + 22`` with
+four files in the bank). At mid and full size the bound is ``A + 26`` and
+``A + 82``, so the late look stays inside it. A monitor of ``o_irq`` added
+to a local copy of the reduced harness showed the line of every round with
+``PRESCALE`` 1 rising between ``A + 14`` and ``A + 18`` for the four seeds,
+and in the failing round in ``A + 16``. The architecture gives
+``A + 13 + T * (P + 1) + FILES_PER_BANK`` on an idle bank, and 2 cycles more
+after a bank clock restart, so the bound holds at every size. The test must record the rise from the doorbell on, also
+while its write is in flight. Until it does, the run is listed in
+``dv/known_issues.txt``. The closest margin that the test prints at reduced
+size comes from the same late look.
 
 Scoreboard
 ----------
