@@ -8,6 +8,31 @@ namespace bc {
 
 namespace {
 
+// Records the first cycle in which a line is at the level from construction on. It keeps
+// recording while the test waits on a write, because the line can change before the write ends.
+class LineWatch {
+ public:
+  LineWatch(Bench &bench, unsigned slot, bool level = true) : bench_(bench) {
+    if (bench.irq(slot) == level) first_ = bench.cycle;
+    bench.monitors.push_back([this, slot, level](uint64_t cycle) {
+      if (first_ == 0 && bench_.irq(slot) == level) first_ = cycle;
+    });
+  }
+  LineWatch(const LineWatch &) = delete;
+  LineWatch &operator=(const LineWatch &) = delete;
+  ~LineWatch() { bench_.monitors.pop_back(); }
+
+  // waits up to limit more cycles, 0 if the level was never seen
+  uint64_t first(uint64_t limit) {
+    for (uint64_t n = 0; n <= limit && first_ == 0; ++n) bench_.step();
+    return first_;
+  }
+
+ private:
+  Bench &bench_;
+  uint64_t first_ = 0;
+};
+
 // the test drives the design and the reference model with the same operations
 struct Moderated {
   Bench &bench;
@@ -280,6 +305,7 @@ BC_TEST(mod_openers, 2000000) {
     bench.check(test.stays(file, false, 100), "file %u line high before its %s write", file,
                 names[kind]);
 
+    LineWatch line(bench, file);
     uint64_t accepted = 0;
     switch (kind) {
       case 0:
@@ -301,7 +327,7 @@ BC_TEST(mod_openers, 2000000) {
     bench.check(test.model.moderation_state(file).window && !test.model.line(file),
                 "model: %s write leaves file %u without a held window", names[kind], file);
     const ReleaseBounds bounds = timer_release_bounds(accepted, timer, prescale, built_size());
-    const uint64_t high = test.rise(file, bounds.high_by - bench.cycle + 200);
+    const uint64_t high = line.first(bounds.high_by - bench.cycle + 200);
     bench.check(high > bounds.low_through && high != 0 && high <= bounds.high_by,
                 "file %u: %s write at %llu, line high at %llu, allowed %llu to %llu", file,
                 names[kind], (unsigned long long)accepted, (unsigned long long)high,
@@ -316,9 +342,11 @@ BC_TEST(mod_openers, 2000000) {
     const unsigned file = fold(200 + round);
     test.prepare(file);
     test.moderate(file, 0, 1, 0);
+    bench.check(!bench.irq(file), "file %u line high before its RESTORE write", file);
+    LineWatch line(bench, file);
     const uint64_t accepted = test.write(file, reg::RESTORE + 8 * round, 1ull << 9);
     bench.check(test.model.line(file), "model: RESTORE does not reach COUNT 1");
-    const uint64_t high = test.rise(file, 100);
+    const uint64_t high = line.first(100);
     bench.check(high != 0 && high <= accepted + LINE_BOUND_CYCLES,
                 "file %u: RESTORE at %llu with COUNT 1, line high at %llu", file,
                 (unsigned long long)accepted, (unsigned long long)high);
@@ -426,13 +454,14 @@ BC_TEST(mod_urgency, 1000000) {
               (unsigned long long)high);
 
   // the claim leaves identity 500, which is held back again
+  LineWatch dropped(bench, file, false);
   TxnPtr claim = bench.rg_read(file, reg::CLAIM);
   bench.wait(claim);
   std::vector<uint64_t> expected;
   test.model.register_read(AddrPhase{file * PAGE_BYTES, 0, 2, 1}, expected);
   bench.check(claim->rdata[0] == expected[0], "CLAIM 0x%08llx, expected 0x%08llx",
               (unsigned long long)claim->rdata[0], (unsigned long long)expected[0]);
-  uint64_t low = test.fall(file, 100);
+  uint64_t low = dropped.first(100);
   bench.check(!test.model.line(file) && low != 0 && low <= claim->addr_cycle + LINE_BOUND_CYCLES,
               "line after the urgent identity was claimed: claim at %llu, low at %llu",
               (unsigned long long)claim->addr_cycle, (unsigned long long)low);
@@ -720,7 +749,7 @@ BC_TEST(mod_prescale_raise, 4000000) {
   Moderated test(bench);
   const uint32_t raised = 1000;
   const uint64_t files_per_bank = built_size().files_per_bank();
-  unsigned strict = 0, loose = 0, loose_fast = 0;
+  unsigned strict = 0, loose = 0, loose_fast = 0, before_write = 0;
   uint64_t worst_margin = UINT64_MAX;
 
   for (uint32_t prescale : {1u, 99u}) {
@@ -732,6 +761,7 @@ BC_TEST(mod_prescale_raise, 4000000) {
       test.moderate(file, 0, 0, 1);
       bench.step(20 + unsigned(bench.rng() % (2 * (prescale + 1))));
       const uint64_t accepted = test.ring(file, 1 + unsigned(bench.rng() % 1023));
+      LineWatch line(bench, file);
       const unsigned delay = prescale == 1 ? 2 * round : 16 + unsigned(bench.rng() % 40);
       while (bench.cycle < accepted + delay) bench.step();
       ApbPtr write = bench.apb_post(true, uint16_t(cfg::MOD_PRESCALE), raised);
@@ -747,7 +777,8 @@ BC_TEST(mod_prescale_raise, 4000000) {
           opened ? bounds.high_by
                  : write->done_cycle + MODERATION_WRITE_CYCLES + (prescale + 1) + (raised + 1) +
                        LINE_BOUND_CYCLES + files_per_bank;
-      const uint64_t high = test.rise(file, high_by - bench.cycle + 200);
+      const uint64_t high = line.first(high_by - bench.cycle + 200);
+      before_write += high != 0 && high <= write->done_cycle;
       bench.check(high > bounds.low_through && high != 0 && high <= high_by,
                   "file %u PRESCALE %u raised to %u at %llu, doorbell at %llu, line high at %llu, "
                   "allowed %llu to %llu",
@@ -769,8 +800,8 @@ BC_TEST(mod_prescale_raise, 4000000) {
   test.prescale(0);
   bench.note("%u raises after the window had surely opened, released at the old period with "
              "%llu cycles to spare at the closest; %u raises within 16 cycles of the doorbell, "
-             "%u of them released at the old period",
-             strict, (unsigned long long)worst_margin, loose, loose_fast);
+             "%u of them released at the old period; %u lines high before the write completed",
+             strict, (unsigned long long)worst_margin, loose, loose_fast, before_write);
 }
 
 // MOD_PRESCALE lowered from a long period in its last cycles, and once from the reset value
