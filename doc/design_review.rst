@@ -612,15 +612,14 @@ Findings of the reduced-size runs
        ``A + 24``, past the timer bound of ``A + 22``.
      - minor
      - None in the RTL or the specification. The line rises in ``A + 16``.
-       The test starts to watch the line only when its write has completed,
-       which at mid and full size still falls inside the bound. The test is
-       to record the rise from the doorbell on. An assertion in
+       The test started to watch the line only when its write had completed,
+       which at mid and full size still falls inside the bound. It now
+       records the rise from the doorbell on. An assertion in
        ``bc_moderation`` now holds the release to ``FILES_PER_BANK + 1``
        cycles after the tick count reaches ``TIMER``, the fixed latency that
        the timer bound counts on.
-     - ``mod_prescale_raise@reduced``, listed as a known issue until the test
-       is changed, and ``mod_timer`` and ``mod_prescale_edge`` at every size
-       for the assertion
+     - ``mod_prescale_raise`` at every size, and ``mod_timer`` and
+       ``mod_prescale_edge`` at every size for the assertion
 
 Checked and held
 ----------------

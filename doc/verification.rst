@@ -128,9 +128,8 @@ proportion, so that each file carries the load of one hot file at full size.
 Without that, the operations racing on each of the four files of the reduced
 size gave the scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 71 tests run and pass. At reduced size 53 tests run, and all
-but ``mod_prescale_raise`` pass (see the end of this section). These tests
-run at full size only:
+At mid size 71 tests run and pass, and at reduced size 53. These tests run
+at full size only:
 
 .. list-table::
    :header-rows: 1
@@ -163,23 +162,18 @@ different banks, and ``idle_all_units``, ``idle_bank_min``, ``mod_limits``,
 ``wired_route_traffic`` and ``wired_wait_bound`` because they name files,
 cores or wired sources above those of the reduced size.
 
-At reduced size ``mod_prescale_raise`` fails in one of its 24 rounds, with
-its listed seed and with seeds 1, 2 and 3. The fault is in the test. Each
-round waits for its ``MOD_PRESCALE`` write to complete before it watches the
-line, and it takes the first cycle in which it sees the line high as the
-cycle of the rise. In the last round with ``PRESCALE`` 1 the write completes
-in cycle ``A + 23``, so a line that rose earlier is reported in ``A + 24``,
-past the bound ``A + 16 + T * (P + 1) + FILES_PER_BANK`` (``A + 22`` with
-four files in the bank). At mid and full size the bound is ``A + 26`` and
-``A + 82``, so the late look stays inside it. A monitor of ``o_irq`` added
-to a local copy of the reduced harness showed the line of every round with
-``PRESCALE`` 1 rising between ``A + 14`` and ``A + 18`` for the four seeds,
-and in the failing round in ``A + 16``. The architecture gives
-``A + 13 + T * (P + 1) + FILES_PER_BANK`` on an idle bank, and 2 cycles more
-after a bank clock restart, so the bound holds at every size. The test must record the rise from the doorbell on, also
-while its write is in flight. Until it does, the run is listed in
-``dv/known_issues.txt``. The closest margin that the test prints at reduced
-size comes from the same late look.
+Where a moderation test waits on a transfer between the operation that sets
+a bound and its look at the line, it records the first cycle in which the line
+is high with a monitor that runs in every cycle from that operation. A look
+that starts only after the wait takes its own first cycle as the rise. At
+reduced size the timer bound is short, and the line of ``mod_prescale_raise``
+often rises before its ``MOD_PRESCALE`` write completes, in 8 of 24 rounds of
+``make -C dv run T=mod_prescale_raise@reduced``. Its rounds therefore record
+the line from the doorbell on. The test passes at all three sizes with its
+listed seed and with seeds 1, 2 and 3. ``mod_openers`` records the line from
+before its register write, because the line can rise before the write's B
+response, and ``mod_urgency`` records the fall of the line from before its
+claim in the same way.
 
 Scoreboard
 ----------
