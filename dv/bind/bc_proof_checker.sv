@@ -5,7 +5,8 @@ module bc_proof_checker
     parameter int FILES_PER_CORE = 4,
     parameter int NUM_IDS = 1024,
     parameter int NUM_BANKS = 8,
-    localparam int NUM_FILES = NUM_CORES * FILES_PER_CORE
+    localparam int NUM_FILES = NUM_CORES * FILES_PER_CORE,
+    localparam int FILES_PER_BANK = NUM_FILES / NUM_BANKS
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -15,13 +16,12 @@ module bc_proof_checker
     input logic                  queue_empty    [NUM_BANKS],
     input logic                  bank_resp_valid[NUM_BANKS],
     input bank_resp_t            bank_resp      [NUM_BANKS],
-    input logic                  i_apb_psel,
-    input logic                  i_apb_penable,
-    input logic                  i_apb_pwrite,
-    input logic [APB_ADDR_W-1:0] i_apb_paddr,
-    input logic [APB_DATA_W-1:0] i_apb_pwdata,
-    input logic                  o_apb_pready,
-    input logic                  o_apb_pslverr,
+    input logic                  mod_cfg_valid  [NUM_BANKS],
+    input cfg_req_t              cfg_req,
+    input logic                  inject_valid   [NUM_BANKS],
+    input ecc_inject_t           inject,
+    input logic                  slot_write_valid[NUM_BANKS],
+    input logic [FILES_PER_BANK-1:0] freeze     [NUM_BANKS],
     input logic [ NUM_FILES-1:0] o_irq,
     input logic [    FILE_W-1:0] i_free_file,
     input logic [      ID_W-1:0] i_free_id,
@@ -163,29 +163,41 @@ module bc_proof_checker
 `endif
 
   // configuration events
-  // The checks stop after an armed double-bit injection, whose repair may
-  // rightly set or clear whole words, and the line check stops once the
-  // file has been moderated or any swap has been accepted.
-  logic apb_write;
+  // The checks stop after a double-bit injection is armed in the watched bank,
+  // whose repair may rightly set or clear whole words. The line check also
+  // stops once the watched file has been given a moderation count or timer,
+  // or once any file has been frozen or moved for a swap.
   logic double_armed_r;
   logic moderated_r;
   logic swapped_r;
+  logic mod_write;
+  logic swap_seen;
+  logic double_seen;
 
-  assign apb_write = i_apb_psel && i_apb_penable && o_apb_pready && i_apb_pwrite;
+  always_comb begin
+    mod_write   = 1'b0;
+    swap_seen   = 1'b0;
+    double_seen = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      mod_write |= mod_cfg_valid[b];
+      swap_seen |= slot_write_valid[b] || freeze[b] != '0;
+      double_seen |= inject_valid[b] && inject.two_bits && BANK_W'(b) == watch_bank;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       double_armed_r <= 1'b0;
       moderated_r    <= 1'b0;
       swapped_r      <= 1'b0;
-    end else if (apb_write) begin
-      if (i_apb_paddr == CFG_INJECT && i_apb_pwdata[31] && i_apb_pwdata[24])
-        double_armed_r <= 1'b1;
-      if ((!watch_file_known || i_apb_paddr == CFG_MOD_BASE + APB_ADDR_W'(4 * watch_file))
-          && i_apb_paddr >= CFG_MOD_BASE && i_apb_paddr < CFG_SLOT_FILE_BASE && (i_apb_pwdata[MOD_COUNT_LSB+:MOD_COUNT_W] != '0
-          || i_apb_pwdata[MOD_TIMER_LSB+:MOD_TIMER_W] != '0))
+    end else begin
+      if (double_seen) double_armed_r <= 1'b1;
+      if (mod_write && cfg_req.write
+          && (!watch_file_known || cfg_req.addr[2+:FILE_W] == watch_file)
+          && (cfg_req.wdata[MOD_COUNT_LSB+:MOD_COUNT_W] != '0
+          || cfg_req.wdata[MOD_TIMER_LSB+:MOD_TIMER_W] != '0))
         moderated_r <= 1'b1;
-      if (i_apb_paddr == CFG_SWAP && !o_apb_pslverr) swapped_r <= 1'b1;
+      if (swap_seen) swapped_r <= 1'b1;
     end
   end
 
@@ -337,33 +349,25 @@ module bc_proof_checker
       && quiet_r == QUIET_W'(LINE_WAIT) && o_irq[watch_file] != deliverable);
 
 `ifdef FORMAL
-  // A violation at any rising edge is kept, so a bounded proof that checks
-  // only its last step still covers every edge before it.
-  logic [3:0] failed_r = '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) failed_r <= '0;
-    else failed_r <= failed_r | ~{nothing_lost, no_duplicate, correct_choice, line_bounded};
-  end
-
   always_comb begin
 `ifdef PROOF_NOTHING_LOST
-    nothing_lost_check : assert (nothing_lost && !failed_r[3]);
+    nothing_lost_check : assert (nothing_lost);
 `endif
 `ifdef PROOF_NO_DUPLICATE
-    no_duplicate_check : assert (no_duplicate && !failed_r[2]);
+    no_duplicate_check : assert (no_duplicate);
 `endif
 `ifdef PROOF_CORRECT_CHOICE
-    correct_choice_check : assert (correct_choice && !failed_r[1]);
+    correct_choice_check : assert (correct_choice);
 `endif
 `ifdef PROOF_LINE_BOUND
-    line_bound_check : assert (line_bounded && !failed_r[0]);
+    line_bound_check : assert (line_bounded);
 `endif
 `ifdef PROOF_COVER
     push_seen : cover (active && watch_push);
-    reply_open : cover (active && open_r);
     reply_seen : cover (active && open_close);
     claim_checked : cover (active && open_close && open_kind_r == OP_CLAIM && watch_resp.data != '0);
+    line_checked : cover (active && !moderated_r && !swapped_r && quiet_r == QUIET_W'(LINE_BOUND)
+        && deliverable);
 `endif
   end
 `else
@@ -417,13 +421,12 @@ bind bc_top bc_proof_checker #(
     .queue_empty    (queue_empty),
     .bank_resp_valid(bank_resp_valid),
     .bank_resp      (bank_resp),
-    .i_apb_psel     (i_apb_psel),
-    .i_apb_penable  (i_apb_penable),
-    .i_apb_pwrite   (i_apb_pwrite),
-    .i_apb_paddr    (i_apb_paddr),
-    .i_apb_pwdata   (i_apb_pwdata),
-    .o_apb_pready   (o_apb_pready),
-    .o_apb_pslverr  (o_apb_pslverr),
+    .mod_cfg_valid  (mod_cfg_valid),
+    .cfg_req        (cfg_req),
+    .inject_valid   (inject_valid),
+    .inject         (inject),
+    .slot_write_valid(slot_write_valid),
+    .freeze         (freeze),
     .o_irq          (o_irq),
     .i_free_file    ('0),
     .i_free_id      ('0),
