@@ -252,17 +252,19 @@ $(COVERAGE_DIR)/%.result: FORCE
 	echo "$$result $* $$(( $$(date +%s) - start ))" | tee $@
 
 # formal proofs
-# Each proof of dv/formal/bc_proofs.sby runs in a folder of its own, all of
+# Every task of every harness in dv/formal runs in a folder of its own, all of
 # them side by side, and leaves PASS or FAIL in its result file. A proof that
 # times out or ends without a verdict fails.
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_PROOFS := $(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z_]*$$/p}' dv/formal/bc_proofs.sby)
-FORMAL_JOBS ?= $(words $(FORMAL_PROOFS))
-FORMAL_TIMEOUT ?= 480
+FORMAL_HARNESSES := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_PROOFS := $(foreach sby,$(FORMAL_HARNESSES),$(addprefix $(basename $(notdir $(sby))).,\
+	$(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z0-9_]*$$/p}' $(sby))))
+FORMAL_JOBS ?= $(JOBS)
+FORMAL_TIMEOUT ?= 600
 export FORMAL_TIMEOUT
 
 formal:
-	@[ -n "$(strip $(FORMAL_PROOFS))" ] || { echo "no proofs in dv/formal/bc_proofs.sby"; exit 1; }
+	@[ -n "$(strip $(FORMAL_PROOFS))" ] || { echo "no proofs in dv/formal"; exit 1; }
 	@rm -rf $(FORMAL_DIR)
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) BUILD=$(BUILD) formal-results; \
@@ -278,7 +280,7 @@ formal:
 formal-results: $(patsubst %,$(FORMAL_DIR)/%/result,$(FORMAL_PROOFS))
 
 $(FORMAL_DIR)/%/result: FORCE
-	@dv/formal/run.sh $* $(FORMAL_DIR)/$* > /dev/null 2>&1; \
+	@nice -n 10 dv/formal/run.sh $* $(FORMAL_DIR)/$* > /dev/null 2>&1; \
 	cat $@ 2> /dev/null || echo "FAIL $* (no result, see $(FORMAL_DIR)/$*)"
 
 # Deliberate test bugs of dv/formal/bugs.tsv, each applied to a copy of the
@@ -303,7 +305,7 @@ formal-bugs:
 formal-bug-results: $(patsubst %,$(FORMAL_BUG_DIR)/%/verdict,$(FORMAL_BUGS))
 
 $(FORMAL_BUG_DIR)/%/verdict: FORCE
-	@dv/formal/bug.sh $(FORMAL_BUG_TABLE) $* $(FORMAL_BUG_DIR)/$* > /dev/null 2>&1; \
+	@nice -n 10 dv/formal/bug.sh $(FORMAL_BUG_TABLE) $* $(FORMAL_BUG_DIR)/$* > /dev/null 2>&1; \
 	cat $@ 2> /dev/null || echo "missed $* (no verdict, see $(FORMAL_BUG_DIR)/$*)"
 
 # synthesis
