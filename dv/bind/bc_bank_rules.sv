@@ -10,6 +10,7 @@ module bc_bank_rules
     input logic                    sram_ce,
     input logic                    sram_sleep,
     input logic                    sram_waking,
+    input logic                    sram_awake,
     input read_stage_t             read_load,
     input flight_t                 read_stage,
     input flight_t                 modify_stage,
@@ -19,10 +20,13 @@ module bc_bank_rules
 );
 
   // one sram access a cycle
+  // The macro takes no access while it sleeps or in the cycle after, and the
+  // bank marks that cycle itself with its awake flag, because the wrapper's
+  // own copy of the sleep input misses it when the gate closes at once.
   logic one_access;
 
   assign one_access = !(sram_read && sram_write) && !(sram_read && !init_done)
-      && !(sram_ce && (sram_sleep || sram_waking));
+      && !(sram_ce && (sram_sleep || sram_waking || !sram_awake));
 
   // one source for the row in the read stage
   // A row read from the sram must have no copy in a later stage or in the
@@ -90,6 +94,7 @@ bind bc_bitmap_bank bc_bank_rules u_bank_rules (
     .sram_ce     (sram_port.sram_access),
     .sram_sleep  (sram_port.sram_sleep),
     .sram_waking (sram_port.sram.sleep_r),
+    .sram_awake  (sram_port.awake_r),
     .read_load   (rmw_stages.read_r),
     .read_stage  (read_stage),
     .modify_stage(modify_stage),
