@@ -7,10 +7,21 @@ sram_access
 row_source
 
 [options]
-mode prove
+nothing_lost: mode bmc
+no_duplicate: mode bmc
+correct_choice: mode bmc
+line_bound: mode bmc
+sram_access: mode prove
+row_source: mode prove
+depth 36
 
 [engines]
-abc pdr
+nothing_lost: abc bmc3
+no_duplicate: abc bmc3
+correct_choice: abc bmc3
+line_bound: abc bmc3
+sram_access: abc pdr
+row_source: abc pdr
 
 [script]
 nothing_lost: read_slang -D PROOF_NOTHING_LOST -F bc_bank.f

@@ -6,7 +6,6 @@ module bc_formal_bank
     parameter int NUM_IDS = 64,
     parameter int NUM_BANKS = 2,
     parameter int QUEUE_DEPTH = 2,
-    parameter int WATCH_BANK = -1,
     localparam int NUM_FILES = NUM_CORES * FILES_PER_CORE,
     localparam int FILES_PER_BANK = NUM_FILES / NUM_BANKS
 ) (
@@ -50,13 +49,6 @@ module bc_formal_bank
     if (started_r) assume ({free_file, free_id} == free_r);
   end
 
-  // A proof of one bank places the watched file there, so the other bank
-  // drops out of the proof's cone.
-  logic [FILE_W-1:0] watch_file;
-
-  assign watch_file = WATCH_BANK < 0 ? free_file
-      : file_of(BANK_W'(WATCH_BANK), file_local(free_file, $clog2(NUM_BANKS)), $clog2(NUM_BANKS));
-
   // bank slices
   logic                      slice_push_valid [NUM_BANKS];
   bank_op_t                  slice_push_op    [NUM_BANKS];
@@ -73,16 +65,12 @@ module bc_formal_bank
   logic [     NUM_FILES-1:0] irq;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    // A bank that the proof does not watch takes no operations and no
-    // configuration, because the banks share no state.
-    localparam logic ACTIVE = WATCH_BANK < 0 || WATCH_BANK == b;
-
-    assign slice_push_valid[b] = ACTIVE && push_valid[b];
+    assign slice_push_valid[b] = push_valid[b];
     assign slice_push_op[b]    = push_op[b];
-    assign slice_inject[b]     = ACTIVE && inject_valid[b];
-    assign slice_slot_write[b] = ACTIVE && slot_write_valid[b];
-    assign slice_cfg_valid[b]  = ACTIVE && mod_cfg_valid[b];
-    assign slice_freeze[b]     = ACTIVE ? freeze[b] : '0;
+    assign slice_inject[b]     = inject_valid[b];
+    assign slice_slot_write[b] = slot_write_valid[b];
+    assign slice_cfg_valid[b]  = mod_cfg_valid[b];
+    assign slice_freeze[b]     = freeze[b];
 
     bc_bank_slice #(
         .BANK          (b),
@@ -94,7 +82,7 @@ module bc_formal_bank
     ) u_slice (
         .i_clk             (i_clk),
         .i_rst_n           (rst_n),
-        .i_push_valid      (slice_push_valid[b]),
+        .i_push_valid      (push_valid[b]),
         .i_push_op         (push_op[b]),
         .o_push_ready      (push_ready[b]),
         .o_queue_empty     (queue_empty[b]),
@@ -103,7 +91,7 @@ module bc_formal_bank
         .o_resp            (bank_resp[b]),
         .o_ecc_valid       (),
         .o_ecc             (),
-        .i_inject_valid    (slice_inject[b]),
+        .i_inject_valid    (inject_valid[b]),
         .i_inject          (inject),
         .o_inject_taken    (),
         .o_init_done       (),
@@ -115,15 +103,15 @@ module bc_formal_bank
         .o_select_busy     (),
         .o_line_valid      (line_valid[b]),
         .o_line            (line[b]),
-        .i_slot_write_valid(slice_slot_write[b]),
+        .i_slot_write_valid(slot_write_valid[b]),
         .i_slot_write_file (slot_write_file[b]),
         .i_slot_write_slot (slot_write_slot[b]),
         .i_mod_tick        (mod_tick),
-        .i_freeze          (slice_freeze[b]),
+        .i_freeze          (freeze[b]),
         .o_freeze_quiet    (),
         .o_unsent          (),
         .o_timer_open      (),
-        .i_cfg_valid       (slice_cfg_valid[b]),
+        .i_cfg_valid       (mod_cfg_valid[b]),
         .i_cfg_req         (cfg_req),
         .o_cfg_done        (),
         .o_cfg_rdata       (),
@@ -183,7 +171,7 @@ module bc_formal_bank
       .slot_write_valid(slice_slot_write),
       .freeze          (slice_freeze),
       .o_irq           (irq),
-      .i_free_file     (watch_file),
+      .i_free_file     (free_file),
       .i_free_id       (free_id),
       .i_free_pick     (free_pick)
   );

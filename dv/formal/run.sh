@@ -32,8 +32,10 @@ seconds=$(( $(date +%s) - start ))
 cd "$out"
 verdict=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' sby.log | tail -1)
 engine=$(sed -n 's/.*summary: engine_[0-9]* (\(.*\)) returned .*/\1/p' sby.log | head -1)
+# deepest step that the bmc3 engine finished without a counterexample
+step=$(sed -n 's/.*engine_0: \([0-9]*\) + : Var.*/\1/p' sby.log | tail -1)
 if [ $status -eq 124 ]; then
-  echo "FAIL $proof timed out after $limit s" > result
+  echo "FAIL $proof timed out after $limit s${step:+, no counterexample up to step $step}" > result
 elif [ "$verdict" = PASS ] && [ $status -eq 0 ]; then
   echo "PASS $proof ${seconds} s (${engine:-engine unknown})" > result
 elif [ "$verdict" = FAIL ]; then
