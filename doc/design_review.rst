@@ -21,7 +21,10 @@ interface specification now states it, and the test that covers it. Test
 names are those of the test plan in Verification. Findings whose unit is not
 yet present say which tests are still to come. A property is one of the
 four invariants of the proof checker, which runs as a concurrent assertion in
-every test and as a bounded proof (see Formal proofs in Verification).
+every test and as a bounded check on the bank slices, the proofs
+``bc_bank.nothing_lost``, ``bc_bank.no_duplicate``,
+``bc_bank.correct_choice`` and ``bc_bank.line_bound`` (see Formal proofs in
+Verification).
 
 Findings of the first review
 ----------------------------

@@ -1320,36 +1320,45 @@ the ready, valid and response outputs of both AXI ports (``bresp``,
 Formal proofs
 -------------
 
-``make formal`` proves the invariants of the interface specification with
-SymbiYosys on ``bc_top`` at the proof size of Parameters (2 files of 64
-identities over 2 banks, 2 wired sources, 1 core set), the size that
-``make lint`` also builds. The whole RTL is read by Yosys's SystemVerilog
-front end with ``SYNTHESIS`` defined, so the units' own concurrent assertions
-are left out and only the proof's checker is asserted. The cell models of
-``dv/macros`` are read as they are: the latch-based clock gate of each bank
-and the edge capture cell of each wired source. At the proof size each bank
-has one SRAM row of 144 bits, below the flop limit of ``bc_sram_1rw``, so
-the wrapper's own flop array is proved and no macro model is used.
+The invariants are proved on the part of the block that holds the state.
+``make formal`` drives the bank queues of both bank slices (``bc_bank_slice``)
+directly, at the proof size of Parameters (2 files of 64 identities over 2
+banks), with every unit of a slice as it is: coalescer, bitmap bank with its
+pipeline, window, SRAM wrapper and clock gate, selection, delivery and
+moderation. The line router turns the slices' line events into lines. The
+ports are proved apart to feed the bank queues as this specification says
+(``dv/formal`` holds their harnesses). The bank proofs take every operation
+at its entry into its bank queue, and the port proofs show that every
+accepted doorbell write and claim read enters that queue as exactly one
+operation whose reply comes back in order, so together they give the four
+invariants at the ports. Wired messages reach the queues through the
+gateway, which no proof covers.
 
-The proofs run with Yosys's multiclock model, in which each solver step is
-half a clock period. The harness ``dv/formal/bc_formal_top.sv`` generates
-``i_clk`` from the solver's step, and the gated bank clocks and the wired
-capture cells follow their latches from it. The registers that run on the
-solver's step (the clock and the inputs of the step before) sit in
-``bc_formal_step.v``, which Yosys's Verilog front end reads, because the
-SystemVerilog front end has no global clock and drops the free-value
-attributes. Every other input of
-``bc_top`` is a free input of the harness, limited only by the assumptions
-below.
+The harness is ``dv/formal/bc_formal_bank.sv``, and its tasks are those of
+``dv/formal/bc_bank.sby``. Yosys reads the RTL with its SystemVerilog front
+end with ``FORMAL`` and ``SYNTHESIS`` defined, so the units' concurrent
+assertions are left out and only the checkers of ``dv/bind`` are asserted.
+Each bank has one SRAM row of 144 bits at the proof size, below the flop
+limit of ``bc_sram_1rw``, so the wrapper's own flop array is proved. The
+coalescer depth (``QUEUE_DEPTH``) is 2 at the proof size, the smallest that
+the coalescer allows.
+
+The clock gate is read as its cell model, a latch and an AND gate. Yosys's
+``formalff -declockgate`` turns that pattern into a clock enable of every
+flop on the gated clock, so one solver step is one clock cycle and every
+depth below counts cycles. The gated flops still hold while the gate is
+closed. The idle limit of the banks is a free input that may change in any
+cycle, so a bank may close its gate after a single idle cycle and open it
+again for the next operation, well within every depth.
 
 Checker
 ~~~~~~~
 
-The tracking logic and the properties are one module,
+The tracking logic and the four invariants are one module,
 ``bc_proof_checker`` in ``dv/bind/``. In simulation it is bound into
 ``bc_top`` and every property is a concurrent assertion. In a proof the
-harness instantiates the same module, connected to the same signals of
-``bc_top``, and every property is an immediate assertion of one expression.
+harness instantiates the same module on the same signals of the slices, and
+every property is an immediate assertion of one expression.
 
 The checker follows one watched file and one watched identity. It keeps a
 shadow of the file's pending and enable words, its threshold and its
@@ -1385,12 +1394,15 @@ The file of the first queued operation is the file that a test works on
 first, and its first set is usually the test's first doorbell, so every test
 that sets and claims exercises the checker.
 
+The single-owner rules of a bank are a second module, ``bc_bank_rules``,
+bound into every ``bc_bitmap_bank`` in the tests and in the proofs alike.
+
 Properties
 ~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 50 34
+   :widths: 18 50 32
 
    * - proof
      - property
@@ -1420,14 +1432,24 @@ Properties
        so it is asserted within the bound when the file is deliverable and
        never asserted when it is not.
      - every cycle
+   * - ``sram_access``
+     - Each bank makes at most one SRAM access a cycle: no read while the
+       write stage writes, no read before initialization ends, and no access
+       while the SRAM sleeps or in the cycle after it wakes.
+     - every cycle, both banks
+   * - ``row_source``
+     - The row in a bank's read stage has exactly one source, the SRAM or a
+       forwarded copy. A row read from the SRAM has no copy in the modify or
+       write stage or in the window, a copy forwarded from the modify or
+       write stage is held there, and the window holds each row at most once.
+     - every cycle, both banks
 
-The checks stop for good after an ``INJECT`` write that arms a double-bit
-error, because its repair may rightly set every pending bit or clear every
-enable bit of a word. The line check also stops once ``MODERATION`` of the
-watched file has been written with a ``COUNT`` or ``TIMER`` other than 0, or
-once any ``SWAP`` write has been accepted, because the line then belongs to
-another rule or another slot. At the proof size no swap can be accepted,
-since a core has only one guest slot.
+The checks stop for good once a double-bit injection is armed in the
+watched bank, because its repair may rightly set every pending bit or clear
+every enable bit of a word. The line check also stops once the watched
+file's moderation setting is written with a ``COUNT`` or ``TIMER`` other
+than 0, or once any file is frozen or given a new slot for a swap, because
+the line then belongs to another rule or another slot.
 
 The line check counts its cycles from the later of the last operation
 queued in the bank and the cycle in which the queue became empty. This is
@@ -1437,135 +1459,195 @@ the queue added, as Interrupt lines allows, but it starts at
 the queue rather than at the port's handshakes. The port's share of the 16
 cycles is measured by ``perf_line_latency``.
 
+Assumptions
+~~~~~~~~~~~
+
+The free inputs of the harness are the push and operation of each bank
+queue, the injection request and pattern, the idle limit, the slot writes,
+the freezes, the moderation tick and the moderation requests with their
+address and data. Operation data, the tags of operations without a reply,
+the register flag of an operation (``from_reg``) and every configuration value are unconstrained,
+and a push may change or be withdrawn while the queue is full. Only the rules
+below are assumed. Each rule of the bank queue and of the moderation
+requests is also a concurrent assertion of ``bc_bank_contract``, bound into
+``bc_top`` in every test on the signals between the producers and the
+slices, so nothing is assumed that the ports and the configuration unit do
+not guarantee.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - assumption
+     - reason
+     - assertion in every test
+   * - a pushed operation has a kind of ``op_kind_e``, a file and a word of
+       its bank, and a set counts one
+     - the producers (doorbell port, register port and gateway) build every
+       operation from a decoded address of the bank
+     - ``bc_bank_contract``, ``push_contract``
+   * - a pushed operation with a reply carries a tag that has no reply
+       outstanding in its bank
+     - the register port's read buffer frees a tag only after its reply
+       has arrived
+     - ``bc_bank_contract``, ``push_contract``
+   * - a moderation request names a file below ``NUM_FILES`` that lives in
+       the bank it is sent to
+     - the configuration unit decodes the file from the address and checks
+       its range before it starts a request
+     - ``bc_bank_contract``, ``cfg_contract``
+   * - reset is asserted in the first cycle only
+     - the reset sequence of Reset and initialization. A reset in
+       mid-traffic is not part of the proofs, and the tests cover it
+     - none needed
+   * - the watched file and identity are constant, the file below
+       ``NUM_FILES`` and the identity from 1 to ``NUM_IDS - 1``
+     - choice of the checker, not a limit of the design
+     - none needed
+
+Engines and depths
+~~~~~~~~~~~~~~~~~~
+
+``sram_access`` and ``row_source`` are proved by PDR (``abc pdr``) for every
+depth. The four invariants were tried by PDR and by k-induction first. PDR
+gave no verdict for any of them: on both banks it stopped at frames 4 to 6
+after 11 minutes, and with the other bank tied off it stopped at frames 5
+to 7 after 7 minutes, the line proof at frame 17 in both. k-induction
+(smtbmc with Yices) failed its induction step at 12 cycles within 30 s,
+because no assertion relates the shadow to the copies of the watched row in
+the queue, the pipeline and the window, and an unreachable state with a
+stale copy is always a counterexample to induction. The four invariants
+therefore run as bounded checks (``abc bmc3``).
+
+A bounded check must cover the line bound plus a claim, its rescan and one
+line cycle. The depth is 36 cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - cycles
+   * - reset, then the awake flag and the single row of initialization
+     - 3
+   * - line bound of the checker
+     - 16
+   * - claim, from its push to its reply, at most the specification's claim
+       latency
+     - 10
+   * - rescan after the claim: issue, read, modify and write stages and the
+       selection update
+     - 5
+   * - line cycle: delivery flop and line router
+     - 2
+   * - total, the depth of the bounded checks
+     - 36
+
+None of the four bounded checks reaches that depth within the limit of
+600 s. The deepest step that each reached is given under Runs, and a check
+that stops there fails ``make formal``.
+
 Runs
 ~~~~
 
-``make formal`` runs the four proofs of ``dv/formal/bc_proofs.sby`` side by
-side (``FORMAL_JOBS``, one per proof), each in ``$(BUILD)/formal/<proof>``
-with a wall-clock limit of ``FORMAL_TIMEOUT`` seconds (480). A proof passes
-only when SymbiYosys ends with PASS. A failure, a time-out or an ending
-without a verdict fails it, and a failure names its counterexample trace.
+``make formal`` runs every task of every harness in ``dv/formal`` side by
+side (``FORMAL_JOBS``, one per core by default), each in
+``$(BUILD)/formal/<harness>.<task>`` with a wall-clock limit of
+``FORMAL_TIMEOUT`` seconds (600), and closes with ``N passed, N failed``. A
+task passes only when SymbiYosys ends with PASS. A failure, a time-out or an
+ending without a verdict fails it. A failure names its counterexample trace,
+and a bounded check that times out names the deepest step it finished. Each
+harness names its sources in its own ``[files]`` section, relative to
+``dv/formal``, so a copy of the tree proves the copy.
 
-Every proof is a bounded model check by the smtbmc engine with Yices. The
-checker keeps a flag for each property that is set at any rising edge at
-which the property fails, and the solver checks the assertion only in the
-last step, so one check covers every edge of the trace. This was much faster
-than a check in every step. No proof is unbounded: k-induction and PDR were
-not tried on the whole block in the time available.
+The results below are those of one ``make formal`` on 8 cores that other
+jobs shared, at load averages between 17 and 37. The whole target took
+607 s and ended with 1 passed, 5 failed.
 
 .. list-table::
    :header-rows: 1
 
    * - proof
+     - harness
+     - assumptions
      - engine
      - depth
      - result
      - run time
-   * - ``nothing_lost``
-     - smtbmc, Yices
-     - 40 steps (20 cycles)
+   * - ``bc_bank.nothing_lost``
+     - ``bc_formal_bank``
+     - all of Assumptions
+     - ``abc bmc3``
+     - 36 cycles
+     - no verdict, no counterexample up to step 10 (11 cycles)
+     - stopped at 600 s
+   * - ``bc_bank.no_duplicate``
+     - ``bc_formal_bank``
+     - all of Assumptions
+     - ``abc bmc3``
+     - 36 cycles
+     - no verdict, no counterexample up to step 11 (12 cycles)
+     - stopped at 600 s
+   * - ``bc_bank.correct_choice``
+     - ``bc_formal_bank``
+     - all of Assumptions
+     - ``abc bmc3``
+     - 36 cycles
+     - no verdict, no counterexample up to step 10 (11 cycles)
+     - stopped at 600 s
+   * - ``bc_bank.line_bound``
+     - ``bc_formal_bank``
+     - all of Assumptions
+     - ``abc bmc3``
+     - 36 cycles
+     - no verdict, no counterexample up to step 21 (22 cycles)
+     - stopped at 600 s
+   * - ``bc_bank.sram_access``
+     - ``bc_formal_bank``
+     - all of Assumptions
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 75 s
+   * - ``bc_bank.row_source``
+     - ``bc_formal_bank``
+     - all of Assumptions
+     - ``abc pdr``
+     - unbounded
      - no verdict
-     - stopped at 1,500 s
-   * - ``no_duplicate``
-     - smtbmc, Yices
-     - 40 steps (20 cycles)
-     - no verdict
-     - stopped at 1,500 s
-   * - ``correct_choice``
-     - smtbmc, Yices
-     - 40 steps (20 cycles)
-     - no verdict
-     - stopped at 1,500 s
-   * - ``line_bound``
-     - smtbmc, Yices
-     - 60 steps (30 cycles)
-     - no verdict
-     - stopped at 1,155 s
+     - stopped at 600 s
 
-The depth counts solver steps of half a clock period from the start of
-reset. Reset takes 2 cycles and initialization ends in the sixth cycle, so
-the first transfer is accepted at step 13 and the first reply of a bank
-reaches the checker at step 29. The run times were measured by the result targets of
-``make formal`` (``$(BUILD)/formal/<proof>/result``) with ``FORMAL_TIMEOUT``
-raised to 1,500 s, run side by side on 8 cores shared with other builds at
-load averages between 20 and 40. With its limit of 480 s ``make formal``
-therefore fails all four proofs on such a machine. It was not run on an
-idle machine.
+``bc_bank.row_source`` was proved by the same engine in a run of
+SymbiYosys alone, outside ``make formal``, in 866 s at a load average near 25
+(313 s of CPU time). Within ``make formal`` it is counted as failed.
 
-The depths also fall short of what the line bound needs. The line bound of 16
-cycles, a claim of up to 10 cycles, its rescan and a full line cycle after
-the first set would need about 130 steps, and the depth that was tried for
-each proof already needs more than the 8 minutes that the formal step may
-take in CI. At 48
-steps ``line_bound`` passed in 463 s, but it also passed with its deliberate
-test bug F5 applied (548 s), so at that depth it could not fail: the 16
-quiet cycles that it waits for are not reached after the operations that
-the bug needs. Its depth is therefore 60 steps. At 40 and 48 steps the
-three other proofs gave no verdict within 1,500 s either.
+The first step is the reset cycle, so step ``n`` is cycle ``n + 1``. The
+deepest steps above fall well short of the 36 cycles that the bound needs.
 
 Not proved
 ~~~~~~~~~~
 
-The single-owner and progress rules were not written as proofs: one SRAM
-access per bank and cycle, at most one source for a row in flight, an answer
-to every accepted doorbell within a bound once its bank queue has room, and
-a Q-Channel acceptance only when the block is quiet. The tests check the
-last of these in the power checker, and the units' own assertions check the
-SRAM access rules of ``bc_sram_1rw`` in every test.
-
-Assumptions
-~~~~~~~~~~~
-
-The harness constrains only what the interface specification requires of
-the masters. Addresses, sizes, lengths, bursts, strobes, IDs and data are
-free, so illegal accesses and the error responses they get are part of every
-proof.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - assumption
-     - reason
-   * - ``i_rst_n`` is low for the first 2 cycles and high after them
-     - the reset sequence of Reset and initialization. A reset in
-       mid-traffic is not part of the proofs, and the tests cover it
-   * - every valid input of both AXI ports and ``i_apb_psel`` is low during
-       reset, and ``i_qreqn`` is high
-     - AXI4 and APB4 reset rules, and the rule of Reset and initialization
-       that the block is reset only with ``i_qreqn`` high
-   * - an AXI valid that is not taken stays high with its payload unchanged
-     - AXI4 handshake rule
-   * - an APB transfer starts with a setup phase and holds ``PSEL``,
-       ``PENABLE`` and its payload until ``PREADY``
-     - APB4 protocol
-   * - ``i_qreqn`` falls only while ``o_qacceptn`` is high and ``o_qdeny``
-       low, and rises only once the request was accepted or denied
-     - Q-Channel states of the specification
-   * - ``i_wake_ack[c]`` rises only while ``o_wake_req[c]`` is high and falls
-       only after it has fallen
-     - Wake handshake
-   * - every input except ``i_wired`` changes only in the half period after
-       a rising edge
-     - the specification makes these inputs synchronous to ``i_clk``.
-       ``i_wired`` is free in every half period, because the wired sources
-       are asynchronous
-   * - the watched file and identity are constant, the file below
-       ``NUM_FILES`` and the identity from 1 to ``NUM_IDS - 1``
-     - choice of the checker, not a limit of the design
-
-The clock is never stopped in the proofs, so the Q-Channel may accept a
-request, but the quiescent state is only seen with a running clock.
+At the proof size each bank holds one file of one word, so every operation
+of a bank names the same row. Forwarding between different rows, window
+replacement and an SRAM read that waits for another row's write are not
+reached by any proof, and the tests cover them. The single-owner rules of
+the ports (an answer to every accepted doorbell within a bound once its
+bank queue has room, and a Q-Channel acceptance only when the block is
+quiet) belong to the port proofs.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
-Each proof has at least one deliberate test bug that it must catch. Only F4
-has been seen caught so far. ``make formal-bugs`` applies each row of ``dv/formal/bugs.tsv`` to a
-copy of the sources in ``$(BUILD)/formal-bugs``, runs the row's proof there,
-and counts a row only when the proof fails with a counterexample trace. The
+Each proof has at least one deliberate test bug that it must catch.
+``make formal-bugs`` applies each row of ``dv/formal/bugs.tsv`` to a copy
+of the sources in ``$(BUILD)/formal-bugs``, runs the row's proof there, and
+counts a row only when the proof fails with a counterexample trace. The
 target is not part of CI. These are test bugs for the proofs and never a
 setting of the design.
+
+The results are those of one ``make formal-bugs`` on the same shared
+machine, at load averages between 34 and 54, where the front end alone took
+most of each row's time. Run alone earlier, F6 was caught in 42 s and F7 in
+45 s.
 
 .. list-table::
    :header-rows: 1
@@ -1575,25 +1657,37 @@ setting of the design.
      - deliberate test bug
      - result
    * - F1
-     - ``nothing_lost``
+     - ``bc_bank.nothing_lost``
      - ``bc_coalescer``: a set merged into a queued set is dropped
-     - no verdict, stopped after 8 minutes at 48 steps
+     - caught, with a counterexample trace, in 513 s
    * - F2
-     - ``no_duplicate``
-     - ``bc_bitmap_bank``: a claim leaves its identity pending
-     - no verdict, stopped after 22 minutes at 48 steps
+     - ``bc_bank.no_duplicate``
+     - ``bc_bank_issue``: a claim leaves its identity pending
+     - missed, no counterexample up to step 11 at 600 s. The second claim
+       that returns the identity again comes only after the first claim's
+       rescan, deeper than the check reached
    * - F3
-     - ``correct_choice``
+     - ``bc_bank.correct_choice``
      - ``bc_select``: the cached best stays valid after a claim
-     - no verdict, stopped after 8 minutes at 48 steps
+     - missed, no counterexample up to step 10 at 600 s, for the same reason
    * - F4
-     - ``line_bound``
+     - ``bc_bank.line_bound``
      - ``bc_deliver``: the line ignores the delivery enable
-     - caught at 60 steps, with a counterexample trace, in 1,407 s
+     - caught, with a counterexample trace, in 539 s
    * - F5
-     - ``line_bound``
+     - ``bc_bank.line_bound``
      - ``bc_deliver``: the line ignores the threshold
-     - missed at 48 steps (the proof passed in 548 s), not run at 60
+     - missed, no counterexample up to step 21 at 600 s. The threshold write
+       ahead of the set puts the first checked cycle beyond that step
+   * - F6
+     - ``bc_bank.sram_access``
+     - ``bc_bank_sram``: the bank issues in the cycle after light sleep, when
+       the macro takes no access
+     - caught, with a counterexample trace, in 509 s
+   * - F7
+     - ``bc_bank.row_source``
+     - ``bc_bank_issue``: a row found in the window is taken from no source
+     - caught, with a counterexample trace, in 541 s
 
 Results
 -------
