@@ -24,8 +24,8 @@ module bc_bank_contract
   localparam int TAGS = 2 ** TAG_W;
 
   // tags with a reply outstanding, per bank
-  logic [TAGS-1:0] open_r [NUM_BANKS];
-  logic [TAGS-1:0] open_nxt [NUM_BANKS];
+  logic [TAGS-1:0] open_r  [NUM_BANKS];
+  logic [TAGS-1:0] open_nxt[NUM_BANKS];
   logic            replies [NUM_BANKS];
 
   always_comb begin

@@ -16,16 +16,16 @@ module bc_formal_bank
     input bank_op_t [NUM_BANKS-1:0] push_op,
 
     // configuration side of the slices
-    input logic        [NUM_BANKS-1:0]                     inject_valid,
-    input ecc_inject_t                                     inject,
-    input logic        [ IDLE_LIMIT_W-1:0]                 idle_limit,
-    input logic        [NUM_BANKS-1:0]                     slot_write_valid,
-    input logic        [NUM_BANKS-1:0][       LOCAL_W-1:0] slot_write_file,
-    input logic        [NUM_BANKS-1:0][        SLOT_W-1:0] slot_write_slot,
-    input logic                                            mod_tick,
-    input logic        [NUM_BANKS-1:0][FILES_PER_BANK-1:0] freeze,
-    input logic        [NUM_BANKS-1:0]                     mod_cfg_valid,
-    input cfg_req_t                                        cfg_req,
+    input logic        [   NUM_BANKS-1:0]                     inject_valid,
+    input ecc_inject_t                                        inject,
+    input logic        [IDLE_LIMIT_W-1:0]                     idle_limit,
+    input logic        [   NUM_BANKS-1:0]                     slot_write_valid,
+    input logic        [   NUM_BANKS-1:0][       LOCAL_W-1:0] slot_write_file,
+    input logic        [   NUM_BANKS-1:0][        SLOT_W-1:0] slot_write_slot,
+    input logic                                               mod_tick,
+    input logic        [   NUM_BANKS-1:0][FILES_PER_BANK-1:0] freeze,
+    input logic        [   NUM_BANKS-1:0]                     mod_cfg_valid,
+    input cfg_req_t                                           cfg_req,
 
     // watched file and identity, held constant, and the pick of a watched reply
     input logic [FILE_W-1:0] free_file,
@@ -34,8 +34,8 @@ module bc_formal_bank
 );
 
   // reset in the first cycle only
-  logic                     started_r = 1'b0;
-  logic                     rst_n;
+  logic                   started_r = 1'b0;
+  logic                   rst_n;
   logic [FILE_W+ID_W-1:0] free_r;
 
   always_ff @(posedge i_clk) begin
@@ -50,19 +50,19 @@ module bc_formal_bank
   end
 
   // bank slices
-  logic                      slice_push_valid [NUM_BANKS];
-  bank_op_t                  slice_push_op    [NUM_BANKS];
-  logic                      push_ready       [NUM_BANKS];
-  logic                      queue_empty      [NUM_BANKS];
-  logic                      bank_resp_valid  [NUM_BANKS];
-  bank_resp_t                bank_resp        [NUM_BANKS];
-  logic                      line_valid       [NUM_BANKS];
-  line_event_t               line             [NUM_BANKS];
-  logic                      slice_inject     [NUM_BANKS];
-  logic                      slice_slot_write [NUM_BANKS];
-  logic                      slice_cfg_valid  [NUM_BANKS];
-  logic [FILES_PER_BANK-1:0] slice_freeze     [NUM_BANKS];
-  logic [     NUM_FILES-1:0] irq;
+  logic                             slice_push_valid[NUM_BANKS];
+  bank_op_t                         slice_push_op   [NUM_BANKS];
+  logic                             push_ready      [NUM_BANKS];
+  logic                             queue_empty     [NUM_BANKS];
+  logic                             bank_resp_valid [NUM_BANKS];
+  bank_resp_t                       bank_resp       [NUM_BANKS];
+  logic                             line_valid      [NUM_BANKS];
+  line_event_t                      line            [NUM_BANKS];
+  logic                             slice_inject    [NUM_BANKS];
+  logic                             slice_slot_write[NUM_BANKS];
+  logic                             slice_cfg_valid [NUM_BANKS];
+  logic        [FILES_PER_BANK-1:0] slice_freeze    [NUM_BANKS];
+  logic        [     NUM_FILES-1:0] irq;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign slice_push_valid[b] = push_valid[b];
