@@ -1559,9 +1559,9 @@ and a bounded check that times out names the deepest step it finished. Each
 harness names its sources in its own ``[files]`` section, relative to
 ``dv/formal``, so a copy of the tree proves the copy.
 
-The results below are those of one ``make formal`` on 8 cores that other
-jobs shared, at load averages between 17 and 37. The whole target took
-607 s and ended with 1 passed, 5 failed.
+The results below are those of the last ``make formal``, on 8 cores that
+other jobs shared at load averages between 16 and 28. The whole target took
+601 s and ended with 2 passed, 4 failed.
 
 .. list-table::
    :header-rows: 1
@@ -1578,14 +1578,14 @@ jobs shared, at load averages between 17 and 37. The whole target took
      - all of Assumptions
      - ``abc bmc3``
      - 36 cycles
-     - no verdict, no counterexample up to step 10 (11 cycles)
+     - no verdict, no counterexample up to step 11 (12 cycles)
      - stopped at 600 s
    * - ``bc_bank.no_duplicate``
      - ``bc_formal_bank``
      - all of Assumptions
      - ``abc bmc3``
      - 36 cycles
-     - no verdict, no counterexample up to step 11 (12 cycles)
+     - no verdict, no counterexample up to step 12 (13 cycles)
      - stopped at 600 s
    * - ``bc_bank.correct_choice``
      - ``bc_formal_bank``
@@ -1599,7 +1599,7 @@ jobs shared, at load averages between 17 and 37. The whole target took
      - all of Assumptions
      - ``abc bmc3``
      - 36 cycles
-     - no verdict, no counterexample up to step 21 (22 cycles)
+     - no verdict, no counterexample up to step 22 (23 cycles)
      - stopped at 600 s
    * - ``bc_bank.sram_access``
      - ``bc_formal_bank``
@@ -1607,18 +1607,19 @@ jobs shared, at load averages between 17 and 37. The whole target took
      - ``abc pdr``
      - unbounded
      - proved
-     - 75 s
+     - 68 s
    * - ``bc_bank.row_source``
      - ``bc_formal_bank``
      - all of Assumptions
      - ``abc pdr``
      - unbounded
-     - no verdict
-     - stopped at 600 s
+     - proved
+     - 380 s
 
-``bc_bank.row_source`` was proved by the same engine in a run of
-SymbiYosys alone, outside ``make formal``, in 866 s at a load average near 25
-(313 s of CPU time). Within ``make formal`` it is counted as failed.
+In the run before, at load averages between 17 and 37, ``row_source`` gave
+no verdict within 600 s, and the bounded checks stopped one step earlier
+each. Its time is close enough to the limit that a loaded machine can fail
+it.
 
 The first step is the reset cycle, so step ``n`` is cycle ``n + 1``. The
 deepest steps above fall well short of the 36 cycles that the bound needs.
