@@ -1466,9 +1466,9 @@ The free inputs of the harness are the push and operation of each bank
 queue, the injection request and pattern, the idle limit, the slot writes,
 the freezes, the moderation tick and the moderation requests with their
 address and data. Operation data, the tags of operations without a reply,
-the register flag of an operation (``from_reg``) and every configuration value are unconstrained,
-and a push may change or be withdrawn while the queue is full. Only the rules
-below are assumed. Each rule of the bank queue and of the moderation
+the register flag of an operation (``from_reg``) and every configuration
+value are unconstrained, and a push may change or be withdrawn while the
+queue is full. Only the rules below are assumed. Each rule of the bank queue and of the moderation
 requests is also a concurrent assertion of ``bc_bank_contract``, bound into
 ``bc_top`` in every test on the signals between the producers and the
 slices, so nothing is assumed that the ports and the configuration unit do
