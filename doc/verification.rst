@@ -1648,7 +1648,8 @@ setting of the design.
 The results are those of one ``make formal-bugs`` on the same shared
 machine, at load averages between 34 and 54, where the front end alone took
 most of each row's time. Run alone earlier, F6 was caught in 42 s and F7 in
-45 s.
+45 s. Run alone later with a longer limit, F2 was caught at step 14 in
+459 s and F5 at step 23 in 245 s.
 
 .. list-table::
    :header-rows: 1
