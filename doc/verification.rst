@@ -1648,8 +1648,9 @@ setting of the design.
 The results are those of one ``make formal-bugs`` on the same shared
 machine, at load averages between 34 and 54, where the front end alone took
 most of each row's time. Run alone earlier, F6 was caught in 42 s and F7 in
-45 s. Run alone later with a longer limit, F2 was caught at step 14 in
-459 s and F5 at step 23 in 245 s.
+45 s. Run alone later with a limit of 2,400 s, F2 was caught at step 14 in
+459 s and F5 at step 23 in 245 s, and F3 was still missed, with no
+counterexample up to step 11.
 
 .. list-table::
    :header-rows: 1
