@@ -1,0 +1,26 @@
+[tasks]
+set
+response
+after_set
+read
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+set: read_slang -D SYNTHESIS -D PROOF_SET bc_pkg.sv bc_doorbell_port.sv bc_formal_doorbell.sv --top bc_formal_doorbell
+response: read_slang -D SYNTHESIS -D PROOF_RESPONSE bc_pkg.sv bc_doorbell_port.sv bc_formal_doorbell.sv --top bc_formal_doorbell
+after_set: read_slang -D SYNTHESIS -D PROOF_AFTER_SET bc_pkg.sv bc_doorbell_port.sv bc_formal_doorbell.sv --top bc_formal_doorbell
+read: read_slang -D SYNTHESIS -D PROOF_READ bc_pkg.sv bc_doorbell_port.sv bc_formal_doorbell.sv --top bc_formal_doorbell
+prep -top bc_formal_doorbell
+memory_map
+opt -fast
+
+[files]
+../../rtl/bc_pkg.sv
+../../rtl/bc_doorbell_port.sv
+bc_formal_doorbell.sv
