@@ -93,7 +93,6 @@ module bc_formal_power #(
   logic live_r;
   logic qreqn_r;
   logic qacceptn_r;
-  logic qdeny_r;
   logic quiet_r;
   logic quiet_2_r;
   logic hold_r;
@@ -109,9 +108,9 @@ module bc_formal_power #(
         else if (qdeny) phase_nxt = Q_DENIED;
       end
       Q_STOPPED: if (qreqn) phase_nxt = Q_EXIT;
-      Q_EXIT: if (qacceptn) phase_nxt = Q_RUN;
+      Q_EXIT: if (qacceptn) phase_nxt = qreqn ? Q_RUN : Q_REQUEST;
       Q_DENIED: if (qreqn) phase_nxt = Q_UNDENY;
-      Q_UNDENY: if (!qdeny) phase_nxt = Q_RUN;
+      Q_UNDENY: if (!qdeny) phase_nxt = qreqn ? Q_RUN : Q_REQUEST;
       default: phase_nxt = Q_RUN;
     endcase
   end
@@ -123,7 +122,6 @@ module bc_formal_power #(
       live_r     <= 1'b0;
       qreqn_r    <= 1'b1;
       qacceptn_r <= 1'b1;
-      qdeny_r    <= 1'b0;
       quiet_r    <= 1'b0;
       quiet_2_r  <= 1'b0;
       hold_r     <= 1'b0;
@@ -133,7 +131,6 @@ module bc_formal_power #(
       live_r     <= 1'b1;
       qreqn_r    <= qreqn;
       qacceptn_r <= qacceptn;
-      qdeny_r    <= qdeny;
       quiet_r    <= quiet;
       quiet_2_r  <= quiet_r;
       hold_r     <= hold;
@@ -145,8 +142,8 @@ module bc_formal_power #(
 
   // clock controller rules
   always_comb begin
-    if (rst_n && live_r && qreqn_r && !qreqn) assume (qacceptn_r && !qdeny_r);
-    if (rst_n && live_r && !qreqn_r && qreqn) assume (!qacceptn_r || qdeny_r);
+    if (rst_n && live_r && qreqn_r && !qreqn) assume (qacceptn && !qdeny);
+    if (rst_n && live_r && !qreqn_r && qreqn) assume (!qacceptn || qdeny);
   end
 
   // properties
