@@ -10,6 +10,7 @@ depth 3
 
 [engines]
 smtbmc yices
+abc pdr
 
 [script]
 set: read_slang -D SYNTHESIS -D PROOF_SET bc_pkg.sv bc_doorbell_port.sv bc_formal_doorbell.sv --top bc_formal_doorbell
