@@ -140,7 +140,7 @@ module bc_formal_doorbell
     assume (rst_n == started_r);
   end
 
-  // master rules: a valid stays up with its payload until it is taken
+  // masters hold a valid and its payload until it is taken
   logic aw_wait_r;
   logic w_wait_r;
   logic ar_wait_r;
