@@ -378,6 +378,137 @@ module bc_formal_register
     end
   end
 
+  // Induction lemmas of the read path. Beats owed are, in order, those
+  // allocated in the read buffer, those of the read engine and those of the
+  // address queue, and the watched read covers a run of them.
+  localparam logic [2:0] ACTION_ERROR = 3'd0;
+  localparam logic [2:0] ACTION_READ = 3'd1;
+
+  function automatic logic [TAG_W-1:0] slot_offset(input int slot, input logic [TAG_W-1:0] first);
+    return TAG_W'(slot) - first;
+  endfunction
+
+  request_t queued[2];
+  decoded_t queued_decoded[2];
+  logic [1:0] queued_count;
+  logic [OWED_W-1:0] allocated;
+  logic [OWED_W-1:0] engine_beats;
+  logic [OWED_W-1:0] engine_ops;
+  logic [OWED_W-1:0] queued_beats[2];
+  logic [OWED_W-1:0] queued_ops[2];
+  logic [OWED_W-1:0] remaining;
+  logic [OWED_W-1:0] ahead;
+  logic [TAG_W-1:0] head;
+
+  always_comb begin
+    queued_count = dut.u_ar_fifo.count_r;
+    for (int i = 0; i < 2; i++) begin
+      queued[i] = dut.u_ar_fifo.entry_r[dut.u_ar_fifo.read_ptr_r^1'(i)];
+      queued_decoded[i] = decode_read(queued[i], slot_map);
+      queued_beats[i] = 2'(i) < queued_count ? OWED_W'(queued[i].len) + 1'b1 : '0;
+      queued_ops[i] = queued_decoded[i].legal ? queued_beats[i] : '0;
+    end
+    allocated = OWED_W'(dut.u_read_buffer.count_r);
+    head = dut.u_read_buffer.head_r;
+    engine_beats = dut.rd_valid_r ? OWED_W'(dut.rd_txn_r.beats_left) + 1'b1 : '0;
+    engine_ops = dut.rd_valid_r && dut.rd_txn_r.action == ACTION_READ ? engine_beats : '0;
+    remaining = OWED_W'(watch_request_r.len) + 1'b1 - OWED_W'(beat_count_r);
+    ahead = beats_ahead_r;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (dut.u_ar_fifo.count_r <= 2 && dut.u_read_buffer.count_r <= TAGS);
+      assert (dut.u_ar_fifo.read_ptr_r + dut.u_ar_fifo.count_r[0] == dut.u_ar_fifo.write_ptr_r);
+      assert (dut.u_aw_fifo.count_r <= 2 && dut.u_w_fifo.count_r <= 2);
+      assert (dut.u_aw_fifo.read_ptr_r + dut.u_aw_fifo.count_r[0] == dut.u_aw_fifo.write_ptr_r);
+      assert (dut.u_w_fifo.read_ptr_r + dut.u_w_fifo.count_r[0] == dut.u_w_fifo.write_ptr_r);
+      assert (dut.u_read_buffer.head_r + dut.u_read_buffer.count_r[TAG_W-1:0]
+              == dut.u_read_buffer.tail_r);
+      if (dut.hold_r) assert (dut.held_write_r ? dut.wr_push : dut.rd_push);
+      if (dut.rd_valid_r)
+        assert (dut.rd_txn_r.action == ACTION_READ || dut.rd_txn_r.action == ACTION_ERROR);
+      if (dut.rd_valid_r && dut.rd_txn_r.action == ACTION_READ)
+        assert (dut.rd_txn_r.kind inside {OP_READ_PEND, OP_READ_EN, OP_TAKE_PEND, OP_CLAIM,
+                                          OP_TOP, OP_REG_READ});
+      if (dut.wr_valid_r)
+        assert (!(dut.wr_txn_r.kind inside {OP_READ_PEND, OP_READ_EN, OP_TAKE_PEND, OP_CLAIM,
+                                            OP_TOP, OP_REG_READ}));
+      if (queued_count != 0 || (dut.rd_valid_r && dut.rd_txn_r.action == ACTION_READ))
+        assert (!map_open_r);
+
+      assert (beats_owed_r == allocated + engine_beats + queued_beats[0] + queued_beats[1]);
+      assert (ops_owed_r == engine_ops + queued_ops[0] + queued_ops[1]);
+
+      for (int s = 0; s < TAGS; s++) begin
+        if (OWED_W'(slot_offset(s, head)) >= allocated)
+          assert (!dut.u_read_buffer.done_r[s] && !tag_open_r[s]);
+        else assert (dut.u_read_buffer.done_r[s] != tag_open_r[s]);
+      end
+
+      if (watch_r == WATCH_ON) begin
+        assert (remaining != '0 && remaining <= OWED_W'(watch_request_r.len) + 1'b1);
+        assert ((OWED_W + 1)'(ahead) + (OWED_W + 1)'(remaining) <= (OWED_W + 1)'(beats_owed_r)
+                && ops_ahead_r <= ops_owed_r);
+        if (ahead + remaining > allocated) begin
+          if (ahead + remaining <= allocated + engine_beats) begin
+            assert (ahead + remaining == allocated + engine_beats && ahead <= allocated);
+            assert (dut.rd_txn_r.id == watch_request_r.id
+                    && dut.rd_txn_r.resp == watch_decoded_r.resp
+                    && dut.rd_txn_r.action == (watch_decoded_r.legal ? ACTION_READ : ACTION_ERROR));
+            if (watch_decoded_r.legal)
+              assert (dut.rd_txn_r.kind == watch_decoded_r.kind
+                      && dut.rd_txn_r.bank == watch_decoded_r.bank
+                      && dut.rd_txn_r.local_file == watch_decoded_r.local_file
+                      && dut.rd_txn_r.reg_sel == watch_decoded_r.reg_sel
+                      && (!watch_decoded_r.wide || dut.rd_txn_r.word == watch_decoded_r.word
+                          + WORD_W'(watch_request_r.len - dut.rd_txn_r.beats_left)));
+            assert (ops_ahead_r == '0);
+            assert (op_count_r == (watch_decoded_r.legal ?
+                9'(watch_request_r.len) - 9'(dut.rd_txn_r.beats_left) : '0));
+          end else begin
+            assert (beat_count_r == '0 && op_count_r == '0 && !tag_known_r);
+            assert (ahead == allocated + engine_beats
+                    ? queued_count >= 1 && queued[0] == watch_request_r
+                      && ops_ahead_r == engine_ops
+                    : ahead == allocated + engine_beats + queued_beats[0] && queued_count == 2
+                      && queued[1] == watch_request_r
+                      && ops_ahead_r == engine_ops + queued_ops[0]);
+            assert (queued_decoded[ahead == allocated + engine_beats ? 0 : 1] == watch_decoded_r);
+          end
+        end else begin
+          assert (ops_ahead_r == '0);
+          assert (op_count_r == (watch_decoded_r.legal ? 9'(watch_request_r.len) + 1'b1 : '0));
+        end
+
+        for (int s = 0; s < TAGS; s++) begin
+          logic [OWED_W-1:0] relative;
+          logic [OWED_W-1:0] beat;
+          relative = OWED_W'(slot_offset(s, head)) - ahead;
+          beat = OWED_W'(beat_count_r) + relative;
+          if (OWED_W'(slot_offset(s, head)) < allocated && OWED_W'(slot_offset(s, head)) >= ahead
+              && relative < remaining) begin
+            assert (dut.u_read_buffer.id_r[s] == watch_request_r.id
+                    && dut.u_read_buffer.resp_r[s] == watch_decoded_r.resp
+                    && dut.u_read_buffer.last_r[s] == (beat == OWED_W'(watch_request_r.len)));
+            if (!watch_decoded_r.legal)
+              assert (dut.u_read_buffer.done_r[s] && dut.u_read_buffer.data_r[s] == '0);
+          end
+        end
+
+        if (tag_known_r && watch_beat_r >= beat_count_r) begin
+          assert (tag_r == head + TAG_W'(beats_ahead_r) + TAG_W'(watch_beat_r - beat_count_r));
+          assert (ahead + OWED_W'(watch_beat_r - beat_count_r) < allocated);
+          assert (reply_known_r == dut.u_read_buffer.done_r[tag_r]);
+          assert (!reply_known_r || dut.u_read_buffer.data_r[tag_r] == reply_r);
+        end
+        if (tag_known_r) assert (watch_decoded_r.legal && op_count_r > 9'(watch_beat_r));
+        if (reply_known_r) assert (tag_known_r);
+        if (watch_decoded_r.legal && op_count_r > 9'(watch_beat_r)) assert (tag_known_r);
+      end
+    end
+  end
+
   // properties
   always_comb begin
     if (rst_n) begin

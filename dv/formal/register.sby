@@ -4,11 +4,12 @@ reply
 order
 
 [options]
-mode bmc
-depth 12
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
+abc pdr
 
 [script]
 operation: read_slang -D SYNTHESIS -D PROOF_OPERATION bc_pkg.sv bc_reg_fifo.sv bc_reg_read_buffer.sv bc_reg_port.sv bc_formal_register.sv --top bc_formal_register
