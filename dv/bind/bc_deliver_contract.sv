@@ -24,7 +24,8 @@ module bc_deliver_contract
   always_comb begin
     write_frozen = 1'b1;
     for (int f = 0; f < FILES_PER_BANK; f++) begin
-      if (slot_write_valid && slot_write_file == LOCAL_W'(f)) write_frozen = freeze[f] && freeze_r[f];
+      if (slot_write_valid && slot_write_file == LOCAL_W'(f))
+        write_frozen = freeze[f] && freeze_r[f];
     end
   end
 

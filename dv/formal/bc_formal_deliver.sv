@@ -23,11 +23,11 @@ module bc_formal_deliver
     input logic [LOCAL_W-1:0] slot_write_file,
     input logic [ SLOT_W-1:0] slot_write_slot,
 
-    input logic          upd_valid,
-    input row_update_t   upd,
-    input logic          mod_tick,
-    input logic          cfg_valid,
-    input cfg_req_t      cfg_req,
+    input logic        upd_valid,
+    input row_update_t upd,
+    input logic        mod_tick,
+    input logic        cfg_valid,
+    input cfg_req_t    cfg_req,
 
     input logic [FILES_PER_BANK-1:0] freeze
 );
@@ -41,10 +41,10 @@ module bc_formal_deliver
   assign rst_n = started_r && reset_n;
 
   // delivery slice
-  logic                            slice_best_known[FILES_PER_BANK];
-  logic           [      ID_W-1:0] slice_best_id   [FILES_PER_BANK];
-  logic                            line_valid;
-  line_event_t                     line;
+  logic                   slice_best_known[FILES_PER_BANK];
+  logic        [ID_W-1:0] slice_best_id   [FILES_PER_BANK];
+  logic                   line_valid;
+  line_event_t            line;
 
   for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_best
     assign slice_best_known[f] = best_known[f];
@@ -142,8 +142,8 @@ module bc_formal_deliver
   logic [SLOT_W-1:0] sent_slot;
   logic              sent_level;
   logic [       1:0] expect_valid_r;
-  logic [SLOT_W-1:0] expect_slot_r [2];
-  logic              expect_level_r[2];
+  logic [SLOT_W-1:0] expect_slot_r  [2];
+  logic              expect_level_r [2];
 
   always_comb begin
     sent_slot = '0;
