@@ -185,10 +185,36 @@ module bc_formal_deliver
     end
   end
 
+  // round-robin order
+  // The search starts after the file taken last, frozen or not, and file 0
+  // is first after reset. A cycle without a waiting change moves nothing.
+  localparam int INDEX_W = $clog2(FILES_PER_BANK);
+
+  logic [INDEX_W-1:0] last_r;
+  logic [INDEX_W-1:0] next_index;
+  logic [FILES_PER_BANK-1:0] taken;
+
+  always_comb begin
+    next_index = last_r;
+    taken = '0;
+    for (int step = FILES_PER_BANK; step >= 1; step--) begin
+      if (waiting[(32'(last_r)+step)%FILES_PER_BANK]) begin
+        next_index = INDEX_W'((32'(last_r) + step) % FILES_PER_BANK);
+      end
+    end
+    if (waiting != '0) taken[next_index] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) last_r <= INDEX_W'(FILES_PER_BANK - 1);
+    else last_r <= next_index;
+  end
+
   // properties
   logic [FILES_PER_BANK-1:0] within_bound;
   logic                      one_event;
   logic                      frozen_quiet;
+  logic                      choice_order;
 
   for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_bound
     assign within_bound[f] = !passed[f] || 32'(passed_r[f]) < FILES_PER_BANK - 1;
@@ -200,6 +226,8 @@ module bc_formal_deliver
 
   assign frozen_quiet = (sent & freeze) == '0 && (held_frozen_r & ~mark) == '0;
 
+  assign choice_order = sent == (taken & ~freeze);
+
   always_comb begin
     if (rst_n) begin
 `ifdef PROOF_CHOICE_BOUND
@@ -210,6 +238,9 @@ module bc_formal_deliver
 `endif
 `ifdef PROOF_FROZEN_QUIET
       frozen_quiet_check : assert (frozen_quiet);
+`endif
+`ifdef PROOF_CHOICE_ORDER
+      choice_order_check : assert (choice_order);
 `endif
     end
   end

@@ -2,6 +2,7 @@
 choice_bound
 one_event
 frozen_quiet
+choice_order
 
 [options]
 mode prove
@@ -13,6 +14,7 @@ abc pdr
 choice_bound: read_slang -D PROOF_CHOICE_BOUND -F deliver.f
 one_event: read_slang -D PROOF_ONE_EVENT -F deliver.f
 frozen_quiet: read_slang -D PROOF_FROZEN_QUIET -F deliver.f
+choice_order: read_slang -D PROOF_CHOICE_ORDER -F deliver.f
 prep -flatten -top bc_formal_deliver
 memory_map
 opt -fast
