@@ -1560,8 +1560,9 @@ harness names its sources in its own ``[files]`` section, relative to
 ``dv/formal``, so a copy of the tree proves the copy.
 
 The results below are those of the last ``make formal``, on 8 cores that
-other jobs shared at load averages between 16 and 28. The whole target took
-601 s and ended with 2 passed, 4 failed.
+other jobs shared (a CI run and other builds). The whole target took 646 s,
+within its 15 minutes, and ended with 16 passed, 4 failed. The four
+invariants of the bank proofs are the failures.
 
 .. list-table::
    :header-rows: 1
@@ -1578,14 +1579,14 @@ other jobs shared at load averages between 16 and 28. The whole target took
      - all of Assumptions
      - ``abc bmc3``
      - 36 cycles
-     - no verdict, no counterexample up to step 11 (12 cycles)
+     - no verdict, no counterexample up to step 12 (13 cycles)
      - stopped at 600 s
    * - ``bc_bank.no_duplicate``
      - ``bc_formal_bank``
      - all of Assumptions
      - ``abc bmc3``
      - 36 cycles
-     - no verdict, no counterexample up to step 12 (13 cycles)
+     - no verdict, no counterexample up to step 13 (14 cycles)
      - stopped at 600 s
    * - ``bc_bank.correct_choice``
      - ``bc_formal_bank``
@@ -1607,22 +1608,187 @@ other jobs shared at load averages between 16 and 28. The whole target took
      - ``abc pdr``
      - unbounded
      - proved
-     - 68 s
+     - 38 s
    * - ``bc_bank.row_source``
      - ``bc_formal_bank``
      - all of Assumptions
      - ``abc pdr``
      - unbounded
      - proved
-     - 380 s
+     - 472 s
+   * - ``doorbell.set``
+     - ``bc_formal_doorbell``
+     - doorbell port rules
+     - smtbmc (Yices) k-induction with lemmas, ``abc pdr`` beside it
+     - k = 3, unbounded
+     - proved
+     - 104 s
+   * - ``doorbell.response``
+     - ``bc_formal_doorbell``
+     - doorbell port rules
+     - as ``doorbell.set``
+     - k = 3, unbounded
+     - proved
+     - 103 s
+   * - ``doorbell.after_set``
+     - ``bc_formal_doorbell``
+     - doorbell port rules
+     - as ``doorbell.set``
+     - k = 3, unbounded
+     - proved
+     - 98 s
+   * - ``doorbell.read``
+     - ``bc_formal_doorbell``
+     - doorbell port rules
+     - as ``doorbell.set``
+     - k = 3, unbounded
+     - proved
+     - 4 s
+   * - ``register.operation``
+     - ``bc_formal_register``
+     - register port rules
+     - smtbmc (Bitwuzla) k-induction with lemmas, ``abc pdr`` beside it
+     - k = 2, unbounded
+     - proved
+     - 328 s
+   * - ``register.reply``
+     - ``bc_formal_register``
+     - register port rules
+     - as ``register.operation``
+     - k = 2, unbounded
+     - proved
+     - 326 s
+   * - ``register.order``
+     - ``bc_formal_register``
+     - register port rules
+     - as ``register.operation``
+     - k = 2, unbounded
+     - proved
+     - 197 s
+   * - ``power.accept``
+     - ``bc_formal_power``
+     - Q-Channel rule
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 1 s
+   * - ``power.answer``
+     - ``bc_formal_power``
+     - Q-Channel rule
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 1 s
+   * - ``power.hold``
+     - ``bc_formal_power``
+     - Q-Channel rule
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 2 s
+   * - ``deliver.choice_bound``
+     - ``bc_formal_deliver``
+     - slot write rule
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 5 s
+   * - ``deliver.one_event``
+     - ``bc_formal_deliver``
+     - slot write rule
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 4 s
+   * - ``deliver.frozen_quiet``
+     - ``bc_formal_deliver``
+     - slot write rule
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 3 s
+   * - ``deliver.choice_order``
+     - ``bc_formal_deliver``
+     - slot write rule
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 4 s
 
-In the run before, at load averages between 17 and 37, ``row_source`` gave
-no verdict within 600 s, and the bounded checks stopped one step earlier
-each. Its time is close enough to the limit that a loaded machine can fail
-it.
-
-The first step is the reset cycle, so step ``n`` is cycle ``n + 1``. The
+The time of ``row_source`` is close enough to the limit that a loaded
+machine can fail it, as it did once under heavier load. The first step of a
+bounded check is the reset cycle, so step ``n`` is cycle ``n + 1``. The
 deepest steps above fall well short of the 36 cycles that the bound needs.
+
+Port proofs
+~~~~~~~~~~~
+
+Each port is proved alone at the proof size, with its bank side free: the
+bank queues' ready, the replies and the hold of a swap or a Q-Channel
+request are inputs that may do anything their own contract allows. The
+doorbell proofs show that every accepted legal write yields exactly one set
+of its decoded file and identity, that ``BRESP`` carries the right id and
+code in order and only after the bank queue took the set, that an illegal
+write gets its error response and yields no set, and that a read gets
+``arlen + 1`` error beats with data 0. The register proofs show that each
+accepted read beat queues exactly one bank operation of the right kind, file
+and word in address order, and that its read beat carries that operation's
+reply with the right ``rid``, ``rresp`` and ``rlast``, which covers every
+claim. The power proofs show that a Q-Channel request is accepted only
+after two quiet, held cycles, that the ports are held from the second edge
+after the request, and that every request is answered within 6 cycles and
+every exit or end of a denial within 4.
+
+The assumptions of the port proofs are few, and each is asserted in every
+test by ``bc_port_contract`` in ``dv/bind``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - assumption
+     - reason
+     - assertion in every test
+   * - doorbell port rules: an AXI master holds a valid request and its
+       payload until it is taken
+     - the AXI4 handshake rule
+     - ``a_db_aw_held``, ``a_db_w_held``, ``a_db_ar_held``
+   * - register port rules: the same AXI rule, the slot table changes only
+       while the port is held and drained, and a bank reply names an open
+       read tag of the port, from the bank it was sent to, in a later cycle
+     - the AXI4 handshake rule, Guest file swap, and the bank queue's reply
+       order
+     - ``a_rg_*_held``, ``a_slot_file_still``, ``a_reply_open``
+   * - Q-Channel rule: the clock controller moves ``i_qreqn`` only on an
+       answer, and may do so in the cycle that shows it
+     - Q-Channel
+     - ``a_qreqn_fall``, ``a_qreqn_rise``
+   * - reset only in the first cycle
+     - proof set-up; reset in mid-traffic is left to the tests
+     - none needed
+
+The bank proofs take every operation at its entry into its bank queue, and
+the port proofs show that every accepted doorbell and claim enters its bank
+queue exactly once, before its response, and that each claim returns its
+own bank reply in AXI order, so the invariants that hold in bank-queue order
+hold at the ports. The port properties are written only as proof
+properties, not also as concurrent assertions in the tests.
+
+Delivery slice proof
+~~~~~~~~~~~~~~~~~~~~
+
+At the proof size each bank holds one file, so the bank proofs cannot reach
+the line event choice among the files of a bank. ``bc_formal_deliver``
+proves one delivery slice alone with 4 files a bank, every input free but
+the slot write rule. It proves that a waiting change of a file that is not
+frozen is sent within ``FILES_PER_BANK - 1`` cycles of others, that at most
+one file is sent a cycle and its event carries that file's slot and level,
+that a frozen file sends nothing and keeps its change, and that the file
+sent is exactly the round-robin choice of Interrupt lines. Its one
+assumption, that a slot write goes only to a file frozen in that cycle and
+the one before, is asserted in every test by ``bc_deliver_contract`` in
+``dv/bind``. The proof covers 4 files a bank. That the same search behaves
+alike at 64 files is argued from its structure, not proved.
 
 Not proved
 ~~~~~~~~~~
@@ -1638,7 +1804,12 @@ quiet) belong to the port proofs.
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
-Each proof has at least one deliberate test bug that it must catch.
+Each proof has at least one deliberate test bug that it must catch. The rows
+F20 to F29 (ports) and F40 to F45 (delivery slice) were run on their own,
+eight side by side, with ``dv/formal/bug.sh``, the script that
+``make formal-bugs`` runs for each row. Where a proof runs k-induction with
+PDR beside it, every row was caught by a PDR trace, not by an induction
+step alone.
 ``make formal-bugs`` applies each row of ``dv/formal/bugs.tsv`` to a copy
 of the sources in ``$(BUILD)/formal-bugs``, runs the row's proof there, and
 counts a row only when the proof fails with a counterexample trace. The
@@ -1691,6 +1862,70 @@ counterexample up to step 11.
      - ``bc_bank.row_source``
      - ``bc_bank_issue``: a row found in the window is taken from no source
      - caught, with a counterexample trace, in 541 s
+   * - F20
+     - ``doorbell.set``
+     - ``bc_doorbell_port``: an erroneous doorbell with a legal identity still sets it
+     - caught, with a counterexample trace, in 3 s
+   * - F21
+     - ``doorbell.response``
+     - ``bc_doorbell_port``: every doorbell write is answered OKAY
+     - caught, with a counterexample trace, in 12 s
+   * - F22
+     - ``doorbell.after_set``
+     - ``bc_doorbell_port``: a doorbell is answered before its bank queue takes the set
+     - caught, with a counterexample trace, in 10 s
+   * - F23
+     - ``doorbell.read``
+     - ``bc_doorbell_port``: every beat of a doorbell port read is marked last
+     - caught, with a counterexample trace, in 1 s
+   * - F24
+     - ``register.operation``
+     - ``bc_reg_port``: an erroneous read still queues a bank operation
+     - caught, with a counterexample trace, in 19 s
+   * - F25
+     - ``register.reply``
+     - ``bc_reg_read_buffer``: a read beat carries the reply of the next slot
+     - caught, with a counterexample trace, in 23 s
+   * - F26
+     - ``register.order``
+     - ``bc_reg_read_buffer``: every read beat is marked last
+     - caught, with a counterexample trace, in 106 s
+   * - F27
+     - ``power.accept``
+     - ``bc_power``: a quiescence request is accepted on the second held cycle alone
+     - caught, with a counterexample trace, in 1 s
+   * - F28
+     - ``power.answer``
+     - ``bc_power``: a request that is not quiet waits instead of being denied
+     - caught, with a counterexample trace, in 1 s
+   * - F29
+     - ``power.hold``
+     - ``bc_power``: the ports are held one cycle late
+     - caught, with a counterexample trace, in 1 s
+   * - F40
+     - ``deliver.choice_bound``
+     - ``bc_deliver``: the choice always starts from file 0, so a high file waits behind busy low ones
+     - caught, with a counterexample trace, in 2 s
+   * - F41
+     - ``deliver.one_event``
+     - ``bc_deliver``: an event carries the level of any file of the bank
+     - caught, with a counterexample trace, in 2 s
+   * - F42
+     - ``deliver.one_event``
+     - ``bc_deliver``: an event carries the slot of the file sent a cycle earlier
+     - caught, with a counterexample trace, in 2 s
+   * - F43
+     - ``deliver.frozen_quiet``
+     - ``bc_deliver``: a frozen file that is taken sends its change
+     - caught, with a counterexample trace, in 3 s
+   * - F44
+     - ``deliver.frozen_quiet``
+     - ``bc_deliver``: a frozen file drops its change
+     - caught, with a counterexample trace, in 2 s
+   * - F45
+     - ``deliver.choice_order``
+     - ``bc_deliver``: a cycle without a waiting change sends the search back to file 0
+     - caught, with a counterexample trace, in 3 s
 
 Results
 -------
