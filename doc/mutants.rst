@@ -608,6 +608,35 @@ that of the row at its size, and the evidence is the first failing check.
      - killed
      - assertion of the invariant checker, the line of file 3 low after 16
        quiet cycles
+   * - M48
+     - ``bc_deliver``
+     - data
+     - ``random_1``
+     - reduced
+     - killed
+     - assertion in ``bc_deliver``, a frozen file sent
+   * - M49
+     - ``bc_deliver``
+     - data
+     - ``line_fair_bank``
+     - full
+     - killed
+     - scoreboard, a line raised with nothing deliverable
+   * - M50
+     - ``bc_deliver``
+     - control
+     - ``random_1``
+     - reduced
+     - killed
+     - assertion in ``bc_deliver``, the line event pipeline out of step
+   * - M51
+     - ``bc_deliver``
+     - control
+     - ``line_fair_bank``
+     - full
+     - killed
+     - assertion in ``bc_deliver``, a waiting file not sent within
+       ``FILES_PER_BANK`` cycles
 
 The rows of ``random_1`` were run at reduced size first, and all but M01
 were killed there. M01 survived at reduced size and was killed at mid size.
@@ -768,3 +797,15 @@ M47, one of each class, were drawn on all of its lines with
 Commit ``3215909`` added the unit, so every one of its 49 lines of logic
 counts, which gives 1.6 rows at the density of the first draw. The table
 with M46 and M47 was committed before either row was run.
+
+When the line event choice of ``bc_deliver`` became round robin, four rows
+(M48 to M51, two of each class) were drawn on its changed lines and
+committed before any of them ran. The first draw offered a line of the
+wait counter in the unit's assertion section, which is checker code, so
+``draw.py`` now skips everything between ```ifndef SYNTHESIS`` and its
+```endif``, and the row drawn there was replaced before the table was
+committed. M49 (a broken prefix of the search) and M51 (a pointer held at
+file 0, which is the old lowest-first choice) survive ``random_1``, so their
+test column names ``line_fair_bank``, which runs at full size only. M45 is
+the one earlier row whose line lies in an assertion section. It stays in the
+table, and its proof of equivalence says nothing about the design.
