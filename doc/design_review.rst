@@ -24,7 +24,10 @@ four invariants of the proof checker, which runs as a concurrent assertion in
 every test and as a bounded check on the bank slices, the proofs
 ``bc_bank.nothing_lost``, ``bc_bank.no_duplicate``,
 ``bc_bank.correct_choice`` and ``bc_bank.line_bound`` (see Formal proofs in
-Verification).
+Verification). The single-owner rules are the proofs ``bc_bank.sram_access``
+and ``bc_bank.row_source``, the port rules the proofs ``doorbell.*``,
+``register.*`` and ``power.*``, and the line event choice of the round-robin
+review the proofs ``deliver.*``.
 
 Findings of the first review
 ----------------------------
