@@ -41,10 +41,15 @@ module bc_port_contract #(
                   bc_top.i_rg_arburst}));
 
   // slot table changes only while the register port is held and drained
+  // Each entry is copied to a net first, because Verilator cannot take
+  // $changed of an element of an array reached by hierarchical name.
   for (genvar s = 0; s < NUM_FILES; s++) begin : g_slot
+    logic [FILE_W-1:0] slot_file;
+
+    assign slot_file = bc_top.u_remap.slot_file_r[s];
+
     a_slot_file_still :
-    assert property ($changed(bc_top.u_remap.slot_file_r[s])
-        |-> $past(bc_top.reg_hold && bc_top.reg_drained));
+    assert property ($changed(slot_file) |-> $past(bc_top.reg_hold && bc_top.reg_drained));
   end
 
   // bank replies answer an open read of the register port, from its own bank
