@@ -41,15 +41,27 @@ module bc_port_contract #(
                   bc_top.i_rg_arburst}));
 
   // slot table changes only while the register port is held and drained
-  // Each entry is copied to a net first, because Verilator cannot take
-  // $changed of an element of an array reached by hierarchical name.
+  // The entries and the hold are registered here and compared as plain
+  // values, because Verilator cannot take $changed of an array element
+  // reached by hierarchical name.
+  logic awake_r;
+  logic moving_r;
+
+  always_ff @(posedge i_clk) begin
+    awake_r  <= i_rst_n;
+    moving_r <= bc_top.reg_hold && bc_top.reg_drained;
+  end
+
   for (genvar s = 0; s < NUM_FILES; s++) begin : g_slot
     logic [FILE_W-1:0] slot_file;
+    logic [FILE_W-1:0] slot_file_r;
 
     assign slot_file = bc_top.u_remap.slot_file_r[s];
 
+    always_ff @(posedge i_clk) slot_file_r <= slot_file;
+
     a_slot_file_still :
-    assert property ($changed(slot_file) |-> $past(bc_top.reg_hold && bc_top.reg_drained));
+    assert property (awake_r && slot_file != slot_file_r |-> moving_r);
   end
 
   // bank replies answer an open read of the register port, from its own bank
