@@ -60,7 +60,7 @@ unexport TOP RESET RTL_F BUILD DV TEST_TIMEOUT JOBS PLATFORM_DIR PARAMS
 .PHONY: all lint lint-verilator lint-slang elab test coverage mutants formal formal-bugs synth pnr \
 	model clean \
 	lint-verilator-full lint-verilator-proof lint-slang-full lint-slang-proof \
-	test-results test-prepare coverage-results formal-results formal-bug-results FORCE
+	test-results test-prepare coverage-results formal-list formal-results formal-bug-results FORCE
 
 all: lint elab test
 
@@ -254,7 +254,8 @@ $(COVERAGE_DIR)/%.result: FORCE
 # formal proofs
 # Every task of every harness in dv/formal runs in a folder of its own, all of
 # them side by side, and leaves PASS or FAIL in its result file. A proof that
-# times out or ends without a verdict fails.
+# reaches its limit or ends without a verdict fails. FORMAL_TIMEOUT is the CPU
+# time that each process of a proof may take.
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_HARNESSES := $(sort $(wildcard dv/formal/*.sby))
 FORMAL_PROOFS := $(foreach sby,$(FORMAL_HARNESSES),$(addprefix $(basename $(notdir $(sby))).,\
@@ -276,6 +277,9 @@ formal:
 	echo "formal $$(( $$(date +%s) - start )) s"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+formal-list:
+	@printf '%s\n' $(FORMAL_PROOFS)
 
 formal-results: $(patsubst %,$(FORMAL_DIR)/%/result,$(FORMAL_PROOFS))
 

@@ -1551,11 +1551,16 @@ Runs
 
 ``make formal`` runs every task of every harness in ``dv/formal`` side by
 side (``FORMAL_JOBS``, one per core by default), each in
-``$(BUILD)/formal/<harness>.<task>`` with a wall-clock limit of
-``FORMAL_TIMEOUT`` seconds (600), and closes with ``N passed, N failed``. A
-task passes only when SymbiYosys ends with PASS. A failure, a time-out or an
-ending without a verdict fails it. A failure names its counterexample trace,
-and a bounded check that times out names the deepest step it finished. Each
+``$(BUILD)/formal/<harness>.<task>``, and closes with ``N passed, N
+failed``. The limit, ``FORMAL_TIMEOUT`` (600 s), is CPU time and applies to
+each process of a task, so other jobs on the machine slow a proof down but
+do not change its verdict. A wall-clock limit of three times as much stops a
+task that waits on anything else. A task passes only when SymbiYosys ends
+with PASS. A failure, a limit reached or an ending without a verdict fails
+it. A failure names its counterexample trace, and a bounded check that
+reaches its limit names the deepest step it finished. ``make formal-list``
+prints the tasks, and CI counts each one as a check of its own, so a proof
+listed as a known issue cannot hide the failure of another. Each
 harness names its sources in its own ``[files]`` section, relative to
 ``dv/formal``, so a copy of the tree proves the copy.
 

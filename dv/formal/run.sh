@@ -8,7 +8,10 @@
 # [files] section, relative to dv/formal, so that a copy of the tree proves
 # the copy. Its [tasks] section holds one task name per line, and make formal
 # runs every task of every harness. A task passes only on a PASS verdict
-# within FORMAL_TIMEOUT seconds.
+# within FORMAL_TIMEOUT seconds of CPU time in each of its processes. The limit
+# counts CPU time rather than wall-clock time, so that other jobs on the
+# machine slow a proof down without changing its verdict. FORMAL_WALL_LIMIT
+# (three times as long by default) stops a run that waits on anything else.
 set -u -o pipefail
 
 proof=$1
@@ -16,6 +19,7 @@ out=$2
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "${3:-$here/../..}" && pwd)
 limit=${FORMAL_TIMEOUT:-600}
+wall_limit=${FORMAL_WALL_LIMIT:-$((3 * limit))}
 harness=${proof%%.*}
 task=${proof#*.}
 
@@ -24,7 +28,8 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
 start=$(date +%s)
-(cd "$root/dv/formal" && timeout "$limit" sby -f -d "$out/run" "$harness.sby" "$task") \
+(cd "$root/dv/formal" && ulimit -t "$limit" &&
+  timeout "$wall_limit" sby -f -d "$out/run" "$harness.sby" "$task") \
   > "$out/sby.log" 2>&1
 status=$?
 seconds=$(( $(date +%s) - start ))
@@ -34,8 +39,12 @@ verdict=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' sby.log | tail -1)
 engine=$(sed -n 's/.*summary: engine_[0-9]* (\(.*\)) returned .*/\1/p' sby.log | head -1)
 # deepest step that the bmc3 engine finished without a counterexample
 step=$(sed -n 's/.*engine_0: \([0-9]*\) + : Var.*/\1/p' sby.log | tail -1)
-if [ $status -eq 124 ]; then
-  echo "FAIL $proof timed out after $limit s${step:+, no counterexample up to step $step}" > result
+# a solver that reaches the CPU limit is killed by a signal, which sby shows as
+# a negative return code
+if grep -q 'finished (returncode=-\(9\|24\))' sby.log; then
+  echo "FAIL $proof stopped at $limit s of CPU time after ${seconds} s${step:+, no counterexample up to step $step}" > result
+elif [ $status -eq 124 ]; then
+  echo "FAIL $proof timed out after $wall_limit s${step:+, no counterexample up to step $step}" > result
 elif [ "$verdict" = PASS ] && [ $status -eq 0 ]; then
   echo "PASS $proof ${seconds} s (${engine:-engine unknown})" > result
 elif [ "$verdict" = FAIL ]; then
