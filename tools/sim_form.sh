@@ -28,8 +28,13 @@ forms=$(awk '
   }
   END { if (!seen) print "none" }' "$log")
 
+# CPU time of the build step, from the phase line that closes each report
+cpu=$(awk '/^poppy phase .* name=vl-code / {
+    for (i = 1; i <= NF; i++) if ($i ~ /^cpu=/) { sub(/^cpu=/, "", $i); printf "%s%.1f", sep, $i / 1e6; sep = " and " }
+  }' "$log")
+
 if [ $name -eq 1 ]; then
-  if [ "$forms" = none ]; then echo "no build report"; else echo "$(echo $forms) form"; fi
+  if [ "$forms" = none ]; then echo "no build report"; else echo "$(echo $forms) form${cpu:+, build step $cpu s of CPU time}"; fi
   exit 0
 fi
 
