@@ -48,7 +48,8 @@ elif [ $status -eq 124 ]; then
 elif [ "$verdict" = PASS ] && [ $status -eq 0 ]; then
   echo "PASS $proof ${seconds} s (${engine:-engine unknown})" > result
 elif [ "$verdict" = FAIL ]; then
-  trace=$(sed -n 's/.*counterexample trace[^:]*: \(.*\)/\1/p' sby.log | head -1)
+  # an induction step's trace shows an unreachable state, not a counterexample
+  trace=$(sed -n 's/.*counterexample trace[^:]*: \(.*\)/\1/p' sby.log | grep -v induct | head -1)
   echo "FAIL $proof ${seconds} s, counterexample ${trace:-missing}" > result
 else
   echo "FAIL $proof ${seconds} s, no verdict (${verdict:-none}, exit $status)" > result
