@@ -141,27 +141,35 @@ module bc_formal_doorbell
   end
 
   // masters hold a valid and its payload until it is taken
-  logic aw_wait_r;
-  logic w_wait_r;
-  logic ar_wait_r;
-  logic [$bits({awid, awaddr, awlen, awsize, awburst})-1:0] aw_last_r;
-  logic [$bits({wdata, wstrb, wlast})-1:0] w_last_r;
-  logic [$bits({arid, araddr, arlen, arsize, arburst})-1:0] ar_last_r;
+  bc_formal_axi_hold #(
+      .WIDTH($bits({awid, awaddr, awlen, awsize, awburst}))
+  ) u_aw_hold (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_valid  (awvalid),
+      .i_ready  (awready),
+      .i_payload({awid, awaddr, awlen, awsize, awburst})
+  );
 
-  always_ff @(posedge clk) begin
-    aw_wait_r <= rst_n && awvalid && !awready;
-    w_wait_r  <= rst_n && wvalid && !wready;
-    ar_wait_r <= rst_n && arvalid && !arready;
-    aw_last_r <= {awid, awaddr, awlen, awsize, awburst};
-    w_last_r  <= {wdata, wstrb, wlast};
-    ar_last_r <= {arid, araddr, arlen, arsize, arburst};
-  end
+  bc_formal_axi_hold #(
+      .WIDTH($bits({wdata, wstrb, wlast}))
+  ) u_w_hold (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_valid  (wvalid),
+      .i_ready  (wready),
+      .i_payload({wdata, wstrb, wlast})
+  );
 
-  always_comb begin
-    if (rst_n && aw_wait_r) assume (awvalid && {awid, awaddr, awlen, awsize, awburst} == aw_last_r);
-    if (rst_n && w_wait_r) assume (wvalid && {wdata, wstrb, wlast} == w_last_r);
-    if (rst_n && ar_wait_r) assume (arvalid && {arid, araddr, arlen, arsize, arburst} == ar_last_r);
-  end
+  bc_formal_axi_hold #(
+      .WIDTH($bits({arid, araddr, arlen, arsize, arburst}))
+  ) u_ar_hold (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_valid  (arvalid),
+      .i_ready  (arready),
+      .i_payload({arid, araddr, arlen, arsize, arburst})
+  );
 
   // expected decode of a write address
   address_t aw_new;

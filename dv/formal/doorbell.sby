@@ -13,10 +13,10 @@ smtbmc yices
 abc pdr
 
 [script]
-set: read_slang -D SYNTHESIS -D PROOF_SET bc_pkg.sv bc_doorbell_port.sv bc_formal_doorbell.sv --top bc_formal_doorbell
-response: read_slang -D SYNTHESIS -D PROOF_RESPONSE bc_pkg.sv bc_doorbell_port.sv bc_formal_doorbell.sv --top bc_formal_doorbell
-after_set: read_slang -D SYNTHESIS -D PROOF_AFTER_SET bc_pkg.sv bc_doorbell_port.sv bc_formal_doorbell.sv --top bc_formal_doorbell
-read: read_slang -D SYNTHESIS -D PROOF_READ bc_pkg.sv bc_doorbell_port.sv bc_formal_doorbell.sv --top bc_formal_doorbell
+set: read_slang -D SYNTHESIS -D PROOF_SET bc_pkg.sv bc_doorbell_port.sv bc_formal_axi_hold.sv bc_formal_doorbell.sv --top bc_formal_doorbell
+response: read_slang -D SYNTHESIS -D PROOF_RESPONSE bc_pkg.sv bc_doorbell_port.sv bc_formal_axi_hold.sv bc_formal_doorbell.sv --top bc_formal_doorbell
+after_set: read_slang -D SYNTHESIS -D PROOF_AFTER_SET bc_pkg.sv bc_doorbell_port.sv bc_formal_axi_hold.sv bc_formal_doorbell.sv --top bc_formal_doorbell
+read: read_slang -D SYNTHESIS -D PROOF_READ bc_pkg.sv bc_doorbell_port.sv bc_formal_axi_hold.sv bc_formal_doorbell.sv --top bc_formal_doorbell
 prep -top bc_formal_doorbell
 memory_map
 opt -fast
@@ -24,4 +24,5 @@ opt -fast
 [files]
 ../../rtl/bc_pkg.sv
 ../../rtl/bc_doorbell_port.sv
+bc_formal_axi_hold.sv
 bc_formal_doorbell.sv
