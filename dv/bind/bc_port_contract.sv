@@ -65,6 +65,9 @@ module bc_port_contract #(
   end
 
   // bank replies answer an open read of the register port, from its own bank
+  // Tags are tracked over all banks together, not per bank as in the bank
+  // contract, so that a tag reused in a second bank while still open in the
+  // first fails when the first bank replies.
   logic read_push;
   logic [TAGS-1:0] tag_open_r;
   logic [BANK_W-1:0] tag_bank_r[TAGS];
