@@ -1725,6 +1725,15 @@ machine can fail it, as it did once under heavier load. The first step of a
 bounded check is the reset cycle, so step ``n`` is cycle ``n + 1``. The
 deepest steps above fall well short of the 36 cycles that the bound needs.
 
+The seven tasks of ``doorbell`` and ``register`` were run again with
+``dv/formal/run.sh`` once their AXI rule had moved into
+``bc_formal_axi_hold``, side by side with other jobs at load averages
+between 20 and 35 and with ``FORMAL_TIMEOUT`` at 2,400 s. All seven passed,
+the doorbell tasks in 5 to 231 s and the register tasks in 2,031 to 2,120 s.
+At that load the register tasks need far more than the 600 s of
+``make formal``, and a run of the earlier harnesses under the same load timed
+out at 600 s as well.
+
 Port proofs
 ~~~~~~~~~~~
 
@@ -1772,6 +1781,13 @@ test by ``bc_port_contract`` in ``dv/bind``:
      - proof set-up; reset in mid-traffic is left to the tests
      - none needed
 
+The harnesses of both ports (``bc_formal_doorbell`` and
+``bc_formal_register``) take the AXI rule from one module,
+``bc_formal_axi_hold``, with one instance on each of the AW, W and AR
+channels. It assumes that a valid that was not taken in one cycle is still
+asserted in the next, with the same payload. ``BREADY`` and ``RREADY`` are
+free in both harnesses.
+
 The bank proofs take every operation at its entry into its bank queue, and
 the port proofs show that every accepted doorbell and claim enters its bank
 queue exactly once, before its response, and that each claim returns its
@@ -1813,8 +1829,8 @@ Each proof has at least one deliberate test bug that it must catch. The rows
 F20 to F29 (ports) and F40 to F45 (delivery slice) were run on their own,
 eight side by side, with ``dv/formal/bug.sh``, the script that
 ``make formal-bugs`` runs for each row. Where a proof runs k-induction with
-PDR beside it, every row was caught by a PDR trace, not by an induction
-step alone.
+PDR beside it, every row was caught by a real trace, from the base case of
+the k-induction or from PDR, not by an induction step alone.
 ``make formal-bugs`` applies each row of ``dv/formal/bugs.tsv`` to a copy
 of the sources in ``$(BUILD)/formal-bugs``, runs the row's proof there, and
 counts a row only when the proof fails with a counterexample trace. The
@@ -1826,7 +1842,10 @@ machine, at load averages between 34 and 54, where the front end alone took
 most of each row's time. Run alone earlier, F6 was caught in 42 s and F7 in
 45 s. Run alone later with a limit of 2,400 s, F2 was caught at step 14 in
 459 s and F5 at step 23 in 245 s, and F3 was still missed, with no
-counterexample up to step 11.
+counterexample up to step 11. After the port harnesses took their AXI rule
+from ``bc_formal_axi_hold``, rows F20 to F26 were run again with
+``dv/formal/bug.sh`` beside other jobs, and every one was caught with a
+counterexample trace, in 3 to 540 s.
 
 .. list-table::
    :header-rows: 1
