@@ -1,0 +1,56 @@
+module bc_arbiter_wait #(
+    parameter int NUM_WIRED = 256
+) (
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic [NUM_WIRED-1:0] request,
+    input logic                 grant_valid,
+    input logic [NUM_WIRED-1:0] grant
+);
+
+  localparam int WAIT_W = $clog2(NUM_WIRED + 1);
+
+  // grants to others while a source waits
+  // The count starts again whenever the source stops requesting, because a
+  // level source whose trigger falls no longer has a message waiting.
+  logic [NUM_WIRED-1:0] passed;
+  logic [NUM_WIRED-1:0] over;
+  logic [ WAIT_W-1:0] passed_r[NUM_WIRED];
+  logic                 wait_bound;
+
+  assign passed = request & ~grant & {NUM_WIRED{grant_valid}};
+
+  for (genvar s = 0; s < NUM_WIRED; s++) begin : g_passed
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !request[s] || grant[s]) passed_r[s] <= '0;
+      else if (passed[s] && 32'(passed_r[s]) < NUM_WIRED) passed_r[s] <= passed_r[s] + 1'b1;
+    end
+
+    assign over[s] = passed[s] && 32'(passed_r[s]) >= NUM_WIRED - 1;
+  end
+
+  assign wait_bound = over == '0;
+
+`ifdef FORMAL
+  always_comb begin
+`ifdef PROOF_WAIT_BOUND
+    if (i_rst_n) wait_bound_check : assert (wait_bound);
+`endif
+  end
+`else
+  wait_bound_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_bound)
+  else $error("wired source waited behind %0d grants of other sources", NUM_WIRED);
+`endif
+
+endmodule
+
+bind bc_wired_arbiter bc_arbiter_wait #(
+    .NUM_WIRED(NUM_WIRED)
+) u_arbiter_wait (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .request    (i_request),
+    .grant_valid(o_valid),
+    .grant      (o_grant)
+);
