@@ -255,7 +255,8 @@ $(COVERAGE_DIR)/%.result: FORCE
 # Every task of every harness in dv/formal runs in a folder of its own, all of
 # them side by side, and leaves PASS or FAIL in its result file. A proof that
 # reaches its limit or ends without a verdict fails. FORMAL_TIMEOUT is the CPU
-# time that each process of a proof may take.
+# time that each process of a proof may take. FORMAL_PROOFS="gateway.level_once
+# ..." on the command line runs only the tasks named.
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_HARNESSES := $(sort $(wildcard dv/formal/*.sby))
 FORMAL_PROOFS := $(foreach sby,$(FORMAL_HARNESSES),$(addprefix $(basename $(notdir $(sby))).,\
@@ -268,7 +269,8 @@ formal:
 	@[ -n "$(strip $(FORMAL_PROOFS))" ] || { echo "no proofs in dv/formal"; exit 1; }
 	@rm -rf $(FORMAL_DIR)
 	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) BUILD=$(BUILD) formal-results; \
+	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) BUILD=$(BUILD) \
+	  FORMAL_PROOFS='$(FORMAL_PROOFS)' formal-results; \
 	passed=0; failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  if grep -qs '^PASS ' $(FORMAL_DIR)/$$proof/result; then passed=$$((passed + 1)); \
@@ -289,7 +291,7 @@ $(FORMAL_DIR)/%/result: FORCE
 
 # Deliberate test bugs of dv/formal/bugs.tsv, each applied to a copy of the
 # RTL and run against its proof, which must fail with a counterexample. This
-# target is not part of CI.
+# target is not part of CI. FORMAL_BUGS="F50 ..." runs only the rows named.
 FORMAL_BUG_TABLE := dv/formal/bugs.tsv
 FORMAL_BUG_DIR := $(BUILD)/formal-bugs
 FORMAL_BUGS = $(shell awk -F'\t' 'NR > 1 && NF { print $$1 }' $(FORMAL_BUG_TABLE))
@@ -297,7 +299,8 @@ FORMAL_BUGS = $(shell awk -F'\t' 'NR > 1 && NF { print $$1 }' $(FORMAL_BUG_TABLE
 formal-bugs:
 	@[ -n "$(strip $(FORMAL_BUGS))" ] || { echo "no rows in $(FORMAL_BUG_TABLE)"; exit 1; }
 	@rm -rf $(FORMAL_BUG_DIR)
-	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) BUILD=$(BUILD) formal-bug-results; \
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) BUILD=$(BUILD) \
+	  FORMAL_BUGS='$(FORMAL_BUGS)' formal-bug-results; \
 	passed=0; failed=0; \
 	for bug in $(FORMAL_BUGS); do \
 	  if grep -qs '^caught ' $(FORMAL_BUG_DIR)/$$bug/verdict; then passed=$$((passed + 1)); \
