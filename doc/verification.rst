@@ -1332,7 +1332,7 @@ at its entry into its bank queue, and the port proofs show that every
 accepted doorbell write and claim read enters that queue as exactly one
 operation whose reply comes back in order, so together they give the four
 invariants at the ports. Wired messages reach the queues through the
-gateway, which no proof covers.
+gateway, which is proved on its own (see Wired gateway proof).
 
 The harness is ``dv/formal/bc_formal_bank.sv``, and its tasks are those of
 ``dv/formal/bc_bank.sby``. Yosys reads the RTL with its SystemVerilog front
@@ -1811,6 +1811,184 @@ the one before, is asserted in every test by ``bc_deliver_contract`` in
 ``dv/bind``. The proof covers 4 files a bank. That the same search behaves
 alike at 64 files is argued from its structure, not proved.
 
+Wired gateway proof
+~~~~~~~~~~~~~~~~~~~
+
+``bc_formal_gateway`` proves the gateway (``bc_gateway`` with its route
+table, capture cells, synchronizers, arbiter and queues) and steering
+(``bc_steering``), connected as in ``bc_top``, at 4 wired sources, 2 cores
+of 2 slots, 2 banks and 2 core sets. Every input of the two units is free:
+the wired inputs, the configuration requests with any address and data, the
+awake and waking views, the looked-up file, the bank queue's ready and the
+completions. Reset may come in any cycle. ``bc_formal_arbiter`` proves the
+arbiter alone at 12 sources in 3 groups of 4, because at 4 sources the
+gateway's arbiter has a single group.
+
+The capture cell is read as its macro model, two latches with an
+asynchronous clear. SymbiYosys makes each latch transparent within its step,
+so one step is one clock cycle, and a pulse shorter than a cycle is seen as
+a pulse of one cycle, which the cell catches the same way. The gateway
+script maps the harness to gates and makes every undefined constant bit a
+free input before the proof, because the shift that writes one word of a
+core set leaves undefined bits that the proof flow does not accept.
+
+The properties are held in ``bc_gateway_checker`` and ``bc_arbiter_wait``
+in ``dv/bind``, bound into ``bc_gateway`` and ``bc_wired_arbiter`` in every
+test, where each property is a concurrent assertion. In a proof the harness
+instantiates the gateway checker on the same signals and the arbiter
+checker stays bound. The gateway checker follows one watched source: in a
+proof a free constant source, in a test the source of the first grant after
+reset, whose route entry it then copies from the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - proof
+     - property
+   * - ``arbiter.wait_bound``, ``gateway.wait_bound``
+     - A source that requests the arbiter is granted before more than
+       ``NUM_WIRED - 1`` grants of other sources. The count starts again
+       when the source stops requesting, as a level source does when its
+       trigger falls.
+   * - ``gateway.edge_kept``
+     - Each rise of the watched source's capture cell is one caught edge.
+       The edges caught and not yet granted always equal the edge held in
+       the cell plus the one in the request flop, so no edge is dropped or
+       taken twice, and every grant of an edge source takes a caught edge.
+       In the 4 cycles after a ``ROUTE`` write of the source the count is
+       taken from the source again, because the write may drop an edge.
+   * - ``gateway.edge_caught``
+     - A rise of the trigger of an enabled edge source is held in the cell
+       in the cycle it comes, when the rise before it came at least 8 cycles
+       earlier and found the source holding nothing, no other source
+       requested the arbiter in the 8 cycles before, and the source's
+       ``ROUTE`` register was not written in the 4 cycles before.
+   * - ``gateway.level_once``
+     - A level source is granted only while its synchronized trigger is high
+       and it has no message alive. A message is alive from its grant until
+       a completion names the file it was set in and its identity, or until
+       a ``ROUTE`` write of the source. A dropped message stays alive.
+   * - ``gateway.route_whole``
+     - The route entry of the watched source is the last write that the
+       rules of Route table accept. Each message that leaves the route stage
+       for the source carries that entry's ``STEER``, ``IDENTITY`` and
+       ``FILE`` or ``CORE_SET`` and ``SLOT``, and only while it is enabled.
+       Each bank request is one set of its message's identity in the bank
+       and local file of the fixed or looked-up file.
+
+``level_once`` and ``edge_caught`` are proved together with lemmas that the
+harness asserts in the same run. ``edge_caught`` takes the count of
+``edge_kept``. ``level_once`` takes that the message queue agrees with its
+credits, that the checker's view of the trigger is the gateway's
+synchronizer, that the watched source's level messages in the route stage,
+the message queue and steering number exactly its on-the-way flag, and that
+an alive message is on its way or outstanding with the file and identity
+that the gateway will match. PDR gave no verdict for ``level_once`` in
+several minutes, so it runs k-induction, as the port proofs do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - assumption
+     - reason
+     - assertion in every test
+   * - the route table gets no request in the cycle after one
+     - the configuration unit waits for each answer
+     - ``bc_gateway_route``, route access while another is open
+   * - a steered message's looked-up file is below ``NUM_FILES``
+     - the slot table holds file numbers
+     - ``bc_gateway_checker``, ``lookup_contract``
+   * - the watched source is constant
+     - choice of the checker
+     - none needed
+
+A ``ROUTE`` write that keeps a source enabled and changes its ``LEVEL``
+breaks a rule of Route table. It is not assumed away, because the register
+tests write random entries. The level check of the watched source stops for
+good after such a write, as an edge then waiting can be granted as a level
+message. The edge checks restart after it like after any write.
+
+Every task runs ``abc pdr`` and is unbounded. The figures below are those
+of ``make formal FORMAL_PROOFS="arbiter.wait_bound gateway.wait_bound
+gateway.edge_kept gateway.edge_caught gateway.level_once
+gateway.route_whole"`` on 8 cores that other jobs shared, at a load average
+near 26. The whole target took 49 s and ended with 6 passed, 0 failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - harness
+     - assumptions
+     - engine
+     - depth
+     - result
+     - run time
+   * - ``arbiter.wait_bound``
+     - ``bc_formal_arbiter``
+     - none
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 22 s
+   * - ``gateway.wait_bound``
+     - ``bc_formal_gateway``
+     - all of the table above
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 29 s
+   * - ``gateway.edge_kept``
+     - ``bc_formal_gateway``
+     - all of the table above
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 30 s
+   * - ``gateway.edge_caught``
+     - ``bc_formal_gateway``
+     - all of the table above
+     - ``abc pdr``, with ``edge_kept`` as a lemma
+     - unbounded
+     - proved
+     - 49 s
+   * - ``gateway.level_once``
+     - ``bc_formal_gateway``
+     - all of the table above
+     - smtbmc (Yices) k-induction with lemmas, ``abc pdr`` beside it
+     - k = 6, unbounded
+     - proved
+     - 35 s
+   * - ``gateway.route_whole``
+     - ``bc_formal_gateway``
+     - all of the table above
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 35 s
+
+The proof leaves these out:
+
+* The route stage reads an entry in one cycle, so a mix of two entries is
+  ruled out there and at the bank request, but a message is not followed
+  through the message queue and steering, whose handshake assertions cover
+  that path. That a message whose trigger changes after a write uses the
+  new entry is not checked.
+* The latency bounds of Latency, ``o_idle`` and ``o_active``, and the core
+  that steering picks are not proved. ``bc_steering`` asserts its pick
+  rules in every test.
+* ``edge_caught`` needs the source to hold nothing at the first of the two
+  edges. With a message of its own waiting behind back-pressure, the take
+  that follows its grant clears the cell for 3 cycles, and an edge in those
+  cycles merges with the edge taken.
+* The arbiter bound holds when ``NUM_WIRED`` is at most 16 or a multiple
+  of 16, as at every size that the project builds. With 10 sources in
+  groups of 4 the proof fails: a source of a full group waits behind up to
+  ``NUM_GROUPS * GROUP_SIZE - 1`` grants, 11 there.
+* A test checks the edge, level and route properties of one source only.
+
 Not proved
 ~~~~~~~~~~
 
@@ -1845,7 +2023,11 @@ most of each row's time. Run alone earlier, F6 was caught in 42 s and F7 in
 counterexample up to step 11. After the port harnesses took their AXI rule
 from ``bc_formal_axi_hold``, rows F20 to F26 were run again with
 ``dv/formal/bug.sh`` beside other jobs, and every one was caught with a
-counterexample trace, in 3 to 540 s.
+counterexample trace, in 3 to 540 s. Rows F50 to F59 were run with
+``make formal-bugs FORMAL_BUGS="F50 F51 F52 F53 F54 F55 F56 F57 F58 F59"``,
+five side by side at a load average near 30, and F60 with ``dv/formal/bug.sh``
+alone. Run alone on an earlier version of the harness, whose level proof ran
+PDR only, F55 was caught in 52 s and F56 in 174 s.
 
 .. list-table::
    :header-rows: 1
@@ -1950,6 +2132,50 @@ counterexample trace, in 3 to 540 s.
      - ``deliver.choice_order``
      - ``bc_deliver``: a cycle without a waiting change sends the search back to file 0
      - caught, with a counterexample trace, in 3 s
+   * - F50
+     - ``arbiter.wait_bound``
+     - ``bc_wired_arbiter``: the search skips the request right after the last grant once, a moderately unfair order
+     - caught, with a counterexample trace, in 41 s
+   * - F51
+     - ``gateway.wait_bound``
+     - ``bc_wired_arbiter``: the member search always starts after source 0 of the group
+     - caught, with a counterexample trace, in 115 s
+   * - F52
+     - ``gateway.edge_kept``
+     - ``bc_gateway``: a held edge is taken while a message of the source still waits, and is lost
+     - caught, with a counterexample trace, in 436 s
+   * - F53
+     - ``gateway.edge_kept``
+     - ``bc_gateway``: the capture cell is not cleared after a take, so one edge is taken twice
+     - caught, with a counterexample trace, in 70 s
+   * - F54
+     - ``gateway.edge_caught``
+     - ``bc_gateway``: the capture cell is never armed again after a take
+     - caught, with a counterexample trace, in 104 s
+   * - F55
+     - ``gateway.level_once``
+     - ``bc_gateway``: a level source raises a message while one is outstanding
+     - missed, no verdict in 58 s. The base case of 6 cycles passes and the induction step fails without a trace, which ends the run before PDR finds the trace of about 24 cycles
+   * - F56
+     - ``gateway.level_once``
+     - ``bc_gateway``: a completion of another file ends the outstanding message
+     - missed, no verdict in 34 s, for the same reason (a trace of about 28 cycles)
+   * - F57
+     - ``gateway.route_whole``
+     - ``bc_gateway``: a message takes the route entry of the source granted in its route cycle
+     - caught, with a counterexample trace, in 11 s
+   * - F58
+     - ``gateway.route_whole``
+     - ``bc_gateway_route``: a ``ROUTE`` write with a file out of range is accepted
+     - caught, with a counterexample trace, in 8 s
+   * - F59
+     - ``gateway.route_whole``
+     - ``bc_gateway``: a steered message goes to the bank of the entry's ``FILE`` field instead of the looked-up file
+     - caught, with a counterexample trace, in 10 s
+   * - F60
+     - ``gateway.level_once``
+     - ``bc_gateway``: a level source raises a message while its trigger is low
+     - caught, with a counterexample trace of the base case, in 6 s
 
 Results
 -------
