@@ -15,7 +15,7 @@ module bc_arbiter_wait #(
   // level source whose trigger falls no longer has a message waiting.
   logic [NUM_WIRED-1:0] passed;
   logic [NUM_WIRED-1:0] over;
-  logic [ WAIT_W-1:0] passed_r[NUM_WIRED];
+  logic [   WAIT_W-1:0] passed_r   [NUM_WIRED];
   logic                 wait_bound;
 
   assign passed = request & ~grant & {NUM_WIRED{grant_valid}};

@@ -12,9 +12,9 @@ module bc_gateway_checker
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic [NUM_WIRED-1:0] i_wired,
-    input logic                 i_cfg_valid,
-    input cfg_req_t             i_cfg_req,
+    input logic     [NUM_WIRED-1:0] i_wired,
+    input logic                     i_cfg_valid,
+    input cfg_req_t                 i_cfg_req,
 
     input route_t                 route       [NUM_WIRED],
     input logic   [NUM_WIRED-1:0] write_source,
@@ -30,17 +30,17 @@ module bc_gateway_checker
     input logic [  WIRED_W-1:0] grant_index,
     input logic [NUM_WIRED-1:0] grant,
 
-    input logic               msg_push,
-    input wired_msg_t         msg_new,
-    input logic [WIRED_W-1:0] route_source,
+    input logic                     msg_push,
+    input wired_msg_t               msg_new,
+    input logic       [WIRED_W-1:0] route_source,
 
-    input logic                   steered_valid,
-    input logic                   steered_take,
-    input logic                   steered_drop,
-    input wired_msg_t             steered_msg,
-    input logic      [FILE_W-1:0] sent_file,
-    input logic                   req_push,
-    input bank_req_t              req_new,
+    input logic                    steered_valid,
+    input logic                    steered_take,
+    input logic                    steered_drop,
+    input wired_msg_t              steered_msg,
+    input logic       [FILE_W-1:0] sent_file,
+    input logic                    req_push,
+    input bank_req_t               req_new,
 
     input logic              complete_valid,
     input logic [FILE_W-1:0] complete_file,
@@ -169,7 +169,7 @@ module bc_gateway_checker
   // A level message lives from its grant until a completion names the file
   // it went to and its identity, or a route write ends it. A dropped message
   // stays alive and matches no completion.
-  logic [1:0]        level_view_r;
+  logic [       1:0] level_view_r;
   logic              level_view;
   logic              level_grant;
   logic              level_sent;

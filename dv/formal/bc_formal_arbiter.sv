@@ -1,7 +1,7 @@
 module bc_formal_arbiter
   import bc_pkg::*;
 #(
-    parameter int NUM_WIRED = 12,
+    parameter int NUM_WIRED  = 12,
     parameter int GROUP_SIZE = 4
 ) (
     input logic                 i_clk,
@@ -36,9 +36,11 @@ module bc_formal_arbiter
   );
 
   // the grant is the request picked
+  localparam int INDEX_W = $clog2(NUM_WIRED);
+
   logic grant_taken;
 
-  assign grant_taken = !valid || (grant[index[$clog2(NUM_WIRED)-1:0]] && (grant & (grant - 1'b1)) == '0
+  assign grant_taken = !valid || (grant[index[INDEX_W-1:0]] && (grant & (grant - 1'b1)) == '0
       && (grant & ~request) == '0);
 
   always_comb begin

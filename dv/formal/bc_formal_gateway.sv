@@ -179,9 +179,9 @@ module bc_formal_gateway
   // count of held and waiting edges.
   localparam int MSG_DEPTH = 4;
 
-  wired_msg_t queued[MSG_DEPTH];
-  logic [3:0] on_way;
-  logic       level_lemma;
+  wired_msg_t       queued      [MSG_DEPTH];
+  logic       [3:0] on_way;
+  logic             level_lemma;
 
   for (genvar i = 0; i < MSG_DEPTH; i++) begin : g_queued
     assign queued[i] = u_gateway.u_msg_fifo.entry_r[i];
@@ -189,10 +189,10 @@ module bc_formal_gateway
 
   // Each stage that holds a level message of the watched source counts it,
   // and while the checker has it alive its identity is the table's.
-  logic [MSG_DEPTH+3:0] holds;
-  logic [MSG_DEPTH+3:0] stale;
-  wired_msg_t           stage_msg[MSG_DEPTH+4];
-  logic [MSG_DEPTH+3:0] stage_valid;
+  logic       [MSG_DEPTH+3:0] holds;
+  logic       [MSG_DEPTH+3:0] stale;
+  wired_msg_t                 stage_msg   [MSG_DEPTH+4];
+  logic       [MSG_DEPTH+3:0] stage_valid;
 
   assign stage_valid[0] = u_gateway.route_valid_r;
   assign stage_msg[0]   = u_gateway.msg_new;
