@@ -1914,7 +1914,7 @@ Every task runs ``abc pdr`` and is unbounded. The figures below are those
 of ``make formal FORMAL_PROOFS="arbiter.wait_bound gateway.wait_bound
 gateway.edge_kept gateway.edge_caught gateway.level_once
 gateway.route_whole"`` on 8 cores that other jobs shared, at a load average
-near 26. The whole target took 49 s and ended with 6 passed, 0 failed.
+near 28. The whole target took 23 s and ended with 6 passed, 0 failed.
 
 .. list-table::
    :header-rows: 1
@@ -1932,42 +1932,42 @@ near 26. The whole target took 49 s and ended with 6 passed, 0 failed.
      - ``abc pdr``
      - unbounded
      - proved
-     - 22 s
+     - 15 s
    * - ``gateway.wait_bound``
      - ``bc_formal_gateway``
      - all of the table above
      - ``abc pdr``
      - unbounded
      - proved
-     - 29 s
+     - 18 s
    * - ``gateway.edge_kept``
      - ``bc_formal_gateway``
      - all of the table above
      - ``abc pdr``
      - unbounded
      - proved
-     - 30 s
+     - 15 s
    * - ``gateway.edge_caught``
      - ``bc_formal_gateway``
      - all of the table above
      - ``abc pdr``, with ``edge_kept`` as a lemma
      - unbounded
      - proved
-     - 49 s
+     - 23 s
    * - ``gateway.level_once``
      - ``bc_formal_gateway``
      - all of the table above
      - smtbmc (Yices) k-induction with lemmas, ``abc pdr`` beside it
      - k = 6, unbounded
      - proved
-     - 35 s
+     - 21 s
    * - ``gateway.route_whole``
      - ``bc_formal_gateway``
      - all of the table above
      - ``abc pdr``
      - unbounded
      - proved
-     - 35 s
+     - 21 s
 
 The proof leaves these out:
 
