@@ -232,6 +232,8 @@ module bc_formal_gateway
   assign level_lemma = queue_lemma && u_checker.level_view_r
       == {u_gateway.wired_sync[watch_source], u_gateway.u_wired_sync.stage_r[0][watch_source]}
       && (u_checker.mode_moved || (on_way == 4'(u_gateway.in_flight_r[watch_source])
+      && !(u_gateway.edge_request_r[watch_source] && u_gateway.level_mode[watch_source])
+      && (!u_checker.live_r || u_gateway.level_mode[watch_source])
       && stale == '0 && !(u_checker.live_r && u_gateway.complete_hit_r[watch_source])
       && !(u_gateway.in_flight_r[watch_source] && u_gateway.outstanding_r[watch_source])
       && (!u_checker.sent_r || (u_checker.live_r && u_gateway.outstanding_r[watch_source]))
