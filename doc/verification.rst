@@ -1883,9 +1883,11 @@ harness asserts in the same run. ``edge_caught`` takes the count of
 credits, that the checker's view of the trigger is the gateway's
 synchronizer, that the watched source's level messages in the route stage,
 the message queue and steering number exactly its on-the-way flag, and that
-an alive message is on its way or outstanding with the file and identity
-that the gateway will match. PDR gave no verdict for ``level_once`` in
-several minutes, so it runs k-induction, as the port proofs do.
+an alive message belongs to an enabled level source with no edge request
+waiting and is on its way or outstanding with the file and identity that
+the gateway will match. PDR gave no verdict for ``level_once`` in several
+minutes, so it runs k-induction, as the port proofs do. Its base case of 6
+cycles is kept for the deliberate test bugs.
 
 .. list-table::
    :header-rows: 1
@@ -1910,11 +1912,13 @@ tests write random entries. The level check of the watched source stops for
 good after such a write, as an edge then waiting can be granted as a level
 message. The edge checks restart after it like after any write.
 
-Every task runs ``abc pdr`` and is unbounded. The figures below are those
+Every task is unbounded, and every one but ``level_once`` runs ``abc pdr``
+alone. The figures below are those
 of ``make formal FORMAL_PROOFS="arbiter.wait_bound gateway.wait_bound
 gateway.edge_kept gateway.edge_caught gateway.level_once
 gateway.route_whole"`` on 8 cores that other jobs shared, at a load average
-near 28. The whole target took 23 s and ended with 6 passed, 0 failed.
+near 21, while tests ran beside it. The whole target took 55 s and ended
+with 6 passed, 0 failed.
 
 .. list-table::
    :header-rows: 1
@@ -1932,42 +1936,42 @@ near 28. The whole target took 23 s and ended with 6 passed, 0 failed.
      - ``abc pdr``
      - unbounded
      - proved
-     - 15 s
+     - 18 s
    * - ``gateway.wait_bound``
      - ``bc_formal_gateway``
      - all of the table above
      - ``abc pdr``
      - unbounded
      - proved
-     - 18 s
+     - 25 s
    * - ``gateway.edge_kept``
      - ``bc_formal_gateway``
      - all of the table above
      - ``abc pdr``
      - unbounded
      - proved
-     - 15 s
+     - 26 s
    * - ``gateway.edge_caught``
      - ``bc_formal_gateway``
      - all of the table above
      - ``abc pdr``, with ``edge_kept`` as a lemma
      - unbounded
      - proved
-     - 23 s
+     - 54 s
    * - ``gateway.level_once``
      - ``bc_formal_gateway``
      - all of the table above
      - smtbmc (Yices) k-induction with lemmas, ``abc pdr`` beside it
-     - k = 6, unbounded
+     - base case 6 cycles, induction at k = 6 (the lemmas hold at k = 1), unbounded
      - proved
-     - 21 s
+     - 33 s
    * - ``gateway.route_whole``
      - ``bc_formal_gateway``
      - all of the table above
      - ``abc pdr``
      - unbounded
      - proved
-     - 21 s
+     - 31 s
 
 The proof leaves these out:
 
@@ -2025,9 +2029,11 @@ from ``bc_formal_axi_hold``, rows F20 to F26 were run again with
 ``dv/formal/bug.sh`` beside other jobs, and every one was caught with a
 counterexample trace, in 3 to 540 s. Rows F50 to F59 were run with
 ``make formal-bugs FORMAL_BUGS="F50 F51 F52 F53 F54 F55 F56 F57 F58 F59"``,
-five side by side at a load average near 30, and F60 with ``dv/formal/bug.sh``
-alone. Run alone on an earlier version of the harness, whose level proof ran
-PDR only, F55 was caught in 52 s and F56 in 174 s.
+five side by side at a load average near 30. F55, F56 and F60 were run
+again with ``make formal-bugs FORMAL_BUGS="F55 F56 F60"`` once the level
+proof had its last lemmas, and their results are those of that run. Run
+alone on an earlier version of the harness, whose level proof ran PDR only,
+F55 was caught in 52 s and F56 in 174 s.
 
 .. list-table::
    :header-rows: 1
@@ -2155,11 +2161,11 @@ PDR only, F55 was caught in 52 s and F56 in 174 s.
    * - F55
      - ``gateway.level_once``
      - ``bc_gateway``: a level source raises a message while one is outstanding
-     - missed, no verdict in 58 s. The base case of 6 cycles passes and the induction step fails without a trace, which ends the run before PDR finds the trace of about 24 cycles
+     - missed, no verdict in 13 s. The base case of 6 cycles passes and the induction step fails without a trace, which ends the run before PDR finds the trace of about 24 cycles
    * - F56
      - ``gateway.level_once``
      - ``bc_gateway``: a completion of another file ends the outstanding message
-     - missed, no verdict in 34 s, for the same reason (a trace of about 28 cycles)
+     - missed, no verdict in 13 s, for the same reason (a trace of about 28 cycles)
    * - F57
      - ``gateway.route_whole``
      - ``bc_gateway``: a message takes the route entry of the source granted in its route cycle
@@ -2175,7 +2181,7 @@ PDR only, F55 was caught in 52 s and F56 in 174 s.
    * - F60
      - ``gateway.level_once``
      - ``bc_gateway``: a level source raises a message while its trigger is low
-     - caught, with a counterexample trace of the base case, in 6 s
+     - caught, with a counterexample trace of the base case, in 12 s
 
 Results
 -------
