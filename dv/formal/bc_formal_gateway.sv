@@ -172,15 +172,15 @@ module bc_formal_gateway
   );
 
   // lemmas
-  // The message queue and its credits agree. A live level message is on its
-  // way or outstanding, the one level message
-  // on its way is found in exactly one stage, and the checker's view of the
-  // trigger is the gateway's own synchronizer. The edge proof also takes the
-  // count of held and waiting edges.
+  // The message queue agrees with its credits, the checker's view of the
+  // trigger is the gateway's synchronizer, and a live level message belongs
+  // to an enabled level source and sits in exactly one stage or is
+  // outstanding. The edge proof takes the count of held and waiting edges.
   localparam int MSG_DEPTH = 4;
 
   wired_msg_t       queued      [MSG_DEPTH];
   logic       [3:0] on_way;
+  logic             queue_lemma;
   logic             level_lemma;
 
   for (genvar i = 0; i < MSG_DEPTH; i++) begin : g_queued
@@ -220,8 +220,6 @@ module bc_formal_gateway
     on_way = '0;
     for (int i = 0; i < MSG_DEPTH + 4; i++) on_way = on_way + 4'(holds[i]);
   end
-
-  logic queue_lemma;
 
   assign queue_lemma = u_gateway.msg_count_r <= 3'(MSG_DEPTH)
       && u_gateway.u_msg_fifo.count_r <= 3'(MSG_DEPTH)
