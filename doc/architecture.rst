@@ -455,7 +455,8 @@ Arbiter, route stage and message queue
 The arbiter picks a source within each group of 16 by round robin from the
 group's last grant, and a group by round robin from the last group granted.
 Only the granted group moves its pointer, so a waiting source is served
-before more than ``NUM_WIRED - 1`` other messages go. The arbiter and its
+before more than ``W - 1`` other messages go, where ``W`` counts a short last
+group as a full one. The arbiter and its
 requests form one cycle, and the grant clears the source's request flop.
 
 The granted index is registered, and in the next cycle it selects the route

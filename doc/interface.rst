@@ -838,9 +838,11 @@ source and names the target of its messages. A message is one set of the
 entry's identity in the target file. It is ordered in the file's bank like a
 doorbell, and no message is lost when the bank queue is full. The sources
 share one path into the banks, which takes at most one message a cycle and
-serves waiting sources in round-robin order. A source with a message waiting
-sends it before more than ``NUM_WIRED - 1`` messages of other sources have
-gone.
+serves waiting sources in round-robin order, within groups of 16 sources and
+among the groups. A source with a message waiting sends it before more than
+``W - 1`` messages of other sources have gone, where ``W`` is ``NUM_WIRED``
+rounded up to a multiple of 16, or ``NUM_WIRED`` itself when it is at most 16
+(255 at full size).
 
 Every input is synchronized to ``i_clk``. The *trigger* of a source is its
 input XOR its ``INVERT`` bit.

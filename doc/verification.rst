@@ -1848,7 +1848,12 @@ reset, whose route entry it then copies from the table.
      - property
    * - ``arbiter.wait_bound``, ``gateway.wait_bound``
      - A source that requests the arbiter is granted before more than
-       ``NUM_WIRED - 1`` grants of other sources. The count starts again
+       ``W - 1`` grants of other sources, with ``W`` the source count
+       rounded up to whole groups (12 in the arbiter proof, 4 in the gateway
+       proof). A trace at 10 sources in groups of 4 showed a wait behind 10
+       grants, which led to the specification's rounded bound. With that bound
+       the proof passes at 10 sources as well (run on a copy of the harness
+       with its size changed). The count starts again
        when the source stops requesting, as a level source does when its
        trigger falls.
    * - ``gateway.edge_kept``

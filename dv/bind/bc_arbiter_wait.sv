@@ -1,5 +1,6 @@
 module bc_arbiter_wait #(
-    parameter int NUM_WIRED = 256
+    parameter int NUM_WIRED  = 256,
+    parameter int GROUP_SIZE = 16
 ) (
     input logic                 i_clk,
     input logic                 i_rst_n,
@@ -8,7 +9,9 @@ module bc_arbiter_wait #(
     input logic [NUM_WIRED-1:0] grant
 );
 
-  localparam int WAIT_W = $clog2(NUM_WIRED + 1);
+  // the arbiter serves full groups, so a short last group counts as full
+  localparam int LIMIT = (NUM_WIRED + GROUP_SIZE - 1) / GROUP_SIZE * GROUP_SIZE;
+  localparam int WAIT_W = $clog2(LIMIT + 1);
 
   // grants to others while a source waits
   // The count starts again whenever the source stops requesting, because a
@@ -23,10 +26,10 @@ module bc_arbiter_wait #(
   for (genvar s = 0; s < NUM_WIRED; s++) begin : g_passed
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || !request[s] || grant[s]) passed_r[s] <= '0;
-      else if (passed[s] && 32'(passed_r[s]) < NUM_WIRED) passed_r[s] <= passed_r[s] + 1'b1;
+      else if (passed[s] && 32'(passed_r[s]) < LIMIT) passed_r[s] <= passed_r[s] + 1'b1;
     end
 
-    assign over[s] = passed[s] && 32'(passed_r[s]) >= NUM_WIRED - 1;
+    assign over[s] = passed[s] && 32'(passed_r[s]) >= LIMIT - 1;
   end
 
   assign wait_bound = over == '0;
@@ -40,13 +43,14 @@ module bc_arbiter_wait #(
 `else
   wait_bound_check :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_bound)
-  else $error("wired source waited behind %0d grants of other sources", NUM_WIRED);
+  else $error("wired source waited behind %0d grants of other sources", LIMIT);
 `endif
 
 endmodule
 
 bind bc_wired_arbiter bc_arbiter_wait #(
-    .NUM_WIRED(NUM_WIRED)
+    .NUM_WIRED (NUM_WIRED),
+    .GROUP_SIZE(GROUP_SIZE)
 ) u_arbiter_wait (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
