@@ -453,11 +453,10 @@ the line by one cycle. For a file whose changes a swap holds back, this count
 starts at the end of the swap.
 
 When the bank has a backlog the bounds also grow by the time that the
-operation waits in its port behind earlier transactions of the same port and
-in the bank queue. The queue wait is at most the sum of the items below, taken
-over the operations of its bank that entered the queue before it and have not
-finished executing when it enters (a merged entry counts once), and over the
-rescans that those operations cause.
+operation waits in its port behind earlier transactions of the same port, and
+by its queue wait at the bank router and in the bank queue. The queue wait is
+at most the sum of the items below, taken over the operations ahead of it
+(see Bank queues) and over the rescans that those operations cause.
 
 .. list-table::
    :header-rows: 1
@@ -487,6 +486,48 @@ cycles after its address handshake when ``rready`` is high. This holds also
 for two claims to one file accepted in consecutive cycles. Each word that a
 rescan of the file finds emptied by a double-bit error in its enable word adds
 5 cycles to these figures.
+
+Bank queues
+~~~~~~~~~~~
+
+Each bank has a queue of 8 entries in front of a pipeline that executes up to
+3 operations at a time. A set that the queue merges into an earlier entry
+takes no entry of its own. An operation leaves the queue when it starts to
+execute, and it has finished executing when it leaves the pipeline.
+
+The doorbell port, the register port and the wired gateway each offer one
+operation at a time to the bank router, and keep offering it until its bank
+takes it. A bank takes at most one operation a cycle, and only while its
+queue has a free entry. When several sources offer operations for the same
+bank, the bank takes them in round-robin order of the doorbell port, the
+register port and the wired gateway, starting with the source after the one
+it took last. After reset the doorbell port comes first. An operation that is
+offered therefore enters its queue after at most two operations of the other
+sources, at most one from each, have entered the same queue before it.
+
+The operations ahead of an operation are those that are in its bank queue or
+executing in the first cycle in which it is offered to the router, and those
+that the router takes into that queue before it. There are at most 13 of them
+(8 in the queue, 3 executing and 2 taken by the router, a merged entry
+counting once), and every other operation of the bank that entered the queue
+before it has finished executing by then.
+
+The register port offers the operations of its reads and its writes in turn
+when it has both, so an operation of one can wait for the bank router to take
+one operation of the other. That wait counts as a wait in the port. Wired
+messages are offered in the order in which the gateway sends them (see Wired
+sources), and each waits until the messages sent before it have entered their
+bank queues.
+
+A bank takes no operation from its queue before initialization has ended,
+while the gateway can already send wired messages to it. An operation that
+waits at the bank router or in a bank queue when initialization ends is
+bounded as if its port had accepted it in the last cycle of initialization,
+which is at most ``ROWS_PER_BANK + 16`` cycles after the first clock edge that
+samples ``i_rst_n`` high. A message with nothing ahead has therefore executed
+by ``ROWS_PER_BANK + 32`` cycles after that edge (1,056 at full size), and a
+read of its file whose address handshake completes after that cycle sees its
+set. Each operation ahead of it moves that cycle by its items, as above.
 
 Moderation
 ----------
