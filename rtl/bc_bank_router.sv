@@ -85,6 +85,20 @@ module bc_bank_router
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(pointer_r[b]) < NUM_SOURCES)
     else $error("bank %0d pointer out of range", b);
+
+    // other sources taken while one waits, at most once each
+    for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_wait
+      logic [NUM_SOURCES-1:0] passed_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || !request[b][s] || grant[b][s]) passed_r <= '0;
+        else passed_r <= passed_r | grant[b];
+      end
+
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       request[b][s] && !grant[b][s] |-> (grant[b] & passed_r) == '0)
+      else $error("bank %0d took another source twice while source %0d waited", b, s);
+    end
   end
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source_check

@@ -159,6 +159,21 @@ module bc_bank_sram
   );
 
 `ifndef SYNTHESIS
+  // initialization time, and issue from its last cycle
+  logic [ADDR_W+5:0] init_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) init_cycles_r <= '0;
+    else if (!init_done_r) init_cycles_r <= init_cycles_r + 1'b1;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !init_done_r |-> int'(init_cycles_r) < ROWS_PER_BANK + 16)
+  else $error("initialization past %0d cycles", ROWS_PER_BANK + 16);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(init_done_r) |-> o_run)
+  else $error("bank holds its queue after initialization");
+
   // no access while the sram sleeps
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sleep_r |-> !sram_ce);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sleep_r |-> !i_pipe_busy);
