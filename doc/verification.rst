@@ -128,7 +128,7 @@ proportion, so that each file carries the load of one hot file at full size.
 Without that, the operations racing on each of the four files of the reduced
 size gave the scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 71 tests run and pass, and at reduced size 53. These tests run
+At mid size 74 tests run and pass, and at reduced size 53. These tests run
 at full size only:
 
 .. list-table::
@@ -159,7 +159,8 @@ four files. ``swap_bound_load``, ``swap_bound_stretch``, ``swap_line_queue``
 and ``swap_queued`` are left out there because they swap files of two
 different banks, and ``idle_all_units``, ``idle_bank_min``, ``mod_limits``,
 ``q_level_race``, ``q_stopped_edge``, ``q_stopped_gap``,
-``wired_route_traffic`` and ``wired_wait_bound`` because they name files,
+``wired_route_traffic``, ``wired_wait_bound``, ``router_register_wait``,
+``router_wired_wait`` and ``init_queue_wait`` because they name files, banks,
 cores or wired sources above those of the reduced size.
 
 Where a moderation test waits on a transfer between the operation that sets
@@ -242,8 +243,9 @@ and ``ENABLE`` writes, ``TAKE`` and ``CLAIM``) a chain of up to
 scoreboard's history of 1,024 cycles still counts while its bound lies
 ahead. A wired message counts as unfinished until it is taken as ordered,
 and from then on it is bounded like an operation that left its port in that
-cycle. Its own line has no bound in the interface specification, so a check
-that needs one is skipped: a window opened by a wired message, or a count
+cycle. The interface specification bounds its way into the queue only by the
+wired messages sent before it, which the ports do not show, so a check that
+needs its line bound is skipped: a window opened by a wired message, or a count
 release for which fewer than ``COUNT`` sets from the ports surely count. The
 ports do not show when an operation leaves the queue, so while a bank takes
 operations faster than their counted waits for a long time, the bounds grow
@@ -438,6 +440,23 @@ R channels of both ports are held off at random.
        initialization, while the banks take nothing from their queues, so
        their sets merge in one queue entry past its largest count of 15.
        Every identity must be claimed once, best first
+   * - ``init_queue_wait``
+     - 9 edge sources routed to distinct rows of bank 3 fire during
+       initialization, so 8 sets fill its queue and one waits at the bank
+       router. A ``CLAIM`` posted before initialization ends must be answered
+       within 10 cycles plus 2 for each message, and ``PENDING`` reads
+       accepted after ``ROWS_PER_BANK + 32`` cycles plus 2 for each message
+       ahead of the last must see every identity
+   * - ``router_register_wait``
+     - doorbells to rows that miss the forwarding window and 32 edge sources
+       keep the queue of bank 3 full, while 150 ``CLAIM`` reads of a quiet
+       file of that bank wait at the bank router. Each must be answered
+       within 10 cycles plus 2 for each of the 13 operations that can be ahead
+   * - ``router_wired_wait``
+     - doorbells and ``SET_PEND`` writes keep the queue of bank 3 full, while
+       one edge source fires 40 times at a quiet, enabled file of that bank.
+       Each time its line must rise within the fixed-file bound of 28 cycles
+       plus 2 for each of the 13 operations that can be ahead
    * - ``claim_pipeline``
      - claim pairs on one file in consecutive cycles, then claims under
        back-pressure. No pair returns one identity twice
@@ -2190,6 +2209,21 @@ F55 was caught in 52 s and F56 in 174 s.
 
 Results
 -------
+
+The waits before and in the bank queues were checked on two copies of the
+RTL with deliberate test bugs, each run with ``make -C dv run T=<name>@mid``.
+In the first the bank router keeps its pointer at the doorbell port, so the
+doorbell port wins every cycle in which it offers an operation. With the new
+router assertion removed from that copy, ``router_register_wait`` and
+``router_wired_wait`` failed on their cycle watchdogs (a claim not answered
+and a line not risen within 5,000 cycles), and with the assertion kept it
+fired first. In the second a bank starts to take from its queue 63 cycles
+after initialization ends. ``init_queue_wait`` failed with its first claim
+answered after 79 cycles (bound 28) and its reads held past their bound, and
+the assertion on the end of initialization fired as well. On the design as
+it is, the three tests gave at both sizes a worst claim answer of 18 cycles
+(bound 36), a worst wired line of 36 or 37 cycles (bound 54) and a first claim
+after initialization of 17 cycles (bound 28).
 
 ``line_fair_bank`` and ``line_fair_swap`` were run with
 ``make -C dv run T=<name>`` on the RTL with the lowest-first line event
