@@ -2221,9 +2221,10 @@ fired first. In the second a bank starts to take from its queue 63 cycles
 after initialization ends. ``init_queue_wait`` failed with its first claim
 answered after 79 cycles (bound 28) and its reads held past their bound, and
 the assertion on the end of initialization fired as well. On the design as
-it is, the three tests gave at both sizes a worst claim answer of 18 cycles
-(bound 36), a worst wired line of 36 or 37 cycles (bound 54) and a first claim
-after initialization of 17 cycles (bound 28).
+it is, ``make test`` passed the three tests at full and mid size, with a
+worst claim answer of 18 cycles (bound 36), a worst wired line of 36 cycles at
+full size and 37 at mid size (bound 54), and a first claim after
+initialization of 17 cycles (bound 28).
 
 ``line_fair_bank`` and ``line_fair_swap`` were run with
 ``make -C dv run T=<name>`` on the RTL with the lowest-first line event
