@@ -1113,22 +1113,31 @@ struct LineLog {
 
 unsigned local_of(unsigned file) { return file / NUM_BANKS; }
 
-// A moved file's line shows its new state within 16 + n cycles after the swap
-// ends, where n counts the line changes that its bank sends ahead of it for
-// files with a lower local index. Those are counted here as the changes seen
-// on their lines from the last busy read until the moved line shows its level,
-// which is generous by the changes sent just before the end.
+// The files that a bank takes ahead of a moved file's change after the swap
+// lie on one round-robin pass that ends at the moved file. Walking back from
+// the cycle its line shows, each earlier change of the bank must therefore
+// come from a file further back from it in local order. The first change
+// that does not belongs to an earlier pass, and the count stops there.
+// Changes seen between the last busy read and the end of the swap can still
+// count, which loosens the bound by those few.
 struct MovedLine {
   unsigned file = 0;
   unsigned slot = 0;
   bool level = false;
   uint64_t shown = 0;
   unsigned ahead = 0;
+  unsigned earlier = 0;
+  bool partner_counted = false;
   uint64_t due = 0;
 };
 
-MovedLine moved_line(const LineLog &log, const Model &model, unsigned file, bool level,
-                     const SwapEnd &end) {
+unsigned distance_back(unsigned from, unsigned to) {
+  const unsigned files_per_bank = NUM_FILES / NUM_BANKS;
+  return (local_of(from) + files_per_bank - local_of(to)) % files_per_bank;
+}
+
+MovedLine moved_line(const LineLog &log, const Model &model, unsigned file, unsigned partner,
+                     bool level, const SwapEnd &end) {
   MovedLine moved;
   moved.file = file;
   moved.slot = model.slot_of(file);
@@ -1138,6 +1147,9 @@ MovedLine moved_line(const LineLog &log, const Model &model, unsigned file, bool
     moved.shown = end.last_busy;
     return moved;
   }
+
+  // changes of the other files of the bank until the moved line shows
+  std::vector<unsigned> seen;
   for (const LineLog::Change &change : log.changes) {
     if (change.cycle < end.last_busy) continue;
     if (change.slot == moved.slot && change.level == level) {
@@ -1145,8 +1157,28 @@ MovedLine moved_line(const LineLog &log, const Model &model, unsigned file, bool
       break;
     }
     const unsigned other = model.file_in_slot(change.slot);
-    if (other != file && bank_of(other) == bank_of(file) && local_of(other) < local_of(file))
-      ++moved.ahead;
+    if (other != file && bank_of(other) == bank_of(file)) seen.push_back(other);
+  }
+  if (moved.shown == 0) return moved;
+
+  // the pass that ends at the moved file
+  unsigned last_distance = 0;
+  for (auto it = seen.rbegin(); it != seen.rend(); ++it) {
+    const unsigned distance = distance_back(file, *it);
+    if (distance <= last_distance) break;
+    last_distance = distance;
+    ++moved.ahead;
+    moved.partner_counted = moved.partner_counted || *it == partner;
+  }
+  moved.earlier = unsigned(seen.size()) - moved.ahead;
+
+  // A moved partner in the same bank is taken once after the swap however
+  // its new slot looks, so it counts when its line showed no change.
+  const unsigned partner_slot = model.slot_of(partner);
+  if (!moved.partner_counted && bank_of(partner) == bank_of(file) &&
+      log.level_before(partner_slot, end.last_busy) == model.line(partner_slot)) {
+    ++moved.ahead;
+    moved.partner_counted = true;
   }
   moved.due = end.first_idle + LINE_BOUND_CYCLES + moved.ahead + 1;
   return moved;
@@ -1188,6 +1220,7 @@ BC_TEST(swap_line_backlog, 3000000) {
   uint64_t worst_from_idle = 0;
   double worst_margin = -1e9;
   unsigned most_ahead = 0;
+  unsigned most_earlier = 0;
   uint64_t most_doorbells_after = 0;
   unsigned held_open = 0;
   unsigned changes = 0;
@@ -1287,21 +1320,24 @@ BC_TEST(swap_line_backlog, 3000000) {
       most_waiting = std::max(most_waiting, waiting[end.last_busy - transfer]);
 
     // The swap ended after its last busy read and no later than the first idle
-    // one. Each moved line is due 16 cycles after that, plus one for each line
-    // change of a lower file of its bank sent ahead of it.
+    // one. Each moved line is due 16 cycles after that, plus one for each file
+    // of its bank taken ahead of it in the round-robin pass.
     bench.run_until([&] { return bench.cycle > end.first_idle + 3 * LINE_BOUND_CYCLES; }, 200,
                     "line deadline");
     for (unsigned file : {file_a, file_b}) {
-      const MovedLine moved =
-          moved_line(log, test.model, file, test.model.line(test.model.slot_of(file)), end);
+      const unsigned partner = file == file_a ? file_b : file_a;
+      const MovedLine moved = moved_line(log, test.model, file, partner,
+                                         test.model.line(test.model.slot_of(file)), end);
       bench.check(moved.shown != 0 && moved.shown <= moved.due,
                   "round %u: o_irq[%u] showed file %u at cycle %llu, due by %llu (swap ended by "
-                  "%llu, %u changes of lower files went ahead)",
+                  "%llu, %u files taken ahead in its round-robin pass, %u earlier changes)",
                   round, moved.slot, file, (unsigned long long)moved.shown,
-                  (unsigned long long)moved.due, (unsigned long long)end.first_idle, moved.ahead);
+                  (unsigned long long)moved.due, (unsigned long long)end.first_idle, moved.ahead,
+                  moved.earlier);
       if (moved.shown != 0)
         worst_margin = std::max(worst_margin, double(moved.shown) - double(moved.due));
       most_ahead = std::max(most_ahead, moved.ahead);
+      most_earlier = std::max(most_earlier, moved.earlier);
     }
     check_lines(bench, test, {slot_a, slot_b}, "48 cycles after the swap");
     bench.monitors.pop_back();
@@ -1347,7 +1383,9 @@ BC_TEST(swap_line_backlog, 3000000) {
   bench.note("%u line changes of the swapped slots, the latest %llu cycles after the last busy "
              "read and %llu cycles after the first idle one",
              changes, (unsigned long long)worst_delay, (unsigned long long)worst_from_idle);
-  bench.note("up to %u line changes of lower files sent ahead of a moved file", most_ahead);
+  bench.note("up to %u files taken ahead of a moved file in its pass, up to %u changes seen after "
+             "the last busy read that belong to earlier passes",
+             most_ahead, most_earlier);
   bench.measure("moved line past 16 + n after the swap", worst_margin, 0, true);
 }
 
@@ -1576,7 +1614,7 @@ BC_TEST(swap_line_queue, 4000000) {
   bench.check(bench.apb_write(cfg::MOD_PRESCALE, 0), "MOD_PRESCALE refused");
   bench.step(40);
 
-  unsigned most_ahead = 0, rounds = 0;
+  unsigned most_ahead = 0, most_earlier = 0, rounds = 0;
   uint64_t worst_late = 0, latest_past_16 = 0;
   double worst_margin = -1e9;
   for (unsigned round = 0; round < 8; ++round) {
@@ -1612,17 +1650,19 @@ BC_TEST(swap_line_queue, 4000000) {
     bench.run_until([&] { return bench.cycle > settled; }, 400, "line queue");
     bench.monitors.pop_back();
 
-    const MovedLine moved[2] = {moved_line(log, test.model, high, true, end),
-                                moved_line(log, test.model, partner, false, end)};
+    const MovedLine moved[2] = {moved_line(log, test.model, high, partner, true, end),
+                                moved_line(log, test.model, partner, high, false, end)};
     for (const MovedLine &line : moved) {
       bench.check(line.shown != 0 && line.shown <= line.due,
                   "round %u: o_irq[%u] showed file %u at cycle %llu, the swap ended by %llu and "
-                  "%u changes of lower files of bank %u went ahead, so it is due by %llu",
+                  "%u files of bank %u were taken ahead in its pass (%u earlier changes), so it "
+                  "is due by %llu",
                   round, line.slot, line.file, (unsigned long long)line.shown,
-                  (unsigned long long)end.first_idle, line.ahead, bank_of(line.file),
+                  (unsigned long long)end.first_idle, line.ahead, bank_of(line.file), line.earlier,
                   (unsigned long long)line.due);
       if (line.shown == 0) continue;
       most_ahead = std::max(most_ahead, line.ahead);
+      most_earlier = std::max(most_earlier, line.earlier);
       worst_margin = std::max(worst_margin, double(line.shown) - double(line.due));
       if (line.shown > end.first_idle)
         worst_late = std::max(worst_late, line.shown - end.first_idle);
@@ -1649,10 +1689,10 @@ BC_TEST(swap_line_queue, 4000000) {
     ++rounds;
   }
   bench.check(bench.apb_write(cfg::MOD_PRESCALE, 0), "MOD_PRESCALE refused");
-  bench.note("%u swaps, %zu held files and %zu rung files below file %u in bank %u; up to %u line "
-             "changes sent ahead of a moved file, which showed up to %llu cycles after the swap "
-             "ended (%llu past 16)",
-             rounds, timed.size(), rung.size(), high, bank_x, most_ahead,
+  bench.note("%u swaps, %zu held files and %zu rung files below file %u in bank %u; up to %u files "
+             "taken ahead of a moved file in its pass and %u changes of earlier passes left out; "
+             "the line showed up to %llu cycles after the swap ended (%llu past 16)",
+             rounds, timed.size(), rung.size(), high, bank_x, most_ahead, most_earlier,
              (unsigned long long)worst_late, (unsigned long long)latest_past_16);
   bench.measure("moved line past 16 + n after the swap", worst_margin, 0, true);
 }
