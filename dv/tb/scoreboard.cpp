@@ -4,6 +4,7 @@
 #include <cinttypes>
 #include <cstdarg>
 #include <deque>
+#include <functional>
 #include <map>
 #include <set>
 #include <sstream>
@@ -25,6 +26,7 @@ constexpr uint64_t INIT_SLACK = 16;
 constexpr uint64_t BANK_SLACK = 3;
 constexpr uint64_t BANK_WAKE = 8;
 constexpr uint64_t BANK_HISTORY = 1024;
+constexpr size_t OPS_AHEAD = 13;
 constexpr uint64_t BANK_STOP_MARGIN = 128;
 constexpr unsigned DOORBELL_OUTSTANDING = 32;
 constexpr unsigned REGISTER_OUTSTANDING = 8;
@@ -860,17 +862,20 @@ struct Scoreboard::Impl {
     return cost;
   }
 
+  // Any operation of the bank that may not have finished when this one was
+  // accepted may be ahead of it, but at most OPS_AHEAD of them are, so only
+  // the costliest OPS_AHEAD count.
   uint64_t executed_by(unsigned bank, const BankStart& entry, uint64_t anchor,
                        std::map<uint64_t, uint64_t>& memo, bool& final) const {
     final = anchor != OPEN && anchor < current_cycle;
     if (anchor == OPEN) return OPEN;
-    uint64_t wait = 0;
+    std::vector<uint64_t> costs;
     for (const auto& each : bank_lingering[bank])
-      if (each.first > entry.start) wait += each.second;
+      if (each.first > entry.start) costs.push_back(each.second);
     for (const BankStart& other : bank_starts[bank]) {
       if (other.uid == entry.uid || other.start > anchor) continue;
       if (other.start >= entry.start) {
-        wait += wait_cost(other.op);
+        costs.push_back(wait_cost(other.op));
         continue;
       }
       bool other_final = true;
@@ -878,12 +883,21 @@ struct Scoreboard::Impl {
                                       : line_by(bank, other.uid, memo);
       if (!other.wired) other_final = other.bound != 0 || by == OPEN;
       if (by == OPEN || by > entry.start) {
-        wait += wait_cost(other.op);
+        costs.push_back(wait_cost(other.op));
         continue;
       }
       final = final && other_final;
     }
-    return anchor + LINE_BOUND + wait;
+    return anchor + LINE_BOUND + queue_wait(costs);
+  }
+
+  static uint64_t queue_wait(std::vector<uint64_t>& costs) {
+    const size_t counted = std::min(costs.size(), OPS_AHEAD);
+    std::partial_sort(costs.begin(), costs.begin() + counted, costs.end(),
+                      std::greater<uint64_t>());
+    uint64_t wait = 0;
+    for (size_t n = 0; n < counted; ++n) wait += costs[n];
+    return wait;
   }
 
   // the latest line_by of the operations of a file accepted in (after, until],
