@@ -864,7 +864,7 @@ struct Scoreboard::Impl {
 
   // Any operation of the bank that may not have finished when this one was
   // accepted may be ahead of it, but at most OPS_AHEAD of them are, so only
-  // the costliest OPS_AHEAD count.
+  // the costliest OPS_AHEAD count. A read answered by then has executed.
   uint64_t executed_by(unsigned bank, const BankStart& entry, uint64_t anchor,
                        std::map<uint64_t, uint64_t>& memo, bool& final) const {
     final = anchor != OPEN && anchor < current_cycle;
@@ -874,6 +874,7 @@ struct Scoreboard::Impl {
       if (each.first > entry.start) costs.push_back(each.second);
     for (const BankStart& other : bank_starts[bank]) {
       if (other.uid == entry.uid || other.start > anchor) continue;
+      if (op_is_read(other.op.kind) && other.end <= entry.start) continue;
       if (other.start >= entry.start) {
         costs.push_back(wait_cost(other.op));
         continue;
