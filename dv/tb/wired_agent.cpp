@@ -193,12 +193,35 @@ void WiredScoring::route_written(const RouteChange &change) {
   }
 }
 
+// A fixed-file message raised early enough in initialization to wait at the
+// bank router when it ends has executed ROWS_PER_BANK + 32 cycles after the
+// release of reset, later by 2 cycles for each operation ahead of it. With at
+// most 8 such messages to a bank, 7 of them and 2 port operations can be
+// ahead. Past 8 the gateway may hold the rest, which have no figure.
+uint64_t WiredScoring::init_due(const WiredMessage &message) {
+  const uint64_t earliest_end = release_ + ROWS_PER_BANK - 2;
+  if (!release_seen_ || message.steered || !message.others.empty() || message.optional ||
+      message.cycle + wired::QUEUE_BOUND > earliest_end)
+    return UINT64_MAX;
+  ++init_messages_[bank_of(message.file)];
+  for (unsigned count : init_messages_)
+    if (count > 8) return UINT64_MAX;
+  return release_ + ROWS_PER_BANK + 32 + 2 * (7 + 2);
+}
+
 void WiredScoring::cycle(uint64_t cycle) {
   if (!bench_.top->i_rst_n) {
     open_.clear();
     model_.raised.clear();
     model_.route_changes.clear();
+    in_reset_ = true;
     return;
+  }
+  if (in_reset_) {
+    in_reset_ = false;
+    release_seen_ = true;
+    release_ = cycle;
+    init_messages_.assign(NUM_BANKS, 0);
   }
   while (!model_.raised.empty()) {
     WiredMessage message = model_.raised.front();
@@ -207,7 +230,8 @@ void WiredScoring::cycle(uint64_t cycle) {
     uint64_t uid = message.dropped
                        ? 0
                        : bench_.sb.wired_set(message.cycle, message.file, message.identity);
-    Open open{message.cycle + settle_after, message.file, uid, message.source, message.cycle, {}};
+    const uint64_t due = std::min<uint64_t>(message.cycle + settle_after, init_due(message));
+    Open open{due, message.file, uid, message.source, message.cycle, {}};
     open.steered = message.steered;
     open.core_set = message.core_set;
     open.slot = model_.route(message.source).slot;
@@ -226,11 +250,14 @@ void WiredScoring::cycle(uint64_t cycle) {
     set_written(model_.set_changes.front());
     model_.set_changes.pop_front();
   }
-  while (!open_.empty() && open_.front().due <= cycle) {
-    const Open &open = open_.front();
-    if (open.uid != 0) bench_.sb.wired_settled(open.file, open.uid, cycle);
-    for (const auto &extra : open.extra) bench_.sb.wired_settled(extra.first, extra.second, cycle);
-    open_.pop_front();
+  for (auto it = open_.begin(); it != open_.end();) {
+    if (it->due > cycle) {
+      ++it;
+      continue;
+    }
+    if (it->uid != 0) bench_.sb.wired_settled(it->file, it->uid, cycle);
+    for (const auto &extra : it->extra) bench_.sb.wired_settled(extra.first, extra.second, cycle);
+    it = open_.erase(it);
   }
 }
 

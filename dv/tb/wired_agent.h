@@ -92,8 +92,9 @@ class WiredCfgMonitor : public CfgMonitor {
 };
 
 // A message is taken as ordered settle_after cycles after it was raised, which
-// each test keeps above the longest wait its traffic can cause. Until then a
-// ROUTE write of its source may give it the new entry instead.
+// each test keeps above the longest wait its traffic can cause, or by the
+// bound of a message queued during initialization where that is earlier.
+// Until then a ROUTE write of its source may give it the new entry instead.
 class WiredScoring {
  public:
   WiredScoring(Bench &bench, WiredModel &model) : bench_(bench), model_(model) {}
@@ -120,9 +121,14 @@ class WiredScoring {
   void add_target(Open &open, unsigned file, unsigned identity, uint64_t cycle);
   void route_written(const RouteChange &change);
   void set_written(const SetChange &change);
+  uint64_t init_due(const WiredMessage &message);
   Bench &bench_;
   WiredModel &model_;
   std::deque<Open> open_;
+  bool in_reset_ = false;
+  bool release_seen_ = false;
+  uint64_t release_ = 0;
+  std::vector<unsigned> init_messages_;
 };
 
 }  // namespace bc

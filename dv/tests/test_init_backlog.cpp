@@ -98,4 +98,74 @@ BC_TEST(swap_queued_init, 300000) {
              files[0], files[1], NUM_BANKS, claimed);
 }
 
+// Edges raised early in initialization, three to one bank and one to another,
+// must be seen by a PENDING read of each file whose address handshake follows
+// the bound of Bank queues: ROWS_PER_BANK + 32 cycles after the release of
+// reset, and 2 more for each operation that can be ahead of the set.
+BC_TEST(wired_init_visible, 300000) {
+  WiredBench wired(bench);
+  wired.scoring.settle_after = 1600;
+  bench.agents = {&wired.devices, &wired.wake, &wired.qchannel};
+  wired.wake.set_all(true);
+  const unsigned bank = unsigned(bench.rng() % NUM_BANKS);
+  const unsigned other_bank = (bank + 1) % NUM_BANKS;
+  const unsigned sources = std::min(4u, NUM_WIRED);
+  unsigned latest = 0;
+  for (unsigned round = 0; round < 4; ++round) {
+    bench.reset(4);
+    const uint64_t release = bench.cycle;
+    wired.expect.reset();
+
+    struct Target {
+      unsigned file;
+      unsigned identity;
+    };
+    std::vector<Target> targets;
+    std::vector<unsigned> per_bank(NUM_BANKS, 0);
+    for (unsigned source = 0; source < sources; ++source) {
+      const unsigned target_bank = source + 1 < sources ? bank : other_bank;
+      const unsigned file = files_in_bank(target_bank, (round + source) % (NUM_FILES / NUM_BANKS));
+      const unsigned identity = 64 * (source + 1) + 1 + unsigned(bench.rng() % 63);
+      targets.push_back({file, identity});
+      ++per_bank[target_bank];
+      wired.route(source, Route::fixed(file, identity));
+    }
+    bench.step(8 + round * 4);
+    for (unsigned source = 0; source < sources; ++source) wired.devices.pulse(source, 2);
+    bench.step(20);
+    bench.check((bench.apb_read(cfg::STATUS) & cfg::STATUS_INIT_DONE) == 0,
+                "round %u: initialization ended before the edges reached their banks", round);
+    bench.wait_init();
+    tight(bench);
+
+    // every other set to the bank and the two port operations that the router may take first
+    std::vector<TxnPtr> reads;
+    for (const Target &target : targets) {
+      const uint64_t due =
+          release + ROWS_PER_BANK + 32 + 2 * (per_bank[bank_of(target.file)] - 1 + 2);
+      reads.push_back(bench.rg_read(target.file, reg::PENDING + 8 * (target.identity / 64), 0, 3,
+                                    BURST_INCR, due + 1));
+    }
+    for (size_t n = 0; n < reads.size(); ++n) {
+      bench.wait(reads[n]);
+      const Target &target = targets[n];
+      const bool seen = (reads[n]->rdata[0] >> (target.identity % 64)) & 1;
+      bench.check(seen,
+                  "round %u: PENDING[%u] of file %u read 0x%016llx at cycle %llu, %llu cycles "
+                  "after the release of reset, without identity %u",
+                  round, target.identity / 64, target.file,
+                  (unsigned long long)reads[n]->rdata[0], (unsigned long long)reads[n]->addr_cycle,
+                  (unsigned long long)(reads[n]->addr_cycle - release), target.identity);
+      latest = std::max(latest, unsigned(reads[n]->addr_cycle - release));
+    }
+    bench.drain();
+    auto messages = wired.settle(200);
+    bench.check(messages.size() == sources, "round %u: the model raised %zu messages for %u edges",
+                round, messages.size(), sources);
+  }
+  bench.note("4 rounds of %u edges raised in initialization, each set seen by a read accepted by "
+             "cycle %u after the release of reset",
+             sources, latest);
+}
+
 }  // namespace bc
