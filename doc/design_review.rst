@@ -491,8 +491,8 @@ other rows are in the specification.
        dropped.
      - ``line_fair_swap`` with the moved file above and below the pointer
        and both moved files in one bank. ``swap_line_backlog`` and
-       ``swap_line_queue`` still allow a cycle only for each change of a
-       lower file, and they pass with the round-robin choice.
+       ``swap_line_queue`` allow a cycle for each file of the round-robin
+       pass that ends at the moved file, higher files included.
    * - The wait of a set in its bank queue has no fixed figure per
        operation ahead, because a ``CLAIM``, ``TOP`` or ``REG_READ`` ahead
        waits for the rescans of its file. Identity 5 is alone in word 0 of

@@ -128,7 +128,7 @@ proportion, so that each file carries the load of one hot file at full size.
 Without that, the operations racing on each of the four files of the reduced
 size gave the scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 74 tests run and pass, and at reduced size 53. These tests run
+At mid size 73 tests run and pass, and at reduced size 55. These tests run
 at full size only:
 
 .. list-table::
@@ -232,24 +232,36 @@ up to 64 cycles after such a state has ended.
 The late side uses a bound for each operation, the cycle by which it has
 executed. It is 16 cycles after the address and data handshakes, or after
 the response when an earlier transaction of its port was still open, plus
-the queue wait that the operations of the bank may cause that entered the
-queue before it and have not finished. Every other operation accepted up to
-that handshake or response is counted, unless its own bound came before the
-operation's first handshake. Each counts with the most that the interface
+the queue wait of the operations that may be ahead of it in its bank. Every
+other operation of the bank accepted up to that handshake or response may be
+ahead, unless its own bound came before the operation's first handshake or
+it is a read answered by then. Each counts with the most that the interface
 specification lets it add: 2 cycles, 5 more for a read, and for an
 operation that can empty a word (``CLEAR_PEND``, ``CLEAR_EN``, ``PENDING``
 and ``ENABLE`` writes, ``TAKE`` and ``CLAIM``) a chain of up to
-``WORDS_PER_FILE`` rescans of 7 cycles each. An operation that has left the
-scoreboard's history of 1,024 cycles still counts while its bound lies
-ahead. A wired message counts as unfinished until it is taken as ordered,
-and from then on it is bounded like an operation that left its port in that
-cycle. The interface specification bounds its way into the queue only by the
-wired messages sent before it, which the ports do not show, so a check that
-needs its line bound is skipped: a window opened by a wired message, or a count
-release for which fewer than ``COUNT`` sets from the ports surely count. The
-ports do not show when an operation leaves the queue, so while a bank takes
-operations faster than their counted waits for a long time, the bounds grow
-without limit and the late check cannot fail.
+``WORDS_PER_FILE`` rescans of 7 cycles each. At most 13 operations can be
+ahead of one (8 in the queue, 3 executing and 2 taken first by the bank
+router), so only the 13 costliest of them count. The queue wait is therefore
+at most 26 cycles under steady doorbells to one bank, and at most 1,547
+cycles at full size when every operation ahead is a claim. An
+operation that has left the scoreboard's history of 1,024 cycles still
+counts while its bound lies ahead.
+
+A wired message counts as unfinished until it is taken as ordered, and from
+then on it is bounded like an operation that left its port in that cycle.
+The testbench takes a message as ordered a fixed time after it was raised,
+which each test sets above the waits of its traffic. A fixed-file message
+raised at least 12 cycles before initialization can end is taken as ordered
+``ROWS_PER_BANK + 50`` cycles after the release of reset if that is earlier.
+This is the figure of the interface specification with 7 other messages and
+2 port operations ahead, and it is used only while no bank has been sent
+more than 8 messages during initialization, because past that the gateway
+may hold messages back behind a full queue. The interface specification
+bounds the way of a wired message into its bank queue only when no other
+wired message is on its way, and the ports do not show when the gateway
+sends one, so a check that needs that bound is skipped: a window opened by a
+wired message, or a count release for which fewer than ``COUNT`` sets from
+the ports surely count.
 
 The window was opened by one of the operations accepted since the
 file was last surely closed, and is taken as open at the latest of their
@@ -580,6 +592,17 @@ R channels of both ports are held off at random.
        the new ``P``. A write in the first cycle of a period must run the old
        length once more. A design that takes every ``MOD_PRESCALE`` write one
        cycle late passes, because the phase is known only from earlier writes
+   * - ``mod_bank_stream``
+     - doorbells offered every cycle to every other file of one bank while
+       one file of the bank is released 24 times, in turn by ``COUNT`` 2 to
+       6, by ``TIMER`` 2 to 13 at ``PRESCALE`` 3 and by an urgent identity
+       under ``COUNT`` 15. The line must stay low until the last counted set
+       is accepted, or through the timer's lower bound, and must rise within
+       the bound of Moderation counted from the response of the set that
+       releases or opens the window, plus 26 cycles for 13 sets ahead in the
+       queue. Claims close each window, and the stream first runs 1,600
+       cycles so that the scoreboard's bounds of the ``ENABLE`` writes before
+       it have passed
    * - ``swap_errors``
      - every refusal of ``SWAP`` (host slot first or second, same slot, a
        swap in progress) with ``PSLVERR``, bits outside the slot fields
@@ -599,6 +622,14 @@ R channels of both ports are held off at random.
        two of these files swap slots while their sets wait in the queues. The
        lines and the claims through both slots, file numbers included, must
        show the moved files
+   * - ``wired_init_visible``
+     - four rounds of reset with three edges to files of one bank and one to
+       another bank raised early in initialization (all four in one bank at
+       reduced size). A ``PENDING`` read of each file is accepted in the
+       cycle after ``ROWS_PER_BANK + 32`` cycles from the release of reset,
+       plus 2 for each other message to its bank and 2 for each of the two
+       port operations that the bank router may take first, and must show
+       its identity
    * - ``swap_claims``
      - six claims posted around each of 40 swaps, each result checked against
        the model replayed in address order, and each ``COMPLETE`` written with
@@ -650,8 +681,8 @@ R channels of both ports are held off at random.
        doorbells still have their lines low when the swap ends. Both lines
        keep their levels during the swap and must show their new files 16
        cycles after the first read of ``STATUS.SWAP_BUSY`` as 0, plus one
-       cycle for each line change of a file of the same bank with a lower
-       local index seen from the last busy read until the moved line shows
+       cycle for each file taken ahead in the round-robin pass that ends at
+       the moved file (below)
    * - ``swap_line_queue``
      - 8 swaps of the file of one bank with the highest local index among
        guest files, with a file of another bank or a lower file of the same
@@ -659,11 +690,16 @@ R channels of both ports are held off at random.
        of 30 held files of that bank (``TIMER`` 150, ``PRESCALE`` 0) and
        doorbells to 31 more, all with lower local indices, raise their lines
        together. Each moved line must show its new file within 16 cycles of
-       the first read of ``STATUS.SWAP_BUSY`` as 0 plus one for each line
-       change of a lower file of its bank seen from the last busy read until
-       it shows. Counting seen changes from the last busy read counts those
-       sent just before the end as well, which loosens the bound by those
-       changes
+       the first read of ``STATUS.SWAP_BUSY`` as 0 plus one for each file
+       taken ahead in the round-robin pass that ends at the moved file.
+       Walking back from the cycle in which the moved line shows, the
+       changes of other lines of its bank seen since the last busy read are
+       counted while each comes from a file further back from the moved one
+       in local order, wrapping at ``FILES_PER_BANK``. The first change that
+       does not belongs to an earlier pass. A partner in the same bank whose
+       new slot shows no change counts once. Changes sent between the last
+       busy read and the end of the swap can still count, which loosens the
+       bound by those few
    * - ``line_fair_bank``
      - local file 63 of a bank made deliverable by a doorbell while lower
        files of the bank change level. In the first two rounds doorbells and
@@ -1137,17 +1173,23 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
      - longest 68, bound 134
    * - ``swap_line_backlog``
      - latest change of a swapped slot's line after the first read of
-       ``STATUS.SWAP_BUSY`` as 0, past 16 cycles plus one for each line
-       change of a lower file of its bank seen ahead of it, with doorbells to
+       ``STATUS.SWAP_BUSY`` as 0, past 16 cycles plus one for each file of
+       its bank taken ahead of it in its round-robin pass, with doorbells to
        118 other files of the two banks in flight
      - at most 0
-     - -14, with up to 4 changes ahead
+     - -14, with up to 4 files ahead
    * - ``swap_line_queue``
      - the same behind timer releases and doorbells of 61 lower files of one
        bank
      - at most 0
-     - -15, with up to 53 changes ahead and the line up to 51 cycles after
-       the swap
+     - -15, with up to 5 files ahead and the line up to 7 cycles after the
+       swap
+   * - ``mod_bank_stream``
+     - latest count, timer and urgent release past its bound behind
+       doorbells to every other file of the bank, from
+       ``make -C dv run T=mod_bank_stream``
+     - at most 0
+     - -82, -87 and -82, the line up to 30, 136 and 29 cycles after the set
 
 Coverage
 --------
@@ -2237,6 +2279,24 @@ alone passed, with the line 45 cycles after the doorbell. With the
 round-robin choice both tests passed: the line rose at most 59 cycles after
 its doorbell behind 43 changes, and a moved line showed at most 50 cycles
 after the swap ended behind 48 changes.
+
+A copy of the scoreboard in which every moderation release was due 40
+cycles before its bound, a deliberate test bug, was run with
+``make -C dv run T=mod_bank_stream@mid``. It flagged all 24 releases of the
+test. The scoreboard as it is timed the same 24 releases, and each line rose
+26 to 37 cycles before its bound. With the queue wait summed over every
+operation that may be ahead, as before the limit of 13, the scoreboard timed
+16 of the releases, with bounds from 14,894 to 23,083 cycles after the line
+rose that grew through the run, and the copy moved 40 cycles earlier
+flagged none of them.
+
+With the scoreboard and the swap line bounds as they are now, every line of
+``make -C dv list`` except ``unit_bank`` passed with ``make -C dv run``: 107
+runs at full size, 73 at mid size and 55 at reduced size.
+``swap_line_backlog``, ``swap_line_queue``, ``mod_bank_stream`` and
+``wired_init_visible`` also passed with seeds 1, 2 and 3 at each of their
+sizes. ``unit_bank``, coverage, the proofs and the mutants were not run
+again.
 
 The last run of ``.ci/run`` on a fresh clone was made before
 ``ecc_forward_stage`` was added and was stopped in its mutant step. In that
