@@ -135,6 +135,25 @@ struct Moderated {
   }
 };
 
+// SET_PEND writes to a list of files, kept a few deep on the register port
+class PendStream : public Agent {
+ public:
+  PendStream(Bench &bench, const std::vector<unsigned> &files) : bench_(bench), files_(files) {}
+  void drive(uint64_t cycle) override {
+    if (!enabled || bench_.rg.writes_open() - bench_.rg.writes_unanswered() >= 4) return;
+    const unsigned file = files_[bench_.rng() % files_.size()];
+    bench_.rg_write32(file, reg::SET_PEND, uint32_t(1 + bench_.rng() % (NUM_IDS - 1)));
+    ++writes;
+  }
+
+  bool enabled = false;
+  uint64_t writes = 0;
+
+ private:
+  Bench &bench_;
+  std::vector<unsigned> files_;
+};
+
 }  // namespace
 
 // count release, exact in a quiet bank and with merged sets in a backed-up one
@@ -926,8 +945,10 @@ BC_TEST(mod_bank_stream, 4000000) {
   mesh.rate_pct = 100;
   mesh.backlog = 8;
   mesh.pick_file = [&] { return others[bench.rng() % others.size()]; };
-  bench.agents = {&mesh};
+  PendStream pends(bench, others);
+  bench.agents = {&mesh, &pends};
   mesh.enabled = true;
+  pends.enabled = true;
 
   // Each ENABLE beat can empty a word, so the scoreboard counts a chain of
   // rescans for it. The stream runs until those have left its bounds.
@@ -999,13 +1020,14 @@ BC_TEST(mod_bank_stream, 4000000) {
     bench.step(100);
   }
   mesh.enabled = false;
+  pends.enabled = false;
   bench.drain();
   bench.agents.clear();
   test.moderate(held, 0, 0, 0);
-  bench.note("%llu doorbells to %zu files of bank %u, up to %llu cycles from a held file's set to "
-             "its response",
-             (unsigned long long)mesh.doorbells, others.size(), bank,
-             (unsigned long long)longest_port_wait);
+  bench.note("%llu doorbells and %llu SET_PEND writes to %zu files of bank %u, up to %llu cycles "
+             "from a held file's set to its response",
+             (unsigned long long)mesh.doorbells, (unsigned long long)pends.writes, others.size(),
+             bank, (unsigned long long)longest_port_wait);
   for (unsigned kind = 0; kind < 3; ++kind) {
     bench.note("%u %s releases, the line up to %llu cycles after the set, %.0f cycles from its bound",
                rounds[kind], kinds[kind], (unsigned long long)latest[kind], worst_margin[kind]);
