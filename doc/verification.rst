@@ -593,8 +593,9 @@ R channels of both ports are held off at random.
        length once more. A design that takes every ``MOD_PRESCALE`` write one
        cycle late passes, because the phase is known only from earlier writes
    * - ``mod_bank_stream``
-     - doorbells offered every cycle to every other file of one bank while
-       one file of the bank is released 24 times, in turn by ``COUNT`` 2 to
+     - doorbells offered every cycle and ``SET_PEND`` writes kept four deep
+       on the register port, to every other file of one bank, while one file
+       of the bank is released 24 times, in turn by ``COUNT`` 2 to
        6, by ``TIMER`` 2 to 13 at ``PRESCALE`` 3 and by an urgent identity
        under ``COUNT`` 15. The line must stay low until the last counted set
        is accepted, or through the timer's lower bound, and must rise within
@@ -1186,10 +1187,10 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
        swap
    * - ``mod_bank_stream``
      - latest count, timer and urgent release past its bound behind
-       doorbells to every other file of the bank, from
+       doorbells and ``SET_PEND`` writes to every other file of the bank, from
        ``make -C dv run T=mod_bank_stream``
      - at most 0
-     - -82, -87 and -82, the line up to 30, 136 and 29 cycles after the set
+     - -81, -86 and -82, the line up to 40, 148 and 39 cycles after the set
 
 Coverage
 --------
@@ -2284,9 +2285,9 @@ A copy of the scoreboard in which every moderation release was due 40
 cycles before its bound, a deliberate test bug, was run with
 ``make -C dv run T=mod_bank_stream@mid``. It flagged all 24 releases of the
 test. The scoreboard as it is timed the same 24 releases, and each line rose
-26 to 37 cycles before its bound. With the queue wait summed over every
+26 to 38 cycles before its bound. With the queue wait summed over every
 operation that may be ahead, as before the limit of 13, the scoreboard timed
-16 of the releases, with bounds from 14,894 to 23,083 cycles after the line
+16 of the releases, with bounds from 14,918 to 24,839 cycles after the line
 rose that grew through the run, and the copy moved 40 cycles earlier
 flagged none of them.
 
