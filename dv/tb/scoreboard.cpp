@@ -136,6 +136,8 @@ struct BankStart {
   bool port_quiet = false;
   bool wired = false;
   uint64_t end = OPEN;
+  // a wired message known to have reached the bank router by this cycle
+  uint64_t offered = OPEN;
   // line_by() once it is final: 0 while not known, OPEN when there is none
   mutable uint64_t bound = 0;
 };
@@ -792,6 +794,12 @@ struct Scoreboard::Impl {
     return nullptr;
   }
 
+  void wired_offered(unsigned file, uint64_t uid, uint64_t cycle) {
+    if (file >= files.size()) return;
+    BankStart* entry = const_cast<BankStart*>(bank_entry(geometry.bank_of(file), uid));
+    if (entry != nullptr && entry->wired && entry->offered == OPEN) entry->offered = cycle;
+  }
+
   void note_end(unsigned file, uint64_t uid, uint64_t cycle) {
     BankStart* entry = const_cast<BankStart*>(bank_entry(geometry.bank_of(file), uid));
     if (entry != nullptr && entry->end == OPEN) entry->end = cycle;
@@ -808,17 +816,19 @@ struct Scoreboard::Impl {
   // and have not finished by then. Any operation accepted up to the cycle it
   // left its port may have entered first. The line change itself may wait
   // behind up to FILES_PER_BANK - 1 other files, which release_due() adds.
-  // OPEN for a wired message, which has no bound on its way into the queue.
+  // A wired message is bounded from the cycle by which it reached the bank
+  // router, and is OPEN while that is not known.
   uint64_t line_by(unsigned bank, uint64_t uid, std::map<uint64_t, uint64_t>& memo) const {
     auto known = memo.find(uid);
     if (known != memo.end()) return known->second;
     const BankStart* entry = bank_entry(bank, uid);
     if (entry != nullptr && entry->bound != 0) return entry->bound;
     memo[uid] = OPEN;
-    if (entry == nullptr || entry->wired) return OPEN;
+    if (entry == nullptr || (entry->wired && entry->offered == OPEN)) return OPEN;
     bool final = false;
-    const uint64_t result = executed_by(bank, *entry, entry->port_quiet ? entry->start : entry->end,
-                                        memo, final);
+    uint64_t anchor = entry->port_quiet ? entry->start : entry->end;
+    if (entry->wired) anchor = entry->offered;
+    const uint64_t result = executed_by(bank, *entry, anchor, memo, final);
     memo[uid] = result;
     if (final) entry->bound = result;
     return result;
@@ -2410,16 +2420,19 @@ struct Scoreboard::Impl {
     const uint64_t written = settings_cycle[file] + LINE_BOUND;
     const uint64_t compared = geometry.files_per_bank();
     std::map<uint64_t, uint64_t> memo;
-    // the bound may still grow while operations ahead are unanswered, and the
-    // last one is kept once the opener has left the history
-    const uint64_t fresh = latest_line_by(file, track.last_surely_closed, track.steady_from, memo);
+    // The bound may still grow while operations ahead are unanswered, and the
+    // last one is kept once the opener has left the history. A wired message
+    // is made after the end of the cycle in which it was raised, so it may
+    // start in the last cycle in which the file was surely closed or plain.
+    const uint64_t closed = track.last_surely_closed == 0 ? 0 : track.last_surely_closed - 1;
+    const uint64_t fresh = latest_line_by(file, closed, track.steady_from, memo);
     if (fresh != OPEN || track.opener_due == OPEN) track.opener_due = fresh;
     const uint64_t opener = track.opener_due == 0 ? OPEN : track.opener_due;
     uint64_t due = OPEN;
     if (each.off() && opener != OPEN) due = std::max(opener, written);
     if (track.urgent_from != OPEN) {
-      const uint64_t urgent =
-          latest_line_by(file, track.last_surely_plain, track.urgent_from, memo);
+      const uint64_t plain = track.last_surely_plain == 0 ? 0 : track.last_surely_plain - 1;
+      const uint64_t urgent = latest_line_by(file, plain, track.urgent_from, memo);
       if (urgent != OPEN) due = std::min(due, std::max(urgent, written));
     }
     if (each.timer != 0 && opener != OPEN) {
@@ -2798,6 +2811,10 @@ void Scoreboard::wired_settled(unsigned file, uint64_t uid, uint64_t cycle) {
 uint64_t Scoreboard::wired_target(unsigned file, uint64_t uid, unsigned other_file,
                                   unsigned identity, uint64_t cycle) {
   return impl_->wired_target(file, uid, other_file, identity, cycle);
+}
+
+void Scoreboard::wired_offered(unsigned file, uint64_t uid, uint64_t cycle) {
+  impl_->wired_offered(file, uid, cycle);
 }
 
 void Scoreboard::wired_droppable(unsigned file, uint64_t uid, uint64_t cycle) {

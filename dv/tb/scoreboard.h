@@ -55,6 +55,9 @@ class Scoreboard {
   // port. wired_settled() orders it before every operation accepted after cycle.
   uint64_t wired_set(uint64_t cycle, unsigned file, unsigned identity);
   void wired_settled(unsigned file, uint64_t uid, uint64_t cycle);
+  // the message reached its bank router by cycle, which bounds its line like
+  // that of an operation that left its port then
+  void wired_offered(unsigned file, uint64_t uid, uint64_t cycle);
 
   // The message of a wired_set() may land as another set instead, exactly one
   // of them in all (its entry rewritten while it waits, or a steering pointer

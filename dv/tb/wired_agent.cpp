@@ -1,5 +1,7 @@
 #include "wired_agent.h"
 
+#include <algorithm>
+
 namespace bc {
 
 WiredAgent::WiredAgent(Bench &bench, WiredModel &model)
@@ -170,6 +172,9 @@ void WiredScoring::route_written(const RouteChange &change) {
   for (Open &open : open_) {
     if (open.source != change.source || open.raised > change.cycle || open.due <= change.cycle)
       continue;
+    alone_.erase(std::remove_if(alone_.begin(), alone_.end(),
+                                [&](const Alone &alone) { return alone.uid == open.uid; }),
+                 alone_.end());
     const Route &route = change.route;
     if (!route.enable) {
       bench_.sb.wired_droppable(open.file, open.uid, change.cycle);
@@ -209,8 +214,29 @@ uint64_t WiredScoring::init_due(const WiredMessage &message) {
   return release_ + ROWS_PER_BANK + 32 + 2 * (7 + 2);
 }
 
+// The interface bounds the way of a fixed-file message into its bank queue
+// only with no other wired message on its way: none raised from the time it
+// was raised until it must have been sent, and every earlier one settled.
+// Its line then runs from the cycle by which it must have reached the bank
+// router, 2 cycles later for the restart of a stopped bank clock, and the
+// wait there counts as queue wait.
+void WiredScoring::offer_alone(uint64_t cycle) {
+  while (!raises_.empty() && raises_.front() + 2 * wired::QUEUE_BOUND < cycle) raises_.pop_front();
+  while (!alone_.empty() && alone_.front().raised + wired::QUEUE_BOUND < cycle) {
+    const Alone alone = alone_.front();
+    alone_.pop_front();
+    const uint64_t sent_by = alone.raised + wired::QUEUE_BOUND;
+    unsigned raised_meanwhile = 0;
+    for (uint64_t raised : raises_) raised_meanwhile += raised >= alone.raised && raised <= sent_by;
+    if (raised_meanwhile > 1 || bench_.stopped_cycles != alone.stopped) continue;
+    bench_.sb.wired_offered(alone.file, alone.uid, sent_by + 2);
+  }
+}
+
 void WiredScoring::cycle(uint64_t cycle) {
   if (!bench_.top->i_rst_n) {
+    alone_.clear();
+    raises_.clear();
     open_.clear();
     model_.raised.clear();
     model_.route_changes.clear();
@@ -231,6 +257,13 @@ void WiredScoring::cycle(uint64_t cycle) {
                        ? 0
                        : bench_.sb.wired_set(message.cycle, message.file, message.identity);
     const uint64_t due = std::min<uint64_t>(message.cycle + settle_after, init_due(message));
+    bool earlier_open = false;
+    for (const Open &open : open_) earlier_open = earlier_open || open.due > message.cycle;
+    const bool after_init = release_seen_ && message.cycle > release_ + ROWS_PER_BANK + 16;
+    if (uid != 0 && after_init && !earlier_open && !message.steered && message.others.empty() &&
+        !message.optional)
+      alone_.push_back({message.file, uid, message.cycle, bench_.stopped_cycles});
+    raises_.push_back(message.cycle);
     Open open{due, message.file, uid, message.source, message.cycle, {}};
     open.steered = message.steered;
     open.core_set = message.core_set;
@@ -250,6 +283,7 @@ void WiredScoring::cycle(uint64_t cycle) {
     set_written(model_.set_changes.front());
     model_.set_changes.pop_front();
   }
+  offer_alone(cycle);
   for (auto it = open_.begin(); it != open_.end();) {
     if (it->due > cycle) {
       ++it;

@@ -122,9 +122,20 @@ class WiredScoring {
   void route_written(const RouteChange &change);
   void set_written(const SetChange &change);
   uint64_t init_due(const WiredMessage &message);
+  void offer_alone(uint64_t cycle);
+
+  // a fixed-file message that may turn out to be alone in the gateway
+  struct Alone {
+    unsigned file;
+    uint64_t uid;
+    uint64_t raised;
+    uint64_t stopped;
+  };
   Bench &bench_;
   WiredModel &model_;
   std::deque<Open> open_;
+  std::deque<Alone> alone_;
+  std::deque<uint64_t> raises_;
   bool in_reset_ = false;
   bool release_seen_ = false;
   uint64_t release_ = 0;
