@@ -909,4 +909,112 @@ BC_TEST(wired_mixed_random, 2000000) {
              (unsigned long long)cores.claims, (unsigned long long)cores.completes, lost);
 }
 
+// Edges alone in the gateway open the windows of a moderated file, which is
+// released by an urgent identity, by its timer and by a count of two edges,
+// while doorbells run to the other files of its bank. Each message has
+// reached the bank router 12 cycles after its edge, and the line must rise
+// within the bound of Moderation counted from 2 cycles later for a bank
+// restart, plus the queue wait of 13 sets ahead.
+BC_TEST(wired_moderated, 400000) {
+  WiredBench wired(bench);
+  wired.start();
+  const unsigned files_per_bank = NUM_FILES / NUM_BANKS;
+  const unsigned bank = unsigned(bench.rng() % NUM_BANKS);
+  const unsigned held = files_in_bank(bank, unsigned(bench.rng() % files_per_bank));
+  std::vector<unsigned> others;
+  for (unsigned index = 0; index < files_per_bank; ++index)
+    if (files_in_bank(bank, index) != held) others.push_back(files_in_bank(bank, index));
+  wired.enable(held);
+  for (unsigned file : others) enable_all(bench, file);
+  bench.drain();
+  const unsigned prescale = 3;
+  bench.check(bench.apb_write(uint16_t(cfg::MOD_PRESCALE), prescale), "MOD_PRESCALE refused");
+  const unsigned source = 1;
+
+  MeshMaster mesh(bench);
+  mesh.rate_pct = 50;
+  mesh.pick_file = [&] { return others[bench.rng() % others.size()]; };
+  bench.agents.push_back(&mesh);
+  mesh.enabled = true;
+
+  // the scoreboard's bounds of the ENABLE writes ahead have to pass first
+  bench.step(1600);
+
+  const uint64_t queue_wait = 13 * 2;
+  const char *const kinds[] = {"urgent", "timer", "count"};
+  double worst_margin[3] = {-1e9, -1e9, -1e9};
+  uint64_t latest[3] = {};
+  for (unsigned round = 0; round < 18; ++round) {
+    const unsigned kind = round % 3;
+    const unsigned timer = 2 + unsigned(bench.rng() % 12);
+    const unsigned urgency = 64 + unsigned(bench.rng() % 64);
+    ModerationSettings settings{0, 2, 0};
+    if (kind == 0) settings = {urgency, 15, 0};
+    if (kind == 1) settings = {0, 0, timer};
+    bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * held), settings.to_register()),
+                "MODERATION of file %u refused", held);
+
+    // one edge, or two far enough apart for each to be alone in the gateway
+    const unsigned edges = kind == 2 ? 2 : 1;
+    uint64_t raised = 0;
+    bool high_early = false;
+    for (unsigned n = 0; n < edges; ++n) {
+      uint32_t identity = uint32_t(128 + 64 * n + bench.rng() % 64);
+      if (kind == 0) identity = uint32_t(1 + bench.rng() % (urgency - 1));
+      wired.route(source, Route::fixed(held, identity));
+      bench.step(wired::ENABLE_WINDOW + 2);
+      const size_t before = wired.scoring.messages.size();
+      wired.devices.pulse(source, 2);
+      bench.run_until([&] { return wired.scoring.messages.size() > before; }, 50, "edge raised");
+      raised = wired.scoring.messages.back().cycle;
+      if (n + 1 < edges) {
+        for (unsigned step = 0; step < 80; ++step) {
+          high_early = high_early || bench.irq(held);
+          bench.step();
+        }
+      }
+      wired.devices.set(source, false);
+    }
+    bench.check(!high_early, "round %u: file %u released after one of two sets", round, held);
+
+    uint64_t earliest = raised + 1;
+    uint64_t due = raised + wired::QUEUE_BOUND + 2 + queue_wait + LINE_BOUND_CYCLES - 1 +
+                   files_per_bank;
+    if (kind == 0) earliest = 0;
+    if (kind == 1) {
+      earliest = raised + uint64_t(timer - 1) * (prescale + 1) + 2;
+      due += uint64_t(timer) * (prescale + 1) + files_per_bank;
+    }
+    uint64_t high = 0;
+    while (bench.cycle <= due + 100 && high == 0) {
+      if (bench.irq(held)) high = bench.cycle;
+      bench.step();
+    }
+    bench.check(high != 0 && high >= earliest && high <= due,
+                "round %u (%s release): o_irq[%u] rose at cycle %llu, allowed from %llu to %llu "
+                "(last edge raised at %llu)",
+                round, kinds[kind], held, (unsigned long long)high, (unsigned long long)earliest,
+                (unsigned long long)due, (unsigned long long)raised);
+    if (high != 0) {
+      worst_margin[kind] = std::max(worst_margin[kind], double(high) - double(due));
+      latest[kind] = std::max(latest[kind], high - raised);
+    }
+
+    // claims close the window for the next round
+    wired.settle(100);
+    wired.claim_all(held, 4);
+    bench.step(100);
+  }
+  mesh.enabled = false;
+  bench.drain();
+  bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * held), 0), "MODERATION refused");
+  for (unsigned kind = 0; kind < 3; ++kind) {
+    bench.note("6 %s releases by edges, the line up to %llu cycles after the last edge, %.0f "
+               "cycles from its bound",
+               kinds[kind], (unsigned long long)latest[kind], worst_margin[kind]);
+    bench.measure(std::string(kinds[kind]) + " release by edges past its bound", worst_margin[kind],
+                  0, true);
+  }
+}
+
 }  // namespace bc
