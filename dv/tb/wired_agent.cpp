@@ -202,16 +202,24 @@ void WiredScoring::route_written(const RouteChange &change) {
 // bank router when it ends has executed ROWS_PER_BANK + 32 cycles after the
 // release of reset, later by 2 cycles for each operation ahead of it. With at
 // most 8 such messages to a bank, 7 of them and 2 port operations can be
-// ahead. Past 8 the gateway may hold the rest, which have no figure.
+// ahead. Past 8 the gateway may hold the rest, which have no figure, so
+// init_bounded() checks the count again once every such message is known.
 uint64_t WiredScoring::init_due(const WiredMessage &message) {
   const uint64_t earliest_end = release_ + ROWS_PER_BANK - 2;
   if (!release_seen_ || message.steered || !message.others.empty() || message.optional ||
       message.cycle + wired::QUEUE_BOUND > earliest_end)
     return UINT64_MAX;
   ++init_messages_[bank_of(message.file)];
-  for (unsigned count : init_messages_)
-    if (count > 8) return UINT64_MAX;
+  ++init_total_;
+  init_last_ = std::max(init_last_, message.cycle);
   return release_ + ROWS_PER_BANK + 32 + 2 * (7 + 2);
+}
+
+// the gateway sends one message a cycle, so all of them must reach the router
+bool WiredScoring::init_bounded() const {
+  for (unsigned count : init_messages_)
+    if (count > 8) return false;
+  return init_last_ + wired::QUEUE_BOUND + init_total_ <= release_ + ROWS_PER_BANK - 2;
 }
 
 // The interface bounds the way of a fixed-file message into its bank queue
@@ -248,6 +256,8 @@ void WiredScoring::cycle(uint64_t cycle) {
     release_seen_ = true;
     release_ = cycle;
     init_messages_.assign(NUM_BANKS, 0);
+    init_total_ = 0;
+    init_last_ = 0;
   }
   while (!model_.raised.empty()) {
     WiredMessage message = model_.raised.front();
@@ -256,7 +266,8 @@ void WiredScoring::cycle(uint64_t cycle) {
     uint64_t uid = message.dropped
                        ? 0
                        : bench_.sb.wired_set(message.cycle, message.file, message.identity);
-    const uint64_t due = std::min<uint64_t>(message.cycle + settle_after, init_due(message));
+    const uint64_t queued = init_due(message);
+    const uint64_t due = std::min<uint64_t>(message.cycle + settle_after, queued);
     bool earlier_open = false;
     for (const Open &open : open_) earlier_open = earlier_open || open.due > message.cycle;
     const bool after_init = release_seen_ && message.cycle > release_ + ROWS_PER_BANK + 16;
@@ -265,6 +276,7 @@ void WiredScoring::cycle(uint64_t cycle) {
       alone_.push_back({message.file, uid, message.cycle, bench_.stopped_cycles});
     raises_.push_back(message.cycle);
     Open open{due, message.file, uid, message.source, message.cycle, {}};
+    open.later_due = queued < message.cycle + settle_after ? message.cycle + settle_after : 0;
     open.steered = message.steered;
     open.core_set = message.core_set;
     open.slot = model_.route(message.source).slot;
@@ -285,6 +297,10 @@ void WiredScoring::cycle(uint64_t cycle) {
   }
   offer_alone(cycle);
   for (auto it = open_.begin(); it != open_.end();) {
+    if (it->due <= cycle && it->later_due != 0 && !init_bounded()) {
+      it->due = it->later_due;
+      it->later_due = 0;
+    }
     if (it->due > cycle) {
       ++it;
       continue;

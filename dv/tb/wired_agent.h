@@ -117,11 +117,14 @@ class WiredScoring {
     unsigned slot = 0;
     unsigned identity = 0;
     bool drop_uncertain = false;
+    // the usual settling time of a message given the bound of initialization
+    uint64_t later_due = 0;
   };
   void add_target(Open &open, unsigned file, unsigned identity, uint64_t cycle);
   void route_written(const RouteChange &change);
   void set_written(const SetChange &change);
   uint64_t init_due(const WiredMessage &message);
+  bool init_bounded() const;
   void offer_alone(uint64_t cycle);
 
   // a fixed-file message that may turn out to be alone in the gateway
@@ -140,6 +143,8 @@ class WiredScoring {
   bool release_seen_ = false;
   uint64_t release_ = 0;
   std::vector<unsigned> init_messages_;
+  unsigned init_total_ = 0;
+  uint64_t init_last_ = 0;
 };
 
 }  // namespace bc
