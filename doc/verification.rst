@@ -128,7 +128,7 @@ proportion, so that each file carries the load of one hot file at full size.
 Without that, the operations racing on each of the four files of the reduced
 size gave the scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 73 tests run and pass, and at reduced size 55. These tests run
+At mid size 74 tests run and pass, and at reduced size 56. These tests run
 at full size only:
 
 .. list-table::
@@ -254,14 +254,23 @@ which each test sets above the waits of its traffic. A fixed-file message
 raised at least 12 cycles before initialization can end is taken as ordered
 ``ROWS_PER_BANK + 50`` cycles after the release of reset if that is earlier.
 This is the figure of the interface specification with 7 other messages and
-2 port operations ahead, and it is used only while no bank has been sent
-more than 8 messages during initialization, because past that the gateway
-may hold messages back behind a full queue. The interface specification
-bounds the way of a wired message into its bank queue only when no other
-wired message is on its way, and the ports do not show when the gateway
-sends one, so a check that needs that bound is skipped: a window opened by a
-wired message, or a count release for which fewer than ``COUNT`` sets from
-the ports surely count.
+2 port operations ahead. It is used only when no bank gets more than 8 such
+messages and the gateway, which sends one message a cycle, can have sent
+all of them 12 cycles before initialization can end, because otherwise the
+gateway may still hold some of them when it ends.
+
+The interface specification bounds the way of a wired message into its bank
+queue only when no other wired message is on its way. A fixed-file message
+is taken as alone when no other message was raised from its edge until 12
+cycles after it, and every earlier one had been taken as ordered by its
+edge. Its line is then bounded like that of an operation that left its port
+14 cycles after the edge: 12 cycles until it enters the queue and 2 for the
+restart of a stopped bank clock. A wait at the bank router for room counts
+as queue wait. A window opened by any other wired message, or a count
+release that needs one of its sets, is not checked late. A release that
+comes before the message has been taken as ordered, as an urgent one
+usually does, is not timed by the scoreboard either, and only its test
+checks it.
 
 The window was opened by one of the operations accepted since the
 file was last surely closed, and is taken as open at the latest of their
@@ -273,11 +282,11 @@ the first of these cycles:
   last surely not urgent, when it is urgent now,
 * that opening, plus ``TIMER`` tick periods at the longest ``PRESCALE`` in
   force and ``FILES_PER_BANK`` cycles for the comparison,
-* the latest bound of the first ``COUNT`` sets from the ports that surely
-  count. These are
-  the sets accepted after the window surely opened, or the sets that would
-  open the window alone and were accepted after the bound of the last
-  operation that can close the window or enable an identity.
+* the latest bound of the first ``COUNT`` sets that surely count and have
+  a bound, from the ports or from wired messages alone in the gateway.
+  These are the sets accepted after the window surely opened, or the sets
+  that would open the window alone and were accepted after the bound of the
+  last operation that can close the window or enable an identity.
 
 None of these comes earlier than 16 cycles after the transfer of the last
 ``MODERATION`` write (16 + ``FILES_PER_BANK`` for the timer), and a tick
@@ -623,6 +632,15 @@ R channels of both ports are held off at random.
        two of these files swap slots while their sets wait in the queues. The
        lines and the claims through both slots, file numbers included, must
        show the moved files
+   * - ``wired_moderated``
+     - 18 rounds in which edges from one source, each alone in the gateway,
+       release a held file by an urgent identity, by ``TIMER`` 2 to 13 at
+       ``PRESCALE`` 3 and by ``COUNT`` 2 with two edges 80 cycles apart,
+       while doorbells go to every other file of the bank in half the
+       cycles. The line must stay low until the last edge is raised, or
+       through the timer's lower bound counted from the edge, and must rise
+       within the bound of Moderation counted from 14 cycles after the last
+       edge, plus 26 cycles for 13 sets ahead
    * - ``wired_init_visible``
      - four rounds of reset with three edges to files of one bank and one to
        another bank raised early in initialization (all four in one bank at
@@ -1191,6 +1209,12 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
        ``make -C dv run T=mod_bank_stream``
      - at most 0
      - -81, -86 and -82, the line up to 40, 148 and 39 cycles after the set
+   * - ``wired_moderated``
+     - latest urgent, timer and count release by edges past its bound, from
+       ``make -C dv run T=wired_moderated``
+     - at most 0
+     - -86, -112 and -86, the line up to 33, 123 and 33 cycles after the
+       last edge
 
 Coverage
 --------
@@ -2289,15 +2313,19 @@ test. The scoreboard as it is timed the same 24 releases, and each line rose
 operation that may be ahead, as before the limit of 13, the scoreboard timed
 16 of the releases, with bounds from 14,918 to 24,839 cycles after the line
 rose that grew through the run, and the copy moved 40 cycles earlier
-flagged none of them.
+flagged none of them. The copy with every release due 50 cycles before its
+bound, run with ``make -C dv run T=wired_moderated@mid``, flagged all 10
+releases that the scoreboard times in that test (the 6 count releases and 4
+of the 6 timer releases), whose lines rose 33 to 46 cycles before their
+bounds. Without the bound of a message alone in the gateway it timed none.
 
 With the scoreboard and the swap line bounds as they are now, every line of
-``make -C dv list`` except ``unit_bank`` passed with ``make -C dv run``: 107
-runs at full size, 73 at mid size and 55 at reduced size.
-``swap_line_backlog``, ``swap_line_queue``, ``mod_bank_stream`` and
-``wired_init_visible`` also passed with seeds 1, 2 and 3 at each of their
-sizes. ``unit_bank``, coverage, the proofs and the mutants were not run
-again.
+``make -C dv list`` except ``unit_bank`` passed with ``make -C dv run``: 108
+runs at full size, 74 at mid size and 56 at reduced size.
+``swap_line_backlog``, ``swap_line_queue``, ``mod_bank_stream``,
+``wired_moderated`` and ``wired_init_visible`` also passed with seeds 1, 2
+and 3 at each of their sizes. ``unit_bank``, coverage, the proofs and the
+mutants were not run again.
 
 The last run of ``.ci/run`` on a fresh clone was made before
 ``ecc_forward_stage`` was added and was stopped in its mutant step. In that
