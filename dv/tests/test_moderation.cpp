@@ -919,9 +919,9 @@ BC_TEST(mod_prescale_edge, 4000000) {
 }
 
 // A moderated file released by its count, its timer and an urgent identity
-// while doorbells to every other file of its bank keep the bank queue full.
-// The release is due by the bound of Moderation plus the set's wait in its
-// port and the queue wait of at most 13 sets ahead of it.
+// while doorbells and SET_PEND writes to every other file of its bank keep
+// the bank busy. The release is due by the bound of Moderation plus the
+// set's wait in its port and the queue wait of at most 13 sets ahead of it.
 BC_TEST(mod_bank_stream, 4000000) {
   start(bench, 100);
   tight(bench);
