@@ -635,8 +635,8 @@ R channels of both ports are held off at random.
    * - ``wired_moderated``
      - 18 rounds in which edges from one source, each alone in the gateway,
        release a held file by an urgent identity, by ``TIMER`` 2 to 13 at
-       ``PRESCALE`` 3 and by ``COUNT`` 2 with two edges 80 cycles apart,
-       while doorbells go to every other file of the bank in half the
+       ``PRESCALE`` 3 and by ``COUNT`` 2 with two edges at least 80 cycles
+       apart, while doorbells go to every other file of the bank in half the
        cycles. The line must stay low until the last edge is raised, or
        through the timer's lower bound counted from the edge, and must rise
        within the bound of Moderation counted from 14 cycles after the last
