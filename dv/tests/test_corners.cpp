@@ -1,0 +1,795 @@
+#include <algorithm>
+#include <set>
+
+#include "bc_model.h"
+#include "bc_power_model.h"
+#include "wired_common.h"
+
+namespace bc {
+
+namespace {
+
+unsigned log2_of(uint32_t value) {
+  unsigned bits = 0;
+  while ((1ull << bits) < value) ++bits;
+  return bits;
+}
+
+TxnPtr raw_write(Bench &bench, uint32_t addr, uint64_t data, uint8_t size = 2) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->write = true;
+  txn->id = uint8_t(bench.rng());
+  txn->addr = addr;
+  txn->size = size;
+  txn->data = {data};
+  txn->strb = {uint8_t(size == 3 ? 0xFF : 0x0F)};
+  bench.rg.submit(txn, bench.cycle);
+  return txn;
+}
+
+TxnPtr raw_read(Bench &bench, uint32_t addr, uint8_t size = 2) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->id = uint8_t(bench.rng());
+  txn->addr = addr;
+  txn->size = size;
+  bench.rg.submit(txn, bench.cycle);
+  return txn;
+}
+
+// a register write whose data is held back keeps a swap from draining
+TxnPtr late_data_write(Bench &bench, unsigned slot, uint64_t release) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->write = true;
+  txn->id = uint8_t(bench.rng());
+  txn->addr = slot * PAGE_BYTES + reg::THRESHOLD;
+  txn->size = 2;
+  txn->data = {0};
+  txn->strb = {0x0F};
+  txn->data_not_before = release;
+  bench.rg.submit(txn, bench.cycle);
+  bench.run_until([&] { return txn->addr_done; }, 200, "address of the held write");
+  return txn;
+}
+
+struct SwapTimes {
+  uint64_t last_busy = 0;
+  uint64_t first_idle = 0;
+};
+
+SwapTimes swap_times(Bench &bench, uint64_t limit = 2000) {
+  SwapTimes times;
+  const uint64_t start = bench.cycle;
+  while (bench.cycle - start < limit) {
+    ApbPtr txn = bench.apb_post(false, uint16_t(cfg::STATUS));
+    bench.wait(txn);
+    if (txn->rdata & cfg::STATUS_SWAP_BUSY) {
+      times.last_busy = txn->done_cycle;
+      continue;
+    }
+    times.first_idle = txn->done_cycle;
+    return times;
+  }
+  bench.check(false, "STATUS.SWAP_BUSY still 1 after %llu cycles", (unsigned long long)limit);
+  return times;
+}
+
+uint64_t swap_end(Bench &bench) { return swap_times(bench).first_idle; }
+
+bool swap_now(Bench &bench, unsigned first, unsigned second, uint64_t *done = nullptr) {
+  ApbPtr txn = bench.apb_post(true, uint16_t(cfg::SWAP), SwapRequest{first, second}.to_register());
+  bench.wait(txn);
+  if (done) *done = txn->done_cycle;
+  return !txn->slverr;
+}
+
+uint32_t moderation_value(unsigned urgency, unsigned count, unsigned timer) {
+  return ModerationSettings{urgency, count, timer}.to_register();
+}
+
+void expect_claims(Bench &bench, unsigned slot, unsigned file, const std::vector<unsigned> &ids) {
+  for (unsigned identity : ids) {
+    const uint32_t seen = claim_now(bench, slot);
+    bench.check(seen == claim_value(file, identity),
+                "CLAIM of slot %u returned 0x%08x, expected 0x%08x", slot, seen,
+                claim_value(file, identity));
+  }
+  const uint32_t last = claim_now(bench, slot);
+  bench.check(last == 0, "CLAIM of slot %u returned 0x%08x after its last identity", slot, last);
+}
+
+}  // namespace
+
+// window entries at and past the last index, and swaps naming slots past the last one
+BC_TEST(window_edges, 400000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned last = NUM_FILES - 1;
+
+  std::set<unsigned> past;
+  for (unsigned index : {NUM_FILES, NUM_FILES + 1, NUM_FILES + 3, 2 * NUM_FILES - 1, 2 * NUM_FILES,
+                         512u, 513u, 1023u})
+    if (index >= NUM_FILES && index < 1024) past.insert(index);
+
+  // moderation entries
+  bench.check(bench.apb_write(uint16_t(cfg::MODERATION), moderation_value(17, 2, 5)),
+              "MODERATION[0] write refused");
+  bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * last), moderation_value(900, 15, 4095)),
+              "MODERATION[%u] write refused", last);
+  for (unsigned index : past) {
+    const uint16_t addr = uint16_t(cfg::MODERATION + 4 * index);
+    bench.check(!bench.apb_write(addr, moderation_value(index & 0x3FF, 9, 77)),
+                "MODERATION[%u] write accepted past the last file", index);
+    bool slverr = false;
+    const uint32_t value = bench.apb_read(addr, &slverr);
+    bench.check(slverr && value == 0, "MODERATION[%u] read 0x%08x, PSLVERR %d", index, value,
+                slverr);
+  }
+  for (unsigned index : past) bench.apb_read(uint16_t(cfg::MODERATION + 4 * (index % NUM_FILES)));
+  const uint32_t first_entry = bench.apb_read(uint16_t(cfg::MODERATION));
+  const uint32_t last_entry = bench.apb_read(uint16_t(cfg::MODERATION + 4 * last));
+  bench.check(first_entry == moderation_value(17, 2, 5) &&
+                  last_entry == moderation_value(900, 15, 4095),
+              "MODERATION[0] and [%u] read 0x%08x and 0x%08x after writes past the last file", last,
+              first_entry, last_entry);
+  bench.apb_write(uint16_t(cfg::MODERATION), 0);
+  bench.apb_write(uint16_t(cfg::MODERATION + 4 * last), 0);
+
+  // slot map entries, where index 512 would be SWAP
+  for (unsigned index : past) {
+    if (index == 512) continue;
+    bool slverr = false;
+    const uint32_t value = bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * index), &slverr);
+    bench.check(slverr && value == 0, "SLOT_FILE[%u] read %u, PSLVERR %d", index, value, slverr);
+    bench.check(!bench.apb_write(uint16_t(cfg::SLOT_FILE + 4 * index), 1),
+                "SLOT_FILE[%u] write answered without PSLVERR", index);
+  }
+  for (unsigned slot : {0u, 1u, last}) bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * slot));
+
+  // swaps that name a slot past the last one
+  std::vector<std::pair<unsigned, unsigned>> refused;
+  if (NUM_FILES < 512) {
+    refused = {{NUM_FILES + 1, 2}, {1, NUM_FILES + 2}, {NUM_FILES + 1, 1},
+               {NUM_FILES + 1, NUM_FILES + 3}, {511, 2}, {2, 511}, {NUM_FILES + last, last}};
+  }
+  refused.push_back({last, last});
+  refused.push_back({last, 0});
+  for (auto &pair : refused) {
+    const bool accepted = swap_now(bench, pair.first, pair.second);
+    bench.check(!accepted, "SWAP of slots %u and %u accepted", pair.first, pair.second);
+    if (accepted) swap_end(bench);
+  }
+  bool slverr = false;
+  const uint32_t swap_value = bench.apb_read(uint16_t(cfg::SWAP), &slverr);
+  bench.check(swap_value == 0 && !slverr, "SWAP read 0x%08x after refused writes", swap_value);
+  for (unsigned slot = 0; slot < NUM_FILES; ++slot) {
+    const uint32_t file = bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * slot));
+    bench.check(file == slot, "SLOT_FILE[%u] reads %u after refused swaps", slot, file);
+  }
+
+  // the last guest slot swapped with the first, seen through claims on both pages
+  enable_slots(bench, {1, last});
+  bench.wait(bench.doorbell(1, 10));
+  bench.wait(bench.doorbell(last, 20));
+  bench.check(wait_line(bench, 1, true, 40) && wait_line(bench, last, true, 40),
+              "lines of slots 1 and %u not asserted", last);
+  const uint32_t odd_bits = (1u << 9) | (1u << 15) | (1u << 25) | (1u << 31);
+  bench.check(bench.apb_write(uint16_t(cfg::SWAP), SwapRequest{last, 1}.to_register() | odd_bits),
+              "SWAP of slots %u and 1 refused", last);
+  swap_end(bench);
+  bench.check(bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * last)) == 1 &&
+                  bench.apb_read(uint16_t(cfg::SLOT_FILE + 4)) == last,
+              "slot map after the swap of slots %u and 1", last);
+  bench.apb_read(uint16_t(cfg::SWAP));
+  bench.check(wait_line(bench, 1, true, 16 + NUM_FILES / NUM_BANKS) &&
+                  wait_line(bench, last, true, 16 + NUM_FILES / NUM_BANKS),
+              "lines of slots 1 and %u after the swap", last);
+  expect_claims(bench, 1, last, {20});
+  expect_claims(bench, last, 1, {10});
+  bench.check(wait_line(bench, 1, false, 40) && wait_line(bench, last, false, 40),
+              "lines of slots 1 and %u still asserted after the claims", last);
+  bench.check(swap_now(bench, 1, last), "SWAP back refused");
+  swap_end(bench);
+  bench.drain();
+  bench.note("%zu moderation and slot map indices past file %u, %zu refused swaps, and a swap "
+             "of slots 1 and %u",
+             past.size(), last, refused.size(), last);
+}
+
+// doorbells and register accesses just outside the decoded pages, and identities at word edges
+BC_TEST(decode_edges, 400000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned last = NUM_FILES - 1;
+  const uint32_t beyond = NUM_FILES * PAGE_BYTES;
+  enable_slots(bench, fold({0, 1, 2, last}));
+
+  // legal doorbells and register writes at addresses above the decoded pages
+  std::vector<uint32_t> outside = {beyond, beyond + PAGE_BYTES, beyond + last * PAGE_BYTES,
+                                   0xFFFFF000u, 0x80000000u};
+  for (unsigned bit = log2_of(beyond); bit < 32; ++bit)
+    for (uint32_t page : {0u, 1u, 2u, last})
+      outside.push_back((1u << bit) | page * PAGE_BYTES);
+  std::vector<TxnPtr> issued;
+  uint32_t identity = 100;
+  for (uint32_t addr : outside) {
+    issued.push_back(bench.db_write(addr, {identity++}, {0x0F}, 0, 2, BURST_INCR));
+    issued.push_back(raw_write(bench, addr + reg::SET_PEND, identity++));
+    issued.push_back(raw_write(bench, addr + reg::RESTORE, 0xF0F0ull << (identity % 32), 3));
+    issued.push_back(raw_read(bench, addr + reg::CLAIM));
+    issued.push_back(raw_read(bench, addr + reg::TOP));
+  }
+  bench.drain();
+  for (auto &txn : issued)
+    bench.check(txn->resp == RESP_DECERR, "%s of 0x%08x answered %u, expected DECERR",
+                txn->write ? "write" : "read", txn->addr, txn->resp);
+  for (unsigned slot : fold({0, 1, 2, last})) {
+    TxnPtr words = bench.rg_read(slot, reg::PENDING, uint8_t(WORDS - 1), 3);
+    bench.wait(words);
+    bool clear = true;
+    for (uint64_t word : words->rdata) clear = clear && word == 0;
+    bench.check(clear, "slot %u has pending bits after accesses outside the decoded pages", slot);
+    bench.check(!bench.irq(slot), "line of slot %u asserted", slot);
+  }
+
+  // identities at the edges of words, on the first and the last file
+  const std::vector<unsigned> edges = {NUM_IDS - 1, 64, 1, 63, NUM_IDS - 64, 128, 127, 65,
+                                       NUM_IDS - 65, 2};
+  for (unsigned file : {0u, last}) {
+    for (size_t n = 0; n < edges.size(); ++n) {
+      if (n % 2)
+        bench.rg_write32(file, reg::SET_PEND, edges[n]);
+      else
+        bench.doorbell(file, edges[n]);
+    }
+    for (uint32_t dropped : {NUM_IDS, NUM_IDS | 5u, 0x10001u, 0x80000003u}) {
+      bench.doorbell(file, dropped);
+      bench.rg_write32(file, reg::SET_PEND, dropped);
+    }
+  }
+  bench.drain();
+  std::vector<unsigned> sorted = edges;
+  std::sort(sorted.begin(), sorted.end());
+  for (unsigned file : {0u, last}) expect_claims(bench, file, file, sorted);
+
+  // thresholds at 1, at the last identity and with bits above the field
+  const unsigned slot = fold(1);
+  for (unsigned id : {1u, 5u, NUM_IDS - 1}) bench.rg_write32(slot, reg::SET_PEND, id);
+  bench.rg_write_now(slot, reg::THRESHOLD, 1);
+  bench.check(claim_now(bench, slot) == 0, "CLAIM with THRESHOLD 1 returned an identity");
+  bench.check(uint32_t(bench.rg_read_now(slot, reg::TOP)) == 0, "TOP with THRESHOLD 1");
+  bench.rg_write_now(slot, reg::THRESHOLD, 0xFFFFFC00u | 2);
+  const uint32_t threshold = uint32_t(bench.rg_read_now(slot, reg::THRESHOLD));
+  bench.check(threshold == 2, "THRESHOLD read 0x%08x after a write of 0xFFFFFC02", threshold);
+  expect_claims(bench, slot, slot, {1});
+  bench.rg_write_now(slot, reg::THRESHOLD, NUM_IDS - 1);
+  expect_claims(bench, slot, slot, {5});
+  bench.rg_write_now(slot, reg::THRESHOLD, 0x400);
+  expect_claims(bench, slot, slot, {NUM_IDS - 1});
+
+  // the last word of every array, as a single FIXED beat and at the end of a full burst
+  const unsigned top_word = WORDS - 1;
+  bench.rg_write(slot, reg::RESTORE + 8 * top_word, {0x8000000000000001ull}, 3, BURST_FIXED);
+  bench.rg_write(slot, reg::ENABLE + 8 * top_word, {0x7FFFFFFFFFFFFFFFull}, 3, BURST_FIXED);
+  bench.drain();
+  bench.check(uint32_t(bench.rg_read_now(slot, reg::TOP)) == claim_value(slot, 64 * top_word),
+              "TOP after the last identity was disabled");
+  bench.rg_write(slot, reg::ENABLE + 8 * top_word, {~0ull}, 3, BURST_INCR);
+  TxnPtr take = bench.rg_read(slot, reg::TAKE, uint8_t(WORDS - 1), 3);
+  bench.wait(take);
+  bench.check(take->rdata.size() == WORDS && take->rdata[top_word] == 0x8000000000000001ull,
+              "TAKE burst returned 0x%016llx for the last word",
+              take->rdata.empty() ? 0ull : (unsigned long long)take->rdata.back());
+  TxnPtr pending = bench.rg_read(slot, reg::PENDING + 8 * top_word, 0, 3, BURST_FIXED);
+  bench.wait(pending);
+  bench.check(pending->rdata.size() == 1 && pending->rdata[0] == 0,
+              "last pending word not cleared by TAKE");
+  bench.drain();
+  bench.note("%zu accesses above the decoded pages, %zu edge identities on files 0 and %u, "
+             "thresholds and the last word of each array",
+             issued.size(), edges.size(), last);
+}
+
+// MODERATION written while its file is moving to another slot
+BC_TEST(swap_window_write, 1000000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned files_per_bank = NUM_FILES / NUM_BANKS;
+  const unsigned last = NUM_FILES - 1;
+  const std::vector<std::pair<unsigned, unsigned>> pairs = {
+      {1, last}, {2, 3}, {last, 2}, {1, 3}};
+  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 0);
+  unsigned rounds = 0;
+
+  for (unsigned round = 0; round < 16; ++round) {
+    const unsigned slot_a = pairs[round % pairs.size()].first;
+    const unsigned slot_b = pairs[round % pairs.size()].second;
+    const unsigned file_a = bench.sb.file_in_slot(slot_a);
+    const unsigned file_b = bench.sb.file_in_slot(slot_b);
+    const bool release = round % 4 != 3;
+    // in every other round the timer of file b runs out during the swap
+    const bool timer_round = round % 2 == 1 && release;
+    const unsigned timer = timer_round ? 60 + unsigned(bench.rng() % 60) : 3000;
+    enable_slots(bench, {slot_a, slot_b});
+
+    // file a held at one of four sets, file b held by its timer
+    bench.apb_write(uint16_t(cfg::MODERATION + 4 * file_a), moderation_value(0, 4, 0));
+    bench.apb_write(uint16_t(cfg::MODERATION + 4 * file_b), moderation_value(0, 0, timer));
+    bench.wait(bench.doorbell(file_a, 300));
+    TxnPtr opener = bench.doorbell(file_b, 400);
+    bench.wait(opener);
+    const ReleaseBounds timer_bounds = timer_release_bounds(
+        std::max(opener->addr_cycle, opener->last_data_cycle), timer, 0, built_size());
+    bench.step(timer_round ? 10 : 40);
+    bench.check(!bench.irq(slot_a) && !bench.irq(slot_b), "round %u: held lines asserted", round);
+
+    // the swap is held open by late write data
+    const unsigned hold = 40 + unsigned(bench.rng() % 60);
+    TxnPtr held = late_data_write(bench, 0, bench.cycle + hold);
+    std::vector<std::pair<uint64_t, unsigned>> levels;
+    bench.monitors.push_back([&](uint64_t cycle) {
+      levels.push_back({cycle, unsigned(bench.irq(slot_a)) | unsigned(bench.irq(slot_b)) << 1});
+    });
+    uint64_t transfer = 0;
+    bench.check(swap_now(bench, slot_a, slot_b, &transfer), "round %u: SWAP refused", round);
+    bench.step(unsigned(bench.rng() % 24));
+    bench.doorbell(file_a, 301);
+    const uint32_t setting_a = release ? moderation_value(0, 1, 0) : moderation_value(0, 15, 0);
+    const uint32_t setting_b = timer_round ? moderation_value(0, 0, timer)
+                               : release   ? moderation_value(500, 0, timer)
+                                           : moderation_value(200, 0, timer);
+    bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file_a), setting_a);
+    bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file_b), setting_b);
+    const SwapTimes times = swap_times(bench);
+    bench.monitors.pop_back();
+    bench.check(held->done, "round %u: held write not answered by the end of the swap", round);
+
+    // both lines keep their levels from the fourth cycle after the transfer
+    unsigned frozen = 4;
+    bool steady = true;
+    for (auto &entry : levels) {
+      if (entry.first < transfer + 4 || entry.first > times.last_busy) continue;
+      if (frozen == 4) frozen = entry.second;
+      steady = steady && entry.second == frozen;
+    }
+    bench.check(steady, "round %u: a line of slots %u and %u changed during the swap (transfer at "
+                "%llu, busy read at %llu)", round, slot_a, slot_b,
+                (unsigned long long)transfer, (unsigned long long)times.last_busy);
+
+    const uint64_t first_idle = times.first_idle;
+    uint64_t bound = first_idle + 15 + files_per_bank;
+    if (timer_round) bound = std::max(bound, timer_bounds.high_by);
+    if (release) {
+      bool a_high = false, b_high = false;
+      while (true) {
+        a_high = a_high || bench.irq(slot_b);
+        b_high = b_high || bench.irq(slot_a);
+        if ((a_high && b_high) || bench.cycle >= bound) break;
+        bench.step();
+      }
+      bench.check(a_high, "round %u: file %u released in the swap, slot %u low %llu cycles after "
+                  "the end", round, file_a, slot_b, (unsigned long long)(bench.cycle - first_idle));
+      bench.check(b_high, "round %u: file %u %s, slot %u low %llu cycles after the end", round,
+                  file_b, timer_round ? "released by its timer" : "urgent in the swap", slot_a,
+                  (unsigned long long)(bench.cycle - first_idle));
+    } else {
+      bool low = true;
+      for (unsigned n = 0; n < 200; ++n) {
+        low = low && !bench.irq(slot_a) && !bench.irq(slot_b);
+        bench.step();
+      }
+      bench.check(low, "round %u: a line rose with both files still held after the swap", round);
+    }
+
+    expect_claims(bench, slot_b, file_a, {300, 301});
+    expect_claims(bench, slot_a, file_b, {400});
+    bench.apb_write(uint16_t(cfg::MODERATION + 4 * file_a), 0);
+    bench.apb_write(uint16_t(cfg::MODERATION + 4 * file_b), 0);
+    bench.drain();
+    bench.step(80);
+    ++rounds;
+  }
+  bench.note("%u swaps with MODERATION of both files written during the swap, half of them with "
+             "a timer running out in the swap",
+             rounds);
+}
+
+namespace {
+
+// one register port operation on a slot, errors among them
+void register_op(Bench &bench, unsigned slot) {
+  auto &rng = bench.rng;
+  const uint32_t identity = 1 + uint32_t(rng() % (NUM_IDS - 1));
+  const unsigned word = unsigned(rng() % WORDS);
+  const unsigned count = 1 + unsigned(rng() % (WORDS - word));
+  std::vector<uint64_t> data(count);
+  switch (rng() % 14) {
+    case 0: bench.rg_write32(slot, reg::THRESHOLD, rng() % 4 ? 0 : uint32_t(rng() % NUM_IDS)); break;
+    case 1: bench.rg_write32(slot, reg::DELIVER, uint32_t(rng() % 4 != 0)); break;
+    case 2: bench.rg_write32(slot, reg::SET_PEND, identity); break;
+    case 3: bench.rg_write32(slot, reg::CLEAR_PEND, identity); break;
+    case 4: bench.rg_write32(slot, reg::SET_EN, identity); break;
+    case 5: bench.rg_write32(slot, reg::CLEAR_EN, identity); break;
+    case 6: bench.rg_read(slot, rng() & 1 ? reg::TOP : reg::CLAIM); break;
+    case 7:
+      for (auto &value : data) value = rng() & rng() & rng();
+      bench.rg_write(slot, reg::RESTORE + 8 * word, data, 3);
+      break;
+    case 8:
+      for (auto &value : data) value = ~(rng() & rng());
+      bench.rg_write(slot, reg::ENABLE + 8 * word, data, 3);
+      break;
+    case 9: bench.rg_read(slot, reg::PENDING + 8 * word, uint8_t(count - 1), 3); break;
+    case 10: bench.rg_read(slot, reg::TAKE + 8 * word, uint8_t(count - 1), 3); break;
+    case 11: bench.rg_write32(slot, reg::COMPLETE, (slot << 16) | identity); break;
+    default: {
+      auto txn = std::make_shared<AxiTxn>();
+      txn->id = uint8_t(rng());
+      txn->addr = rng() % 4 ? (slot * PAGE_BYTES + uint32_t(rng() % 0x1000)) & ~3u
+                            : NUM_FILES * PAGE_BYTES + uint32_t(rng() % 0x10000) * 8;
+      txn->len = uint8_t(rng() % 3);
+      txn->size = uint8_t(2 + rng() % 2);
+      txn->burst = uint8_t(rng() % 3);
+      txn->write = rng() & 1;
+      if (txn->write) {
+        txn->data.assign(txn->len + 1u, rng() % NUM_IDS);
+        txn->strb.assign(txn->len + 1u, txn->size == 3 ? 0xFF : 0x0F);
+      }
+      bench.rg.submit(txn, bench.cycle);
+      break;
+    }
+  }
+}
+
+struct Traffic {
+  Bench &bench;
+  std::vector<unsigned> hot;
+  unsigned share;
+  MeshMaster mesh;
+  CoreClaimer cores;
+
+  Traffic(Bench &bench_in, unsigned hot_count)
+      : bench(bench_in), share(std::min(NUM_FILES, hot_count)), mesh(bench_in), cores(bench_in) {
+    for (unsigned n = 0; n < hot_count; ++n) hot.push_back(unsigned(bench.rng() % NUM_FILES));
+    enable_slots(bench, hot);
+    mesh.enabled = true;
+    mesh.rate_pct = int(50 * share / hot_count);
+    mesh.illegal_pct = 6;
+    mesh.drop_pct = 3;
+    mesh.pick_file = [this] {
+      return bench.rng() % 8 ? hot[bench.rng() % hot.size()] : unsigned(bench.rng() % NUM_FILES);
+    };
+    cores.enabled = true;
+    cores.per_mille = 120 * share / hot_count;
+    cores.max_per_slot = 2;
+    cores.complete_pct = 30;
+    bench.agents = {&mesh, &cores};
+    register_limit = std::max(1u, 6 * share / hot_count);
+  }
+
+  void step_register_port() {
+    if (bench.rg.writes_open() + bench.rg.reads_open() < register_limit && bench.rng() % 3 == 0)
+      register_op(bench, hot[bench.rng() % hot.size()]);
+  }
+
+  void stop() {
+    mesh.enabled = false;
+    cores.enabled = false;
+    bench.set_backpressure(100);
+    bench.drain(50000);
+    bench.agents.clear();
+    bench.step(100);
+    for (unsigned slot : hot) bench.rg_read(slot, reg::PENDING, uint8_t(WORDS - 1), 3);
+    bench.drain();
+  }
+
+  unsigned register_limit = 1;
+};
+
+const uint16_t counters[] = {cfg::DB_DROP_COUNT, cfg::DB_ERR_COUNT, cfg::REG_ERR_COUNT,
+                             cfg::ERR_CE_COUNT,  cfg::ERR_UE_COUNT, cfg::ERR_STATUS,
+                             cfg::ERR_LOC,       cfg::STATUS};
+
+}  // namespace
+
+// every response channel stalled at once, and counters read and cleared, under traffic
+BC_TEST(random_stall, 3000000) {
+  start(bench, 80);
+  Traffic traffic(bench, 24);
+  const uint64_t end = bench.cycle + 30000;
+  uint64_t phase_end = bench.cycle;
+  unsigned stalls = 0, clears = 0;
+  bool stalled = false;
+
+  while (bench.cycle < end) {
+    if (bench.cycle >= phase_end) {
+      stalled = !stalled;
+      if (stalled) {
+        const unsigned kind = unsigned(bench.rng() % 6);
+        bench.set_backpressure(0);
+        // half of the stalls leave one channel open while the others back up
+        if (kind == 1) bench.db.knobs.bready_pct = 100;
+        if (kind == 2) bench.rg.knobs.rready_pct = 100;
+        if (kind == 3) bench.rg.knobs.bready_pct = 100;
+        phase_end = bench.cycle + 20 + bench.rng() % 400;
+        ++stalls;
+      } else {
+        bench.set_backpressure(bench.rng() % 2 ? 100 : 50);
+        phase_end = bench.cycle + 100 + bench.rng() % 500;
+      }
+    }
+    traffic.step_register_port();
+    if (bench.apb.idle() && bench.rng() % 30 == 0) {
+      const uint16_t addr = counters[bench.rng() % 8];
+      if (bench.rng() % 4 == 0 && addr != cfg::STATUS && addr != cfg::ERR_LOC) {
+        bench.apb_post(true, addr, addr == cfg::ERR_STATUS ? 3 : uint32_t(bench.rng()));
+        ++clears;
+      } else {
+        bench.apb_post(false, addr);
+      }
+    }
+    bench.step();
+  }
+  traffic.stop();
+  for (uint16_t addr : counters) bench.apb_read(addr);
+  bench.note("%llu doorbells (%llu illegal), %llu claims, %u stalls of the response channels, "
+             "%u counter clears",
+             (unsigned long long)traffic.mesh.doorbells, (unsigned long long)traffic.mesh.illegal,
+             (unsigned long long)traffic.cores.claims, stalls, clears);
+}
+
+// memory errors of every kind injected under traffic, with the error registers cleared meanwhile
+BC_TEST(random_ecc_kinds, 3000000) {
+  start(bench, 70);
+  Traffic traffic(bench, 24);
+  bench.apb_write(cfg::ERR_CTRL, 1);
+  const uint64_t end = bench.cycle + 30000;
+  unsigned injections = 0, clears = 0;
+
+  auto pick_bit = [&]() -> uint32_t {
+    switch (bench.rng() % 5) {
+      case 0: return uint32_t(bench.rng() % 64);
+      case 1: return uint32_t(64 + bench.rng() % 8);
+      case 2: return uint32_t(72 + bench.rng() % 64);
+      case 3: return uint32_t(136 + bench.rng() % 8);
+      default: return uint32_t(bench.rng() % 150);
+    }
+  };
+
+  while (bench.cycle < end) {
+    traffic.step_register_port();
+    if (bench.apb.idle() && bench.rng() % 40 == 0) {
+      if (injections < 40 && bench.rng() % 12 == 0) {
+        const uint32_t first = pick_bit();
+        uint32_t second = pick_bit();
+        if (second == first) second = (first + 1) % 144;
+        const bool two = bench.rng() % 2;
+        bench.apb_post(true, cfg::INJECT,
+                       first | second << 8 | uint32_t(bench.rng() % NUM_BANKS) << 16 |
+                           uint32_t(two) << 24 | 1u << 31);
+        ++injections;
+      } else if (bench.rng() % 6 == 0) {
+        static const uint16_t cleared[] = {cfg::ERR_STATUS, cfg::ERR_CE_COUNT, cfg::ERR_UE_COUNT};
+        const uint16_t addr = cleared[bench.rng() % 3];
+        bench.apb_post(true, addr, addr == cfg::ERR_STATUS ? uint32_t(1 + bench.rng() % 3) : 0);
+        ++clears;
+      } else {
+        bench.apb_post(false, counters[bench.rng() % 8]);
+      }
+    }
+    bench.step();
+  }
+  traffic.stop();
+  for (uint16_t addr : counters) bench.apb_read(addr);
+  bench.note("%llu doorbells, %llu claims, %u injections of every kind, %u clears of the error "
+             "registers",
+             (unsigned long long)traffic.mesh.doorbells, (unsigned long long)traffic.cores.claims,
+             injections, clears);
+}
+
+// the last route entry, core set, core and slot, and writes just past the last entries
+BC_TEST(wired_last_entries, 600000) {
+  WiredBench wired(bench);
+  wired.start();
+  const unsigned last_source = NUM_WIRED - 1, last_set = NUM_CORE_SETS - 1;
+  const unsigned last_core = NUM_CORES - 1, last_slot = NUM_FILES - 1;
+  wired.enable(last_slot);
+  wired.enable(0);
+  bench.drain();
+
+  // a fixed-file edge to the last identity of the last file
+  bench.check(wired.route(last_source, Route::fixed(last_slot, NUM_IDS - 1)),
+              "ROUTE[%u] refused", last_source);
+  bench.step(8);
+  const uint64_t edge = bench.cycle;
+  wired.devices.pulse(last_source, 2);
+  bench.check(wait_line(bench, last_slot, true, 60), "line of slot %u not asserted", last_slot);
+  const unsigned fixed_latency = unsigned(bench.cycle - edge);
+  wired.settle(40);
+  bench.check(wired.claim(last_slot) == claim_value(last_slot, NUM_IDS - 1),
+              "fixed message of source %u", last_source);
+
+  // steered to the last slot of the last core through the last set
+  wired.core_set(last_set, {last_core});
+  bench.check(wired.route(last_source, Route::steered(last_set, FILES_PER_CORE - 1, NUM_IDS - 2)),
+              "steered ROUTE[%u] refused", last_source);
+  bench.step(8);
+  wired.devices.pulse(last_source, 2);
+  wired.settle(80);
+  bench.check(wired.claim(last_slot) == claim_value(last_slot, NUM_IDS - 2),
+              "steered message of source %u", last_source);
+
+  // a level source on the last entry, completed through slot 0's page
+  bench.check(wired.route(last_source, Route::steered(last_set, FILES_PER_CORE - 1, 3, true)),
+              "level ROUTE[%u] refused", last_source);
+  bench.step(8);
+  wired.devices.set(last_source, true);
+  wired.settle(80);
+  const uint32_t result = wired.claim(last_slot);
+  bench.check(result == claim_value(last_slot, 3), "level message of source %u", last_source);
+  wired.devices.set(last_source, false);
+  bench.step(wired::FALL_BEFORE_COMPLETE + 2);
+  wired.complete(0, result);
+  wired.settle(80);
+  bench.check(!bench.irq(last_slot), "line of slot %u after the level source completed",
+              last_slot);
+  bench.check(wired.route(last_source, 0), "ROUTE[%u] disable refused", last_source);
+
+  // entries just past the last ones are refused and alias nothing
+  const std::vector<uint32_t> route_past = {NUM_WIRED, NUM_WIRED + 1, 2 * NUM_WIRED, 1023};
+  for (uint32_t index : route_past) {
+    if (index >= 1024 || index < NUM_WIRED) continue;
+    wired.route(index, Route::fixed(0, 5));
+    bench.apb_read(uint16_t(wired::ROUTE_BASE + 4 * index));
+  }
+  for (unsigned set = NUM_CORE_SETS; set < 2 * NUM_CORE_SETS && set < 256; ++set)
+    bench.apb_write(uint16_t(wired::CORE_SET_BASE + 16 * set), 1);
+  for (unsigned source : {0u, last_source}) bench.apb_read(uint16_t(wired::ROUTE_BASE + 4 * source));
+  for (unsigned set : {0u, last_set}) bench.apb_read(uint16_t(wired::CORE_SET_BASE + 16 * set));
+  wired.devices.pulse(0, 2);
+  wired.settle(80);
+  bench.check(!bench.irq(0), "disabled source 0 raised a message after writes past the table");
+
+  bench.measure("cycles from an edge on the last source to the line", fixed_latency,
+                wired::FIXED_LINE_BOUND, true);
+  bench.note("last source %u to file %u and through set %u to core %u, edge and level, and "
+             "writes past the last entries",
+             last_source, last_slot, last_set, last_core);
+}
+
+// a level source completed by a write whose data arrives during a swap of its file
+BC_TEST(wired_swap_level, 600000) {
+  WiredBench wired(bench);
+  wired.start();
+  const unsigned slot_a = 1, slot_b = NUM_FILES - 1, source = NUM_WIRED / 2, identity = 44;
+  wired.enable(slot_a);
+  wired.enable(slot_b);
+  bench.drain();
+  const unsigned file = wired.expect.file_in_slot(slot_a);
+  bench.check(wired.route(source, Route::fixed(file, identity, true)), "ROUTE[%u] refused", source);
+  bench.step(8);
+  unsigned rounds = 0;
+
+  for (unsigned round = 0; round < 12; ++round) {
+    const unsigned from = wired.expect.slot_of(file);
+    const unsigned to = from == slot_a ? slot_b : slot_a;
+    const bool stays_high = round % 3 != 2;
+    wired.devices.set(source, true);
+    wired.settle(80);
+    const uint32_t result = wired.claim(from);
+    bench.check(result == claim_value(file, identity), "round %u: claim 0x%08x", round, result);
+    if (!stays_high) {
+      wired.devices.set(source, false);
+      bench.step(wired::FALL_BEFORE_COMPLETE + 2);
+    }
+
+    // COMPLETE on the old page, its data held back past the SWAP transfer
+    auto complete = std::make_shared<AxiTxn>();
+    complete->write = true;
+    complete->id = uint8_t(bench.rng());
+    complete->addr = from * PAGE_BYTES + reg::COMPLETE;
+    complete->size = 2;
+    complete->data = {result};
+    complete->strb = {0x0F};
+    complete->data_not_before = bench.cycle + 20 + bench.rng() % 40;
+    complete->on_accepted = [&wired, &bench, result](AxiTxn &) {
+      wired.model.complete(result, bench.cycle);
+    };
+    bench.rg.submit(complete, bench.cycle);
+    bench.run_until([&] { return complete->addr_done; }, 200, "COMPLETE address");
+    const uint32_t request = SwapRequest{from, to}.to_register();
+    bench.check(bench.apb_write(uint16_t(cfg::SWAP), request) &&
+                    wired.expect.apb_write(cfg::SWAP, request),
+                "round %u: SWAP of slots %u and %u refused", round, from, to);
+    bench.run_until([&] { return (bench.apb_read(uint16_t(cfg::STATUS)) & 2) == 0; }, 2000,
+                    "swap not finished");
+    wired.expect.swap_end();
+    bench.wait(complete);
+    wired.settle(100);
+
+    if (stays_high) {
+      bench.check(bench.irq(to), "round %u: slot %u now holding file %u has no line", round, to,
+                  file);
+      const uint32_t again = wired.claim(to);
+      bench.check(again == claim_value(file, identity), "round %u: claim after the swap 0x%08x",
+                  round, again);
+      wired.devices.set(source, false);
+      bench.step(wired::FALL_BEFORE_COMPLETE + 2);
+      wired.complete(from, again);
+      wired.settle(80);
+    }
+    bench.check(!bench.irq(slot_a) && !bench.irq(slot_b), "round %u: a line asserted after the "
+                "last COMPLETE", round);
+    ++rounds;
+  }
+  bench.note("%u swaps with a level source's COMPLETE data arriving during the swap", rounds);
+}
+
+// i_qreqn held low through a reset is a new request, denied during initialization
+BC_TEST(q_reset_request, 400000) {
+  start(bench, 100);
+  tight(bench);
+  auto *top = bench.top;
+  const unsigned slot = fold(5);
+  unsigned rounds = 0;
+
+  for (unsigned round = 0; round < 6; ++round) {
+    enable_slots(bench, {slot});
+    bench.wait(bench.doorbell(slot, 10 + round));
+    bench.check(wait_line(bench, slot, true, 40), "round %u: line not asserted", round);
+    claim_now(bench, slot);
+    bench.drain();
+    bench.step(40);
+
+    // a quiet block accepts the request, or in odd rounds the request is still open
+    top->i_qreqn = 0;
+    bench.step(round % 2 ? 1 : 12);
+    if (round % 2 == 0)
+      bench.check(!top->o_qacceptn, "round %u: request not accepted in a quiet block", round);
+
+    // reset with the request held low, as a clock controller reset with the block does
+    bench.reset(2 + round);
+    const uint64_t released = bench.cycle;
+    uint64_t denied = 0;
+    for (unsigned n = 0; n < 20 && !denied; ++n) {
+      bench.check(top->o_qacceptn, "round %u: o_qacceptn low %llu cycles after reset", round,
+                  (unsigned long long)(bench.cycle - released));
+      if (top->o_qdeny) denied = bench.cycle;
+      else bench.step();
+    }
+    bench.check(denied != 0 && denied - released <= power::Q_ANSWER + 1,
+                "round %u: request held through reset answered %llu cycles after it", round,
+                (unsigned long long)(denied ? denied - released : 0));
+
+    // the denial holds until the request is withdrawn
+    bench.step(10);
+    bench.check(top->o_qdeny, "round %u: o_qdeny fell with i_qreqn low", round);
+    top->i_qreqn = 1;
+    bench.step();
+    bool fell = false;
+    for (unsigned n = 0; n < 6 && !fell; ++n) {
+      fell = !top->o_qdeny;
+      if (!fell) bench.step();
+    }
+    bench.check(fell, "round %u: o_qdeny still high after i_qreqn rose", round);
+    bench.wait_init();
+
+    // the block works again and accepts a request once idle
+    enable_slots(bench, {slot});
+    bench.wait(bench.doorbell(slot, 700));
+    bench.check(claim_now(bench, slot) == claim_value(slot, 700), "round %u: claim after reset",
+                round);
+    bench.drain();
+    bench.step(200);
+    top->i_qreqn = 0;
+    bench.step(12);
+    bench.check(!top->o_qacceptn, "round %u: request after initialization not accepted", round);
+    top->i_qreqn = 1;
+    bench.step(8);
+    bench.check(top->o_qacceptn, "round %u: o_qacceptn low after the request ended", round);
+    ++rounds;
+  }
+  bench.note("%u resets with i_qreqn held low, each request denied during initialization",
+             rounds);
+}
+
+}  // namespace bc
