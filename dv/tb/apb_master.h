@@ -52,6 +52,8 @@ class ApbMaster {
   bool idle() const { return queue_.empty() && !cur_; }
 
   int gap_pct = 0;
+  // set by the bench around a Q-Channel request, whose ready outputs stay low past the wait limit
+  bool waits_exempt = false;
   ApbObserver *observer = nullptr;
   std::vector<std::string> errors;
   unsigned max_waits_seen = 0;

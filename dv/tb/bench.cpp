@@ -78,6 +78,14 @@ void Bench::step(unsigned cycles) {
     if (reset_low_) check_reset_outputs();
     db.sample(cycle);
     rg.sample(cycle);
+
+    // From a Q-Channel request until its denial or exit every ready output is low, which can
+    // stretch an APB access past its own wait limit.
+    if (!top->i_qreqn) {
+      qreqn_low_cycle_ = cycle;
+      qreqn_seen_low_ = true;
+    }
+    apb.waits_exempt = !top->o_qacceptn || (qreqn_seen_low_ && cycle <= qreqn_low_cycle_ + 12);
     apb.sample(cycle);
     for (Agent *agent : agents) agent->sample(cycle);
 

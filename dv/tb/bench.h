@@ -166,6 +166,8 @@ class Bench : public AxiObserver, public ApbObserver {
   unsigned reset_cycles_seen_ = 0;
   uint64_t reset_release_cycle_ = 0;
   uint64_t init_done_cycle_ = 0;
+  uint64_t qreqn_low_cycle_ = 0;
+  bool qreqn_seen_low_ = false;
   std::vector<bool> sampled_wired_;
   std::vector<uint32_t> irq_words_;
   int failures_ = 0;
