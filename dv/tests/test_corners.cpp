@@ -555,9 +555,39 @@ BC_TEST(random_ecc_kinds, 3000000) {
     }
   };
 
+  // Once an injection has landed the traffic pauses and the hot files are read out. Without
+  // that, the rows a double-bit error may have hit multiply the states of the reduced size's
+  // four files past the scoreboard's limit.
+  bool armed = false, landed = false;
+  uint64_t armed_cycle = 0;
+  unsigned settles = 0;
+  std::set<unsigned> hot_slots(traffic.hot.begin(), traffic.hot.end());
+
   while (bench.cycle < end) {
+    if (landed) {
+      landed = false;
+      traffic.mesh.enabled = false;
+      traffic.cores.enabled = false;
+      bench.drain(50000);
+      for (unsigned slot : hot_slots) {
+        bench.rg_read(slot, reg::PENDING, uint8_t(WORDS - 1), 3);
+        bench.rg_read(slot, reg::ENABLE, uint8_t(WORDS - 1), 3);
+      }
+      bench.drain(50000);
+      traffic.mesh.enabled = true;
+      traffic.cores.enabled = true;
+      ++settles;
+    }
     traffic.step_register_port();
-    if (bench.apb.idle() && bench.rng() % 40 == 0) {
+    if (armed && bench.apb.idle() && bench.cycle >= armed_cycle + 32 && bench.cycle % 32 == 0) {
+      ApbPtr poll = bench.apb_post(false, cfg::INJECT);
+      poll->on_done = [&](ApbTxn &done) {
+        if (done.rdata >> 31) return;
+        armed = false;
+        landed = true;
+      };
+      if (bench.cycle > armed_cycle + 3000) armed = false;
+    } else if (!armed && bench.apb.idle() && bench.rng() % 40 == 0) {
       if (injections < 40 && bench.rng() % 12 == 0) {
         const uint32_t first = pick_bit();
         uint32_t second = pick_bit();
@@ -567,6 +597,8 @@ BC_TEST(random_ecc_kinds, 3000000) {
                        first | second << 8 | uint32_t(bench.rng() % NUM_BANKS) << 16 |
                            uint32_t(two) << 24 | 1u << 31);
         ++injections;
+        armed = true;
+        armed_cycle = bench.cycle;
       } else if (bench.rng() % 6 == 0) {
         static const uint16_t cleared[] = {cfg::ERR_STATUS, cfg::ERR_CE_COUNT, cfg::ERR_UE_COUNT};
         const uint16_t addr = cleared[bench.rng() % 3];
@@ -580,10 +612,10 @@ BC_TEST(random_ecc_kinds, 3000000) {
   }
   traffic.stop();
   for (uint16_t addr : counters) bench.apb_read(addr);
-  bench.note("%llu doorbells, %llu claims, %u injections of every kind, %u clears of the error "
-             "registers",
+  bench.note("%llu doorbells, %llu claims, %u injections of every kind, %u read out after they "
+             "landed, %u clears of the error registers",
              (unsigned long long)traffic.mesh.doorbells, (unsigned long long)traffic.cores.claims,
-             injections, clears);
+             injections, settles, clears);
 }
 
 // the last route entry, core set, core and slot, and writes just past the last entries
@@ -790,6 +822,257 @@ BC_TEST(q_reset_request, 400000) {
   }
   bench.note("%u resets with i_qreqn held low, each request denied during initialization",
              rounds);
+}
+
+// tick and set counts of a window past the widths of TIMER and COUNT
+BC_TEST(mod_saturation, 600000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned files_per_bank = NUM_FILES / NUM_BANKS;
+  const unsigned slot = fold(6);
+  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  enable_slots(bench, {slot});
+  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 0);
+
+  auto released_within = [&](ApbPtr write, uint64_t limit) {
+    bench.wait(write);
+    while (!bench.irq(slot) && bench.cycle <= write->done_cycle + limit) bench.step();
+    return bench.irq(slot);
+  };
+
+  // a count-only window open for more than 4,096 ticks, then a timer below the ticks so far
+  for (unsigned extra : {20u, 200u}) {
+    bench.apb_write(moderation, moderation_value(0, 15, 0));
+    bench.wait(bench.doorbell(slot, 200));
+    bench.step(4096 + extra);
+    bench.check(!bench.irq(slot), "line of slot %u asserted one set into COUNT 15", slot);
+    ApbPtr write = bench.apb_post(true, moderation, moderation_value(0, 15, 4000));
+    bench.check(released_within(write, 16 + 2 * files_per_bank),
+                "TIMER 4000 written after %u ticks: slot %u still low %llu cycles after the write",
+                4096 + extra, slot, (unsigned long long)(bench.cycle - write->done_cycle));
+    expect_claims(bench, slot, slot, {200});
+    bench.apb_write(moderation, 0);
+    bench.step(40);
+  }
+
+  // a timer-only window that has counted more than 15 sets, then COUNT 15
+  for (unsigned sets : {17u, 20u, 31u}) {
+    bench.apb_write(moderation, moderation_value(0, 0, 4095));
+    std::vector<unsigned> identities;
+    for (unsigned n = 0; n < sets; ++n) {
+      identities.push_back(300 + n);
+      bench.wait(bench.doorbell(slot, 300 + n));
+    }
+    bench.step(20);
+    bench.check(!bench.irq(slot), "line of slot %u asserted with TIMER 4095 and COUNT 0", slot);
+    ApbPtr write = bench.apb_post(true, moderation, moderation_value(0, 15, 4095));
+    bench.check(released_within(write, 16 + files_per_bank),
+                "COUNT 15 written after %u sets: slot %u still low %llu cycles after the write",
+                sets, slot, (unsigned long long)(bench.cycle - write->done_cycle));
+    expect_claims(bench, slot, slot, identities);
+    bench.apb_write(moderation, 0);
+    bench.step(40);
+  }
+  bench.note("windows past 4,096 ticks and past 15 sets released by a MODERATION write");
+}
+
+// a released timer window does not deny a quiescence request, a held one does
+BC_TEST(q_released_timer, 400000) {
+  start(bench, 100);
+  tight(bench);
+  auto *top = bench.top;
+  const unsigned slot = fold(9);
+  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  enable_slots(bench, {slot});
+  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 0);
+  const char *names[] = {"released by its timer", "held with an urgent identity",
+                         "released by a COUNT write", "held by its timer"};
+  unsigned accepted_count = 0, denied_count = 0;
+
+  for (unsigned round = 0; round < 8; ++round) {
+    const unsigned kind = round % 4;
+    const bool expect_accept = kind == 0 || kind == 2;
+    bench.apb_write(moderation, kind == 1 ? moderation_value(200, 0, 3000)
+                                : kind == 0 ? moderation_value(0, 0, 30)
+                                            : moderation_value(0, 0, 3000));
+    bench.wait(bench.doorbell(slot, 100 + round));
+    if (kind == 2) bench.apb_write(moderation, moderation_value(0, 1, 3000));
+    const bool line_expected = kind != 3;
+    bench.check(wait_line(bench, slot, line_expected, 200), "round %u (%s): line %s", round,
+                names[kind], line_expected ? "low" : "high");
+    bench.drain();
+    bench.step(40);
+
+    top->i_qreqn = 0;
+    bench.power.expect_accept = expect_accept;
+    bench.step();
+    for (unsigned n = 0; n < 20 && top->o_qacceptn && !top->o_qdeny; ++n) bench.step();
+    bench.power.expect_accept = false;
+    const bool accepted = !top->o_qacceptn;
+    bench.check(accepted || top->o_qdeny, "round %u: request not answered", round);
+    bench.check(accepted == expect_accept, "round %u: request %s with a window %s", round,
+                accepted ? "accepted" : "denied", names[kind]);
+    accepted_count += accepted;
+    denied_count += !accepted;
+    top->i_qreqn = 1;
+    bench.step();
+    for (unsigned n = 0; n < 20 && (!top->o_qacceptn || top->o_qdeny); ++n) bench.step();
+    bench.check(top->o_qacceptn && !top->o_qdeny, "round %u: request did not end", round);
+
+    expect_claims(bench, slot, slot, {100 + round});
+    bench.apb_write(moderation, 0);
+    bench.step(20);
+  }
+  bench.note("%u requests accepted with released windows, %u denied with held timer windows",
+             accepted_count, denied_count);
+}
+
+// erroneous bursts up to 256 beats on both AXI ports
+BC_TEST(long_bursts, 600000) {
+  start(bench, 70);
+  const unsigned slot = fold(7);
+  const uint32_t page = slot * PAGE_BYTES;
+  const uint32_t beyond = NUM_FILES * PAGE_BYTES;
+  enable_slots(bench, {slot});
+  std::vector<std::pair<TxnPtr, uint8_t>> issued;
+
+  auto write = [&](bool doorbell, uint32_t addr, uint8_t len, uint8_t size, uint8_t burst) {
+    auto txn = std::make_shared<AxiTxn>();
+    txn->write = true;
+    txn->id = uint8_t(bench.rng());
+    txn->addr = addr;
+    txn->len = len;
+    txn->size = size;
+    txn->burst = burst;
+    for (unsigned beat = 0; beat <= len; ++beat) txn->data.push_back(1 + bench.rng() % (NUM_IDS - 1));
+    txn->strb.assign(len + 1u, size == 3 ? 0xFF : 0x0F);
+    (doorbell ? bench.db : bench.rg).submit(txn, bench.cycle);
+    issued.push_back({txn, uint8_t(addr >= beyond ? RESP_DECERR : RESP_SLVERR)});
+  };
+  auto read = [&](bool doorbell, uint32_t addr, uint8_t len, uint8_t size, uint8_t burst) {
+    auto txn = std::make_shared<AxiTxn>();
+    txn->id = uint8_t(bench.rng());
+    txn->addr = addr;
+    txn->len = len;
+    txn->size = size;
+    txn->burst = burst;
+    (doorbell ? bench.db : bench.rg).submit(txn, bench.cycle);
+    issued.push_back({txn, uint8_t(addr >= beyond ? RESP_DECERR : RESP_SLVERR)});
+  };
+
+  for (uint8_t len : {255, 128, 127, 64, 32, 31, 17, 16}) {
+    write(true, page, len, 2, BURST_INCR);
+    write(true, page, len, 2, BURST_FIXED);
+    write(true, beyond + page, len, 2, BURST_INCR);
+    read(true, page, len, 2, BURST_INCR);
+    read(true, beyond, len, 3, BURST_INCR);
+    write(false, page + reg::PENDING, len, 3, BURST_INCR);
+    write(false, page + reg::SET_PEND, len, 2, BURST_INCR);
+    write(false, beyond + reg::RESTORE, len, 3, BURST_INCR);
+    read(false, page + reg::TAKE, len, 3, BURST_INCR);
+    read(false, page + reg::CLAIM, len, 2, BURST_FIXED);
+    bench.doorbell(slot, 1 + len % 1000);
+    bench.rg_write32(slot, reg::SET_PEND, 2 + len % 1000);
+  }
+  for (uint8_t len : {1, 3, 7, 15}) {
+    write(false, page + reg::ENABLE, len, 3, BURST_WRAP);
+    read(false, page + reg::PENDING, len, 3, BURST_WRAP);
+    write(true, page, len, 2, BURST_WRAP);
+  }
+  bench.drain(100000);
+
+  unsigned beats = 0;
+  for (auto &entry : issued) {
+    const TxnPtr &txn = entry.first;
+    bench.check(txn->resp == entry.second, "%s 0x%08x len %u burst %u: resp %u, expected %u",
+                txn->write ? "write" : "read", txn->addr, txn->len, txn->burst, txn->resp,
+                entry.second);
+    if (!txn->write) {
+      bench.check(txn->rdata.size() == txn->beats(), "read 0x%08x len %u returned %zu beats",
+                  txn->addr, txn->len, txn->rdata.size());
+      for (size_t beat = 0; beat < txn->rdata.size(); ++beat)
+        bench.check(txn->rdata[beat] == 0 && txn->rresp[beat] == entry.second,
+                    "read 0x%08x beat %zu: data 0x%llx resp %u", txn->addr, beat,
+                    (unsigned long long)txn->rdata[beat], txn->rresp[beat]);
+    }
+    beats += txn->beats();
+  }
+  bench.apb_read(cfg::DB_ERR_COUNT);
+  bench.apb_read(cfg::REG_ERR_COUNT);
+  bench.rg_read(slot, reg::PENDING, uint8_t(WORDS - 1), 3);
+  bench.drain();
+  bench.note("%zu erroneous bursts of up to 256 beats, %u beats in all", issued.size(), beats);
+}
+
+// a Q-Channel request that meets an APB window access, late write data or a held read response
+BC_TEST(q_open_transfers, 600000) {
+  start(bench, 100);
+  tight(bench);
+  auto *top = bench.top;
+  const unsigned slot = fold(11);
+  enable_slots(bench, {slot});
+  const char *names[] = {"an APB window access", "write data held back", "a read response held"};
+  unsigned accepted_count = 0, denied_count = 0;
+
+  for (unsigned round = 0; round < 30; ++round) {
+    const unsigned kind = round % 3;
+    const unsigned offset = round / 3;
+    bench.drain();
+    bench.step(40);
+
+    ApbPtr apb;
+    TxnPtr txn;
+    if (kind == 0) {
+      apb = bench.apb_post(false, uint16_t(cfg::MODERATION + 4 * ((slot + round) % NUM_FILES)));
+    } else if (kind == 1) {
+      txn = std::make_shared<AxiTxn>();
+      txn->write = true;
+      txn->id = uint8_t(bench.rng());
+      txn->addr = slot * PAGE_BYTES + reg::SET_PEND;
+      txn->size = 2;
+      txn->data = {500 + round};
+      txn->strb = {0x0F};
+      txn->data_not_before = bench.cycle + 40;
+      bench.rg.submit(txn, bench.cycle);
+      bench.run_until([&] { return txn->addr_done; }, 100, "write address");
+    } else {
+      bench.rg.knobs.rready_pct = 0;
+      txn = bench.rg_read(slot, reg::TOP);
+      bench.run_until([&] { return txn->addr_done; }, 100, "read address");
+    }
+    bench.step(offset);
+
+    top->i_qreqn = 0;
+    bench.step();
+    for (unsigned n = 0; n < 20 && top->o_qacceptn && !top->o_qdeny; ++n) bench.step();
+    const bool accepted = !top->o_qacceptn;
+    const uint64_t answer = bench.cycle;
+    bench.check(accepted || top->o_qdeny, "round %u (%s): request not answered", round,
+                names[kind]);
+    if (kind != 0)
+      bench.check(!accepted, "round %u: request accepted with %s", round, names[kind]);
+    if (kind == 0 && accepted)
+      bench.check(apb->done && apb->done_cycle < answer,
+                  "round %u: request accepted with the APB access open", round);
+    accepted_count += accepted;
+    denied_count += !accepted;
+
+    bench.rg.knobs.rready_pct = 100;
+    bench.step(4);
+    top->i_qreqn = 1;
+    bench.step();
+    for (unsigned n = 0; n < 20 && (!top->o_qacceptn || top->o_qdeny); ++n) bench.step();
+    bench.check(top->o_qacceptn && !top->o_qdeny, "round %u: request did not end", round);
+    if (apb) bench.wait(apb);
+    if (txn) bench.wait(txn);
+    if (txn)
+      bench.check(txn->resp == RESP_OKAY, "round %u: %s answered %u", round, names[kind],
+                  txn->resp);
+  }
+  claim_now(bench, slot);
+  bench.drain();
+  bench.note("%u requests accepted and %u denied around open transfers", accepted_count,
+             denied_count);
 }
 
 }  // namespace bc
