@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <map>
 #include <set>
 
 #include "bc_model.h"
@@ -1073,6 +1074,126 @@ BC_TEST(q_open_transfers, 600000) {
   bench.drain();
   bench.note("%u requests accepted and %u denied around open transfers", accepted_count,
              denied_count);
+}
+
+// swaps and moderation changes among guest files fed by wired level and edge sources
+BC_TEST(swap_wired_random, 4000000) {
+  WiredBench wired(bench);
+  wired.start();
+  wired.scoring.settle_after = 600;
+  bench.set_backpressure(70);
+  std::vector<unsigned> slots, guests;
+  for (unsigned core : {0u, 3u, 9u, 14u})
+    for (unsigned slot = 0; slot < FILES_PER_CORE; ++slot) {
+      const unsigned number = (core % NUM_CORES) * FILES_PER_CORE + slot;
+      if (std::find(slots.begin(), slots.end(), number) != slots.end()) continue;
+      slots.push_back(number);
+      if (slot != 0) guests.push_back(number);
+    }
+  for (unsigned slot : slots) wired.enable(slot);
+  bench.drain();
+  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 1);
+
+  // fixed-file sources to the guest files, and one steered source to host slots only
+  std::vector<unsigned> edge_sources, level_sources;
+  wired.core_set(NUM_CORE_SETS - 1, {0, 3 % NUM_CORES});
+  for (unsigned source = 0; source < std::min(24u, NUM_WIRED); ++source) {
+    const unsigned file = guests[source % guests.size()];
+    const unsigned identity = 1 + (source * 41) % 900;
+    const bool level = source % 2 == 0;
+    const uint32_t entry = source == 5 ? Route::steered(NUM_CORE_SETS - 1, 0, identity, level)
+                                       : Route::fixed(file, identity, level);
+    wired.route(source, entry);
+    (level ? level_sources : edge_sources).push_back(source);
+  }
+  bench.step(8);
+
+  struct Ledger {
+    uint64_t last_set = 0;
+    uint64_t last_claim = 0;
+  };
+  std::map<std::pair<unsigned, unsigned>, Ledger> ledger;
+  MeshMaster mesh(bench);
+  mesh.enabled = true;
+  mesh.rate_pct = 30;
+  mesh.pick_file = [&] { return slots[bench.rng() % slots.size()]; };
+  mesh.pick_identity = [&](unsigned file) {
+    const uint32_t identity = uint32_t(1001 + bench.rng() % 23);
+    ledger[{file, identity}].last_set = bench.cycle;
+    return identity;
+  };
+  WiredCores cores(bench, wired.model, wired.devices);
+  cores.slots = slots;
+  cores.per_mille = 150;
+  cores.keep_high_pct = 40;
+  cores.on_claim = [&](unsigned, uint32_t result, uint64_t cycle) {
+    if (result & 0x3FF) ledger[{(result >> 16) & 0x1FF, result & 0x3FF}].last_claim = cycle;
+  };
+  wired.devices.edge_sources = edge_sources;
+  wired.devices.edge_per_mille = 6;
+  wired.devices.min_spacing = 64;
+  bench.agents = {&wired.devices, &wired.wake, &wired.qchannel, &mesh, &cores};
+
+  unsigned swaps = 0, settings = 0;
+  size_t seen = 0;
+  const uint64_t end = bench.cycle + 30000;
+  uint64_t next_swap = bench.cycle + 200;
+  while (bench.cycle < end) {
+    if (bench.rng() % 300 == 0)
+      wired.devices.set(level_sources[bench.rng() % level_sources.size()], true);
+    if (bench.cycle >= next_swap && bench.apb.idle()) {
+      const unsigned first = guests[bench.rng() % guests.size()];
+      const unsigned second = guests[bench.rng() % guests.size()];
+      bench.apb_post(true, uint16_t(cfg::SWAP), SwapRequest{first, second}.to_register());
+      if (bench.rng() % 2) {
+        const unsigned file = slots[bench.rng() % slots.size()];
+        const unsigned timer = bench.rng() % 2 ? unsigned(1 + bench.rng() % 40) : 0;
+        bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file),
+                       moderation_value(unsigned(bench.rng() % 600), unsigned(bench.rng() % 6),
+                                        timer));
+        ++settings;
+      }
+      for (unsigned n = 0; n < 3; ++n) bench.apb_post(false, uint16_t(cfg::STATUS));
+      bench.apb_post(false, uint16_t(cfg::SLOT_FILE + 4 * first));
+      if (bench.rng() % 2) bench.rg_read(slots[bench.rng() % slots.size()], reg::TOP);
+      next_swap = bench.cycle + 150 + bench.rng() % 300;
+      ++swaps;
+    }
+    bench.step();
+    for (; seen < wired.scoring.messages.size(); ++seen) {
+      const WiredMessage &message = wired.scoring.messages[seen];
+      if (!message.dropped) ledger[{message.file, message.identity}].last_set = message.cycle;
+    }
+  }
+
+  // moderation off and every line settled, then each file claimed empty
+  mesh.enabled = false;
+  wired.devices.edge_per_mille = 0;
+  for (unsigned source : level_sources) wired.devices.set(source, false);
+  bench.drain(50000);
+  for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, uint16_t(cfg::STATUS));
+  for (unsigned slot : slots) bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * slot), 0);
+  bench.drain(50000);
+  bench.step(800);
+  bench.agents = {&wired.devices, &wired.wake, &wired.qchannel};
+  std::set<std::pair<unsigned, unsigned>> left;
+  for (unsigned slot : slots)
+    for (unsigned n = 0; n < 2048; ++n) {
+      const uint32_t result = claim_now(bench, slot);
+      if (!(result & 0x3FF)) break;
+      left.insert({(result >> 16) & 0x1FF, result & 0x3FF});
+    }
+  unsigned lost = 0;
+  for (auto &entry : ledger) {
+    if (entry.second.last_set <= entry.second.last_claim || left.count(entry.first)) continue;
+    ++lost;
+    bench.check(false, "identity %u of file %u set and never claimed", entry.first.second,
+                entry.first.first);
+  }
+  bench.note("%u swap writes and %u MODERATION writes among %zu slots, %llu claims, %llu "
+             "completions, %zu wired messages, %u lost",
+             swaps, settings, slots.size(), (unsigned long long)cores.claims,
+             (unsigned long long)cores.completes, wired.scoring.messages.size(), lost);
 }
 
 }  // namespace bc
