@@ -1196,4 +1196,94 @@ BC_TEST(swap_wired_random, 4000000) {
              (unsigned long long)cores.completes, wired.scoring.messages.size(), lost);
 }
 
+// ERR_LOC keeps its first error while ERR_STATUS is cleared in part
+BC_TEST(err_loc_partial_clear, 600000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned bank = NUM_BANKS - 1;
+  const unsigned file_a = files_in_bank(bank, 0), file_b = files_in_bank(bank, 1);
+  const unsigned per_bank = NUM_FILES / NUM_BANKS;
+  unsigned corrupted = 0;
+  uint64_t pattern = 0;
+
+  for (unsigned file : {file_a, file_b}) {
+    for (unsigned word = 0; word < WORDS; ++word) bench.rg_write(file, reg::ENABLE + 8 * word, {~0ull}, 3);
+    bench.rg_write32(file, reg::DELIVER, 1);
+  }
+  // a write is answered once it is queued, so the bank is given time to execute it before the
+  // first injection, which would otherwise land on one of its rows
+  bench.drain();
+  bench.step(200);
+
+  // the next write of the bank lands on the target row
+  auto corrupt = [&](unsigned file, unsigned word, unsigned first, unsigned second, bool two) {
+    bench.apb_write(cfg::INJECT, first | second << 8 | bank << 16 | uint32_t(two) << 24 | 1u << 31);
+    bench.rg_write_now(file, reg::CLEAR_EN, 64 * word + 20 + corrupted++);
+    bool armed = true;
+    for (unsigned polls = 0; polls < 50 && armed; ++polls) armed = bench.apb_read(cfg::INJECT) >> 31;
+    bench.check(!armed, "INJECT still armed after a write to bank %u", bank);
+  };
+  // five rows written with new values push the target out of the forwarding window, so that
+  // the read after them takes the row from the SRAM
+  auto detect = [&](unsigned file, unsigned word) {
+    unsigned changed = 0;
+    for (unsigned index = 0; index < per_bank && changed < 5; ++index)
+      for (unsigned other = 0; other < WORDS && changed < 5; ++other) {
+        const unsigned other_file = files_in_bank(bank, index);
+        if (other_file == file && other == word) continue;
+        bench.rg_write_now(other_file, reg::PENDING + 8 * other, ++pattern << 8);
+        ++changed;
+      }
+    bench.rg_read_now(file, reg::PENDING + 8 * word);
+    bench.step(8);
+  };
+  auto location = [&](unsigned file, unsigned word, bool enable_word, bool two) {
+    return built_size().row_of(file, word) | bank << 10 | uint32_t(enable_word) << 13 |
+           uint32_t(two) << 14 | 1u << 31;
+  };
+  auto expect_log = [&](const char *step, uint32_t status, uint32_t loc) {
+    const uint32_t seen_status = bench.apb_read(cfg::ERR_STATUS);
+    const uint32_t seen_loc = bench.apb_read(cfg::ERR_LOC);
+    bench.check(seen_status == status && seen_loc == loc,
+                "%s: ERR_STATUS 0x%x ERR_LOC 0x%08x, expected 0x%x and 0x%08x", step, seen_status,
+                seen_loc, status, loc);
+  };
+  bench.apb_write(cfg::ERR_STATUS, 3);
+
+  for (unsigned round = 0; round < 2; ++round) {
+    const bool first_in_enable = round == 1;
+    const uint32_t first_loc = location(file_a, 1, first_in_enable, false);
+    corrupt(file_a, 1, first_in_enable ? 100 : 5, 0, false);
+    detect(file_a, 1);
+    expect_log("single-bit error", 1, first_loc);
+
+    corrupt(file_b, 2, 3, 9, true);
+    detect(file_b, 2);
+    expect_log("double-bit error after it", 3, first_loc);
+
+    bench.apb_write(cfg::ERR_STATUS, 1);
+    expect_log("CE cleared with UE set", 2, first_loc);
+    corrupt(file_a, 3, 140, 0, false);
+    detect(file_a, 3);
+    expect_log("single-bit error found while UE was set", 3, first_loc);
+
+    bench.apb_write(cfg::ERR_STATUS, 2);
+    expect_log("UE cleared with CE set", 1, first_loc);
+    bench.apb_write(cfg::ERR_STATUS, 1);
+    expect_log("both cleared", 0, 0);
+    corrupt(file_b, 4, 70, 0, false);
+    detect(file_b, 4);
+    expect_log("single-bit error after the clear", 1, location(file_b, 4, false, false));
+    bench.apb_write(cfg::ERR_STATUS, 3);
+    expect_log("cleared again", 0, 0);
+  }
+  const uint32_t ce = bench.apb_read(cfg::ERR_CE_COUNT);
+  const uint32_t ue = bench.apb_read(cfg::ERR_UE_COUNT);
+  bench.check(ce == 6 && ue == 2, "ERR_CE_COUNT %u and ERR_UE_COUNT %u, expected 6 and 2", ce, ue);
+  for (unsigned file : {file_a, file_b}) bench.rg_read(file, reg::PENDING, uint8_t(WORDS - 1), 3);
+  bench.drain();
+  bench.note("ERR_LOC kept through partial clears of ERR_STATUS in bank %u, files %u and %u", bank,
+             file_a, file_b);
+}
+
 }  // namespace bc
