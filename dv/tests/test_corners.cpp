@@ -1286,4 +1286,184 @@ BC_TEST(err_loc_partial_clear, 600000) {
              file_a, file_b);
 }
 
+// windows opened by operations that are not sets start at a count of 0, and a closed window
+// forgets its count
+BC_TEST(mod_count_openers, 600000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned files_per_bank = NUM_FILES / NUM_BANKS;
+  const unsigned slot = fold(13);
+  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  const unsigned best = 50, masked = 600;
+  const char *names[] = {"SET_EN", "a THRESHOLD drop", "a DELIVER write", "a PENDING write",
+                         "an ENABLE write", "a reopened window"};
+  unsigned rounds = 0;
+
+  auto held_for = [&](unsigned cycles) {
+    for (unsigned n = 0; n < cycles; ++n) {
+      if (bench.irq(slot)) return false;
+      bench.step();
+    }
+    return !bench.irq(slot);
+  };
+  auto masked_set = [&]() {
+    TxnPtr txn = bench.doorbell(slot, masked);
+    bench.run_until([&] { return txn->addr_done && txn->data_done; }, 200, "masked doorbell");
+    return std::max(txn->addr_cycle, txn->last_data_cycle);
+  };
+
+  for (unsigned kind = 0; kind < 6; ++kind) {
+    // every identity enabled but the masked one, nothing pending
+    enable_all(bench, slot);
+    bench.rg_write_now(slot, reg::CLEAR_EN, masked);
+    bench.apb_write(moderation, moderation_value(0, kind == 5 ? 2 : 1, 0));
+    bench.drain();
+
+    // the opener, with the file not deliverable before it
+    switch (kind) {
+      case 0:
+        bench.rg_write_now(slot, reg::CLEAR_EN, best);
+        bench.wait(bench.doorbell(slot, best));
+        bench.rg_write_now(slot, reg::SET_EN, best);
+        break;
+      case 1:
+        bench.rg_write_now(slot, reg::THRESHOLD, 10);
+        bench.wait(bench.doorbell(slot, best));
+        bench.rg_write_now(slot, reg::THRESHOLD, 0);
+        break;
+      case 2:
+        bench.rg_write_now(slot, reg::DELIVER, 0);
+        bench.wait(bench.doorbell(slot, best));
+        bench.rg_write_now(slot, reg::DELIVER, 1);
+        break;
+      case 3:
+        bench.rg_write_now(slot, reg::PENDING, 1ull << best);
+        break;
+      case 4:
+        bench.rg_write_now(slot, reg::ENABLE, 0);
+        bench.wait(bench.doorbell(slot, best));
+        bench.rg_write_now(slot, reg::ENABLE, ~0ull);
+        break;
+      default:
+        // a set opens the window with count 1, a threshold closes it and a second write reopens it
+        bench.wait(bench.doorbell(slot, best));
+        bench.rg_write_now(slot, reg::THRESHOLD, 10);
+        bench.rg_write_now(slot, reg::THRESHOLD, 0);
+        break;
+    }
+    bench.check(held_for(200), "window opened by %s released with no set counted", names[kind]);
+
+    // one masked set brings COUNT 1, or with COUNT 2 only the second one does
+    if (kind == 5) {
+      masked_set();
+      bench.check(held_for(200), "reopened window released one set short of COUNT 2");
+    }
+    const uint64_t accepted = masked_set();
+    bool high = false;
+    while (!high && bench.cycle <= accepted + 16 + files_per_bank) {
+      high = bench.irq(slot);
+      if (!high) bench.step();
+    }
+    bench.check(high, "window opened by %s not released %u cycles after the set that reached COUNT",
+                names[kind], 16 + files_per_bank);
+    expect_claims(bench, slot, slot, {best});
+    bench.rg_write_now(slot, reg::CLEAR_PEND, masked);
+    bench.apb_write(moderation, 0);
+    bench.drain();
+    bench.step(40);
+    ++rounds;
+  }
+  bench.note("%u windows opened by operations other than sets, each released by a masked set",
+             rounds);
+}
+
+// a reset with a level message outstanding, an edge input held high, a timer window open and in
+// some rounds a swap in progress
+BC_TEST(reset_wired_state, 800000) {
+  WiredBench wired(bench);
+  wired.start();
+  const unsigned level_slot = 1, edge_slot = 2, held_slot = 3;
+  const unsigned level_source = 0, edge_source = NUM_WIRED - 1;
+  unsigned rounds = 0;
+
+  auto prepare = [&] {
+    for (unsigned slot : {level_slot, edge_slot, held_slot}) wired.enable(slot);
+    bench.drain();
+    bench.check(wired.route(level_source, Route::fixed(level_slot, 30, true)),
+                "level ROUTE refused");
+    bench.check(wired.route(edge_source, Route::fixed(edge_slot, 31)), "edge ROUTE refused");
+    bench.step(wired::ENABLE_WINDOW + 2);
+  };
+
+  for (unsigned round = 0; round < 6; ++round) {
+    const bool in_swap = round % 2 == 1;
+    prepare();
+    bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 3);
+    bench.apb_write(uint16_t(cfg::MODERATION + 4 * held_slot), moderation_value(0, 0, 400));
+    bench.wait(bench.doorbell(held_slot, 40));
+    wired.expect.set(held_slot, 40);
+
+    // the level message claimed and left outstanding, the edge input left high
+    wired.devices.set(level_source, true);
+    wired.devices.set(edge_source, true);
+    wired.settle(80);
+    bench.check(wired.claim(level_slot) == claim_value(level_slot, 30), "round %u: level claim",
+                round);
+    bench.check(wired.claim(edge_slot) == claim_value(edge_slot, 31), "round %u: edge claim",
+                round);
+    bench.step(40);
+    bench.check(!bench.irq(level_slot) && !bench.irq(edge_slot) && !bench.irq(held_slot),
+                "round %u: a line asserted before the reset", round);
+
+    if (in_swap) {
+      late_data_write(bench, 0, bench.cycle + 200);
+      bench.check(swap_now(bench, level_slot, edge_slot), "round %u: SWAP refused", round);
+      bench.step(unsigned(bench.rng() % 12));
+    } else {
+      bench.step(unsigned(bench.rng() % 12));
+    }
+    bench.reset(2 + round);
+    wired.expect.reset();
+    bench.wait_init();
+
+    // every entry and window is back at its reset value
+    bench.apb_read(uint16_t(wired::ROUTE_BASE + 4 * level_source));
+    bench.apb_read(uint16_t(wired::ROUTE_BASE + 4 * edge_source));
+    bench.apb_read(uint16_t(cfg::MODERATION + 4 * held_slot));
+    for (unsigned slot : {level_slot, edge_slot}) {
+      const uint32_t file = bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * slot));
+      bench.check(file == slot, "round %u: SLOT_FILE[%u] reads %u after reset", round, slot, file);
+    }
+    bench.step(40);
+    for (unsigned slot : {level_slot, edge_slot, held_slot})
+      bench.check(!bench.irq(slot), "round %u: line of slot %u asserted after reset", round, slot);
+
+    // the level source, still high, raises a new message once routed again; the edge input
+    // that stayed high raises none until it rises again
+    prepare();
+    wired.settle(80);
+    const uint32_t level = wired.claim(level_slot);
+    bench.check(level == claim_value(level_slot, 30),
+                "round %u: level source high through reset raised 0x%08x once routed again", round,
+                level);
+    bench.check(wired.claim(edge_slot) == 0, "round %u: edge source enabled while high raised a "
+                "message", round);
+    bench.check(wired.claim(held_slot) == 0, "round %u: a set survived the reset", round);
+    wired.devices.set(edge_source, false);
+    bench.step(wired::EDGE_SPACING);
+    wired.devices.pulse(edge_source, 2);
+    wired.settle(80);
+    bench.check(wired.claim(edge_slot) == claim_value(edge_slot, 31),
+                "round %u: edge after reset not claimed", round);
+    wired.devices.set(level_source, false);
+    bench.step(wired::FALL_BEFORE_COMPLETE + 2);
+    wired.complete(level_slot, level);
+    wired.settle(80);
+    ++rounds;
+  }
+  bench.note("%u resets with a level message outstanding, an edge input high and a timer window "
+             "open, half of them in a swap",
+             rounds);
+}
+
 }  // namespace bc
