@@ -2096,7 +2096,8 @@ struct Scoreboard::Impl {
           if (!injections.empty()) {
             InjectRecord& record = injections.back();
             const unsigned bank = record.injection.bank;
-            const bool write_possible = bank_last_start[bank] >= record.arm_cycle;
+            // an operation queued before the arming may still be the write that takes the flip
+            const bool write_possible = bank_last_start[bank] + QUEUED_WINDOW >= record.arm_cycle;
             check(write_possible, "memory error",
                   "INJECT disarmed at cycle %" PRIu64 " with no operation on bank %u since it was armed",
                   cycle, bank);
