@@ -594,9 +594,10 @@ BC_TEST(random_ecc_kinds, 3000000) {
         uint32_t second = pick_bit();
         if (second == first) second = (first + 1) % 144;
         const bool two = bench.rng() % 2;
-        bench.apb_post(true, cfg::INJECT,
-                       first | second << 8 | uint32_t(bench.rng() % NUM_BANKS) << 16 |
-                           uint32_t(two) << 24 | 1u << 31);
+        const uint32_t value = first | second << 8 | uint32_t(bench.rng() % NUM_BANKS) << 16 |
+                               uint32_t(two) << 24 | 1u << 31;
+        bench.apb_post(true, cfg::INJECT, value);
+        if (bench.trace) bench.note("cycle %llu: INJECT 0x%08x", (unsigned long long)bench.cycle, value);
         ++injections;
         armed = true;
         armed_cycle = bench.cycle;
@@ -1166,10 +1167,16 @@ BC_TEST(swap_wired_random, 4000000) {
     }
   }
 
-  // moderation off and every line settled, then each file claimed empty
+  // Claims and their completions end before the level inputs fall, because an input that falls
+  // less than 8 cycles before a COMPLETE may or may not raise one more message.
   mesh.enabled = false;
   wired.devices.edge_per_mille = 0;
+  cores.per_mille = 0;
+  bench.drain(50000);
   for (unsigned source : level_sources) wired.devices.set(source, false);
+  bench.step(wired::FALL_BEFORE_COMPLETE + 4);
+
+  // moderation off and every line settled, then each file claimed empty
   bench.drain(50000);
   for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, uint16_t(cfg::STATUS));
   for (unsigned slot : slots) bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * slot), 0);
