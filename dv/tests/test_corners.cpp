@@ -774,11 +774,22 @@ BC_TEST(q_reset_request, 400000) {
     bench.drain();
     bench.step(40);
 
-    // a quiet block accepts the request, or in odd rounds the request is still open
+    // a quiet block accepts the request, the request is still open, or a held write response
+    // has it denied
+    const unsigned kind = round % 3;
+    if (kind == 2) {
+      bench.db.knobs.bready_pct = 0;
+      bench.doorbell(slot, 900);
+      bench.run_until([&] { return bench.db.writes_unanswered() > 0 && top->o_db_bvalid; }, 200,
+                      "held doorbell response");
+    }
     top->i_qreqn = 0;
-    bench.step(round % 2 ? 1 : 12);
-    if (round % 2 == 0)
+    bench.step(kind == 1 ? 1 : 12);
+    if (kind == 0)
       bench.check(!top->o_qacceptn, "round %u: request not accepted in a quiet block", round);
+    if (kind == 2)
+      bench.check(top->o_qdeny, "round %u: request not denied with a response held", round);
+    bench.db.knobs.bready_pct = 100;
 
     // reset with the request held low, as a clock controller reset with the block does
     bench.reset(2 + round);
@@ -822,7 +833,8 @@ BC_TEST(q_reset_request, 400000) {
     bench.check(top->o_qacceptn, "round %u: o_qacceptn low after the request ended", round);
     ++rounds;
   }
-  bench.note("%u resets with i_qreqn held low, each request denied during initialization",
+  bench.note("%u resets with i_qreqn held low after an accepted, open or denied request, each "
+             "new request denied during initialization",
              rounds);
 }
 
