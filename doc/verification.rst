@@ -161,7 +161,11 @@ different banks, and ``idle_all_units``, ``idle_bank_min``, ``mod_limits``,
 ``q_level_race``, ``q_stopped_edge``, ``q_stopped_gap``,
 ``wired_route_traffic``, ``wired_wait_bound``, ``router_register_wait``,
 ``router_wired_wait`` and ``init_queue_wait`` because they name files, banks,
-cores or wired sources above those of the reduced size.
+cores or wired sources above those of the reduced size. ``random_ecc_kinds_1``
+and ``random_ecc_kinds_2`` are left out there because a double-bit error whose
+row is not yet known, in the one bank of four files with traffic racing on
+each, took the scoreboard past its 4,096 allowed states of a file with both
+listed seeds, also with the files read out after each injection.
 
 Where a moderation test waits on a transfer between the operation that sets
 a bound and its look at the line, it records the first cycle in which the line
@@ -195,8 +199,10 @@ give the value seen are kept. The rules are applied as follows:
   either way, except that the register port's write channel keeps its order
   per file, beats in address order.
 * A double-bit error injected through ``INJECT`` may land on any row that an
-  operation of the chosen bank changes after it is armed, and the states
-  before and after the repair are both kept until a read tells them apart.
+  operation of the chosen bank changes after it is armed, also one that was
+  queued up to 128 cycles before, and the states before and after the repair
+  are both kept until a read tells them apart. ``INJECT`` may read 0 only
+  after such an operation.
 
 A line may rise only within 64 cycles of an allowed state in which its file
 was deliverable, and fall likewise. Each line must equal its file's state 64
@@ -324,7 +330,10 @@ Bus-functional models
    * - APB master
      - setup and access phases with random gaps. Checks that the registers
        below ``0x1000`` and the erroneous window addresses answer without wait
-       states, and that the unit windows insert at most 8
+       states, and that the unit windows insert at most 8. Wait states are not
+       counted while ``o_qacceptn`` is low or within 12 cycles of a cycle with
+       ``i_qreqn`` low, because a Q-Channel request holds ``o_apb_pready`` low
+       until it is denied or has ended
    * - wired devices
      - edge devices that pulse for whole cycles or for less than a cycle
        (between two clock edges), with rising edges at least 8 cycles apart
@@ -900,6 +909,120 @@ R channels of both ports are held off at random.
      - traffic of every kind (doorbells, claims, edge, level and steered
        messages, a moderated file, a swap and sleeping cores), then the idle
        measurement and a quiescence request that must be accepted
+   * - ``window_edges``
+     - ``MODERATION`` and ``SLOT_FILE`` at the last file and at indices past
+       it up to 1,023, which must answer ``PSLVERR``, read 0 and change no
+       entry. ``SWAP`` writes naming slots past the last one (refused at the
+       mid and reduced sizes, where the 9-bit fields can name them), the same
+       slot twice or a host slot, then a swap of the last guest slot with slot
+       1 with bits outside the slot fields set, checked by claims through both
+       pages
+   * - ``decode_edges``
+     - legal doorbells, ``SET_PEND``, ``RESTORE``, ``CLAIM`` and ``TOP`` at
+       page-aligned addresses at and above ``NUM_FILES * 0x1000``, with each
+       address bit above the decoded pages set alone, must answer DECERR and
+       set nothing. Identities at the edges of words (1, 2, 63, 64, 65, 127,
+       128 and the last three words' edges) on the first and the last file
+       are claimed in order, and identities from ``NUM_IDS`` up are dropped.
+       ``THRESHOLD`` 1, 2 written with bits above the field, the last
+       identity and ``0x400``, and the last word of every array as a FIXED
+       beat and at the end of a 16-beat ``TAKE``
+   * - ``swap_window_write``
+     - 16 swaps held open by late write data, each with a file held one set
+       short of ``COUNT`` and a file held by its timer. During the swap a
+       doorbell reaches the first file and both ``MODERATION`` registers are
+       written: the count lowered and the second file's best made urgent, or
+       in every other round its timer left to run out inside the swap, or in
+       one round in four stricter limits. Both lines must keep their levels
+       from the fourth cycle after the transfer until the last busy read, and
+       show the moved files within ``15 + FILES_PER_BANK`` cycles of the first
+       idle read (or by the timer bound), or stay low for 200 cycles
+   * - ``random_stall_1``, ``random_stall_2``
+     - 30,000 cycles of doorbells, illegal accesses of both ports, every
+       register operation, claims and completions on 24 files, with the B and
+       R channels of both ports held off together for 20 to 420 cycles at a
+       time (half of the stalls leave one channel open), and the error
+       counters read and cleared meanwhile
+   * - ``random_ecc_kinds_1``, ``random_ecc_kinds_2``
+     - the traffic of ``random_stall`` with 40 injections of every kind:
+       single and double errors in the pending word, its check bits, the
+       enable word and its check bits, pairs across the two words and bit
+       numbers that flip nothing, with ``ERR_STATUS``, ``ERR_CE_COUNT`` and
+       ``ERR_UE_COUNT`` cleared at random. Once an injection has landed the
+       traffic pauses and the hot files are read out
+   * - ``err_loc_partial_clear``
+     - single errors and a double error found in turn in one bank, with
+       ``ERR_STATUS`` cleared one bit at a time. ``ERR_LOC`` must keep the
+       first error while either status bit is set, read 0 once both are
+       clear, and then record the next error. Twice, with the first error in
+       the pending word and in the enable word, and the counts checked at the
+       end
+   * - ``mod_saturation``
+     - a count-only window open for 4,116 and 4,296 ticks, then ``TIMER``
+       4,000 written, and a timer-only window that has counted 17, 20 and 31
+       sets, then ``COUNT`` 15 written. Each write must release the file
+       within its bound, so the tick and set counts of a window must not
+       wrap
+   * - ``mod_count_openers``
+     - windows with ``COUNT`` 1 opened by ``SET_EN``, a ``THRESHOLD`` drop, a
+       ``DELIVER`` write, a ``PENDING`` write and an ``ENABLE`` write, which
+       count no set, and a window with ``COUNT`` 2 closed by a threshold and
+       reopened after one set. Each must stay held for 200 cycles and be
+       released within ``16 + FILES_PER_BANK`` cycles of the masked doorbell
+       that reaches ``COUNT``
+   * - ``q_released_timer``
+     - Q-Channel requests in a quiet system with a timer window released by
+       its timer or by a ``COUNT`` write, which must be accepted, and with a
+       held timer window, one of them with an urgent best identity, which
+       must be denied
+   * - ``q_open_transfers``
+     - 30 Q-Channel requests lowered 0 to 9 cycles after the start of an
+       APB ``MODERATION`` read, after the address of a register write whose
+       data comes 40 cycles later, or after the address of a ``TOP`` whose
+       R channel is held off. The last two must be denied. An accepted
+       request must come after the APB transfer, and every transfer must
+       complete once the request has ended
+   * - ``q_reset_request``
+     - six resets with ``i_qreqn`` held low, with the block quiescent, the
+       request still open or the request denied by a held doorbell response
+       when reset begins. ``o_qacceptn`` must stay high,
+       the request must be denied within 6 cycles of the end of reset and
+       stay denied until ``i_qreqn`` rises, and the block must then
+       initialize, take a doorbell and a claim, and accept a request when
+       idle
+   * - ``long_bursts``
+     - erroneous doorbell and register port bursts of 17 to 256 beats, INCR,
+       FIXED and WRAP, inside and above the decoded pages, among legal
+       doorbells and ``SET_PEND`` writes. Every beat must be taken, every
+       read must return ``arlen + 1`` beats of data 0 with the error, and
+       each transaction must get its response
+   * - ``wired_last_entries``
+     - the last source routed to the last identity of the last file, then
+       steered through the last core set to the last slot of the last core,
+       as an edge and as a level source completed through slot 0's page.
+       ``ROUTE`` and ``CORE_SET`` writes past the last index must not reach
+       source 0 or set 0
+   * - ``wired_swap_level``
+     - 12 swaps of a guest file whose level source was just claimed, with
+       the ``COMPLETE`` accepted on the old page before the ``SWAP``
+       transfer and its data held until the swap has begun. The next message
+       of a source still high must land in the moved file and be claimed
+       through its new slot, and a source that fell raises none
+   * - ``swap_wired_random_1``, ``swap_wired_random_2``
+     - 30,000 cycles of swaps among the guest slots of four cores every 150
+       to 450 cycles, random ``MODERATION`` writes with timers, ``TOP``
+       reads, doorbells, 24 edge and level sources on the guest files and one
+       steered source to host slots, with claims and completions. Moderation
+       is then turned off, the claims and completions end before the level
+       inputs fall, and a ledger flags every set made after the last claim of
+       its identity that is not pending at the end
+   * - ``reset_wired_state``
+     - six resets with a claimed level message outstanding, an edge input
+       held high and a held timer window, half of them during a swap held
+       open by late write data. ``ROUTE``, ``MODERATION`` and ``SLOT_FILE``
+       must read their reset values and no line may rise. Routed again, the
+       level source still high must raise a new message, and the edge source
+       enabled while high none until its next rising edge
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step
