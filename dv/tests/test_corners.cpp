@@ -1485,4 +1485,85 @@ BC_TEST(reset_wired_state, 800000) {
              rounds);
 }
 
+// the steering rule at the built size, with the pick worked out by the test itself
+BC_TEST(steer_rule_small, 600000) {
+  WiredBench wired(bench);
+  wired.start();
+  const unsigned set = NUM_CORE_SETS - 1, source = NUM_WIRED - 2, identity = 77;
+  std::vector<unsigned> members;
+  for (unsigned core : {1u, 6u, 11u, NUM_CORES - 1})
+    if (std::find(members.begin(), members.end(), core % NUM_CORES) == members.end())
+      members.push_back(core % NUM_CORES);
+  std::sort(members.begin(), members.end());
+  wired.core_set(set, members);
+  for (unsigned core : members) wired.enable(core * FILES_PER_CORE + 1);
+  for (unsigned core : members) wired.enable(core * FILES_PER_CORE);
+  bench.drain();
+  bench.check(wired.route(source, Route::steered(set, 1, identity)), "ROUTE[%u] refused", source);
+  wired.wake.wake_latency = 1000000;
+  bench.step(8);
+
+  unsigned pointer = NUM_CORES - 1;
+  auto member = [&](unsigned core) {
+    return std::find(members.begin(), members.end(), core) != members.end();
+  };
+  auto waking = [&](unsigned core) {
+    return bench.wake_req(core) || bench.core_line(core);
+  };
+  auto rule = [&]() {
+    std::vector<unsigned> order;
+    for (unsigned step = 1; step <= NUM_CORES; ++step) {
+      const unsigned core = (pointer + step) % NUM_CORES;
+      if (member(core)) order.push_back(core);
+    }
+    for (unsigned core : order)
+      if (wired.wake.awake(core)) return core;
+    for (unsigned core : order)
+      if (waking(core)) return core;
+    return member(pointer) ? pointer : order.front();
+  };
+
+  unsigned fired = 0;
+  auto fire = [&](const char *phase) {
+    const unsigned expected = rule();
+    wired.devices.pulse(source, 2);
+    auto messages = wired.settle(80);
+    bench.check(messages.size() == 1, "%s: %zu messages for one edge", phase, messages.size());
+    if (messages.empty()) return;
+    bench.check(messages[0].core == expected, "%s: the model picked core %u, the rule core %u",
+                phase, messages[0].core, expected);
+    const unsigned slot = expected * FILES_PER_CORE + 1;
+    bench.check(bench.irq(slot), "%s: line of slot %u not asserted", phase, slot);
+    bench.check(wired.claim(slot) == claim_value(slot, identity), "%s: claim on slot %u", phase,
+                slot);
+    pointer = expected;
+    bench.step(20);
+    ++fired;
+  };
+
+  for (size_t n = 0; n < 2 * members.size(); ++n) fire("all awake");
+  if (members.size() > 2) {
+    wired.wake.sleep(members[1]);
+    wired.wake.sleep(members[2]);
+    for (size_t n = 0; n < members.size(); ++n) fire("two asleep");
+  }
+  for (unsigned core : members) wired.wake.sleep(core);
+  for (int n = 0; n < 3; ++n) fire("none awake");
+
+  // a member with an asserted host line will be woken anyway, so it comes before the pointer
+  const unsigned lit = members.front();
+  bench.wait(bench.doorbell(lit * FILES_PER_CORE, 900));
+  wired.expect.set(lit * FILES_PER_CORE, 900);
+  bench.run_until([&] { return bench.core_line(lit); }, 100, "host line of the lit core");
+  for (int n = 0; n < 3; ++n) fire("one waking");
+
+  wired.wake.wake_latency = 10;
+  for (unsigned core : members) wired.wake.wake(core);
+  bench.run_until([&] { return !any_pin(bench.top->o_wake_req, NUM_CORES); }, 2000,
+                  "wake requests still open");
+  wired.claim(lit * FILES_PER_CORE);
+  bench.note("%u steered edges to %zu members: awake, two asleep, none awake and one waking",
+             fired, members.size());
+}
+
 }  // namespace bc
