@@ -1023,6 +1023,13 @@ R channels of both ports are held off at random.
        must read their reset values and no line may rise. Routed again, the
        level source still high must raise a new message, and the edge source
        enabled while high none until its next rising edge
+   * - ``steer_rule_small``
+     - one steered source to a set of up to four cores that includes the
+       last core, at the size built: round robin over the awake members, two
+       members asleep, none awake, and one member woken anyway by its
+       asserted host line. The test works out each pick from the rule of the
+       interface specification and compares it with the model's, and the
+       scoreboard compares the model's with the design's
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step
