@@ -311,6 +311,8 @@ BC_TEST(swap_window_write, 1000000) {
     const bool timer_round = round % 2 == 1 && release;
     const unsigned timer = timer_round ? 60 + unsigned(bench.rng() % 60) : 3000;
     enable_slots(bench, {slot_a, slot_b});
+    bench.rg_write32(slot_a, reg::THRESHOLD, 1000 + round);
+    bench.rg_write32(slot_b, reg::THRESHOLD, 900 + round);
 
     // file a held at one of four sets, file b held by its timer
     bench.apb_write(uint16_t(cfg::MODERATION + 4 * file_a), moderation_value(0, 4, 0));
@@ -332,6 +334,17 @@ BC_TEST(swap_window_write, 1000000) {
     });
     uint64_t transfer = 0;
     bench.check(swap_now(bench, slot_a, slot_b, &transfer), "round %u: SWAP refused", round);
+
+    // a second swap is refused while the first is in progress
+    const unsigned other = slot_a == 1 ? 2 : 1;
+    const unsigned partner = other == slot_b ? (slot_a == 3 ? 2 : 3) : slot_b;
+    if (other != partner)
+      bench.check(!swap_now(bench, other, partner), "round %u: SWAP of slots %u and %u accepted "
+                  "during a swap", round, other, partner);
+    const uint32_t busy = bench.apb_read(uint16_t(cfg::SWAP));
+    bench.check(busy == (SwapRequest{slot_a, slot_b}.to_register() | cfg::SWAP_BUSY),
+                "round %u: SWAP read 0x%08x during the swap of slots %u and %u", round, busy,
+                slot_a, slot_b);
     bench.step(unsigned(bench.rng() % 24));
     bench.doorbell(file_a, 301);
     const uint32_t setting_a = release ? moderation_value(0, 1, 0) : moderation_value(0, 15, 0);
@@ -381,6 +394,12 @@ BC_TEST(swap_window_write, 1000000) {
       bench.check(low, "round %u: a line rose with both files still held after the swap", round);
     }
 
+    // the threshold moves with its file
+    const uint32_t threshold_a = uint32_t(bench.rg_read_now(slot_b, reg::THRESHOLD));
+    const uint32_t threshold_b = uint32_t(bench.rg_read_now(slot_a, reg::THRESHOLD));
+    bench.check(threshold_a == 1000 + round && threshold_b == 900 + round,
+                "round %u: THRESHOLD read %u through slot %u and %u through slot %u after the swap",
+                round, threshold_a, slot_b, threshold_b, slot_a);
     expect_claims(bench, slot_b, file_a, {300, 301});
     expect_claims(bench, slot_a, file_b, {400});
     bench.apb_write(uint16_t(cfg::MODERATION + 4 * file_a), 0);
