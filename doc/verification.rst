@@ -930,13 +930,16 @@ R channels of both ports are held off at random.
    * - ``swap_window_write``
      - 16 swaps held open by late write data, each with a file held one set
        short of ``COUNT`` and a file held by its timer. During the swap a
-       doorbell reaches the first file and both ``MODERATION`` registers are
+       second ``SWAP`` write must be refused, ``SWAP`` must read busy with the
+       two slots, a doorbell reaches the first file and both ``MODERATION``
+       registers are
        written: the count lowered and the second file's best made urgent, or
        in every other round its timer left to run out inside the swap, or in
        one round in four stricter limits. Both lines must keep their levels
        from the fourth cycle after the transfer until the last busy read, and
        show the moved files within ``15 + FILES_PER_BANK`` cycles of the first
-       idle read (or by the timer bound), or stay low for 200 cycles
+       idle read (or by the timer bound), or stay low for 200 cycles. Each
+       file's ``THRESHOLD`` must then read back through its new slot
    * - ``random_stall_1``, ``random_stall_2``
      - 30,000 cycles of doorbells, illegal accesses of both ports, every
        register operation, claims and completions on 24 files, with the B and
