@@ -4,6 +4,7 @@
 
 #include "bc_model.h"
 #include "bc_power_model.h"
+#include "power_agent.h"
 #include "wired_common.h"
 
 namespace bc {
@@ -1583,6 +1584,136 @@ BC_TEST(steer_rule_small, 600000) {
   wired.claim(lit * FILES_PER_CORE);
   bench.note("%u steered edges to %zu members: awake, two asleep, none awake and one waking",
              fired, members.size());
+}
+
+// swaps among sleeping and waking cores, with Q-Channel requests and timer windows
+BC_TEST(swap_power_random, 4000000) {
+  start(bench, 70);
+  std::vector<unsigned> slots, guests;
+  for (unsigned core : {0u, 2u, 7u, 12u})
+    for (unsigned slot = 0; slot < FILES_PER_CORE; ++slot) {
+      const unsigned number = (core % NUM_CORES) * FILES_PER_CORE + slot;
+      if (std::find(slots.begin(), slots.end(), number) != slots.end()) continue;
+      slots.push_back(number);
+      if (slot != 0) guests.push_back(number);
+    }
+  enable_slots(bench, slots);
+  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 1);
+
+  const unsigned share = std::min(NUM_FILES, unsigned(slots.size()));
+  MeshMaster mesh(bench);
+  mesh.enabled = true;
+  mesh.rate_pct = int(20 * share / slots.size());
+  mesh.pick_file = [&] { return slots[bench.rng() % slots.size()]; };
+  CoreClaimer cores(bench);
+  cores.enabled = true;
+  cores.per_mille = 60;
+  cores.max_per_slot = 2;
+  cores.complete_pct = 30;
+  WakeController wake(bench, NUM_CORES);
+  wake.sleep_per_mille = 4;
+  wake.wake_latency = 30;
+  QChannelController qchannel(bench);
+  qchannel.hold_cycles = 60;
+  bench.agents = {&mesh, &cores, &wake, &qchannel};
+
+  unsigned swaps = 0, requests = 0;
+  const uint64_t end = bench.cycle + 30000;
+  uint64_t next_swap = bench.cycle + 200, next_request = bench.cycle + 300;
+  while (bench.cycle < end) {
+    if (bench.cycle >= next_swap && bench.apb.idle()) {
+      const unsigned first = guests[bench.rng() % guests.size()];
+      const unsigned second = guests[bench.rng() % guests.size()];
+      bench.apb_post(true, uint16_t(cfg::SWAP), SwapRequest{first, second}.to_register());
+      if (bench.rng() % 2) {
+        const unsigned file = slots[bench.rng() % slots.size()];
+        const unsigned timer = bench.rng() % 2 ? unsigned(1 + bench.rng() % 40) : 0;
+        bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file),
+                       moderation_value(unsigned(bench.rng() % 600), unsigned(bench.rng() % 5),
+                                        timer));
+      }
+      bench.apb_post(false, uint16_t(cfg::STATUS));
+      next_swap = bench.cycle + 150 + bench.rng() % 300;
+      ++swaps;
+    }
+    if (bench.cycle >= next_request && !qchannel.busy()) {
+      // quiet stretches give some requests a chance to be accepted
+      mesh.enabled = bench.rng() % 3 != 0;
+      qchannel.request();
+      next_request = bench.cycle + 100 + bench.rng() % 400;
+      ++requests;
+    }
+    bench.step();
+  }
+
+  mesh.enabled = false;
+  wake.sleep_per_mille = 0;
+  bench.run_until([&] { return !qchannel.busy(); }, 4000, "Q-Channel request not finished");
+  wake.set_all(true);
+  bench.drain(50000);
+  for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, uint16_t(cfg::STATUS));
+  for (unsigned slot : slots) bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * slot), 0);
+  bench.drain(50000);
+  bench.step(400);
+  cores.per_mille = 500;
+  bench.step(5000);
+  cores.enabled = false;
+  bench.drain(50000);
+  bench.step(200);
+  bench.agents.clear();
+  bench.note("%u swap writes and %u Q-Channel requests (%llu accepted, %llu denied) among %zu "
+             "slots, %llu wake handshakes, %llu claims",
+             swaps, requests, (unsigned long long)qchannel.accepted,
+             (unsigned long long)qchannel.denied, slots.size(),
+             (unsigned long long)wake.acknowledged, (unsigned long long)cores.claims);
+}
+
+// a MODERATION write that lowers URGENCY below the best identity of a held urgent file and
+// COUNT to the sets already counted releases the file at once, so its line never falls
+BC_TEST(mod_write_glitch, 400000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned slot = fold(48);
+  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  enable_slots(bench, {slot});
+  unsigned low_rounds = 0, rounds = 0;
+
+  for (unsigned round = 0; round < 8; ++round) {
+    const unsigned counted = 2 + round % 3;
+    // odd rounds keep URGENCY, so only the count releases the file
+    const unsigned urgency = round % 2 ? 543 : 303;
+    bench.apb_write(moderation, moderation_value(543, 15, 0));
+    bench.wait(bench.doorbell(slot, 424));
+    for (unsigned n = 1; n < counted; ++n) bench.wait(bench.doorbell(slot, 700 + n));
+    bench.check(wait_line(bench, slot, true, 40), "round %u: urgent identity 424 not asserted",
+                round);
+    bench.step(30);
+
+    // URGENCY 303 leaves 424 not urgent, and COUNT equal to the sets so far releases the file
+    ApbPtr write = bench.apb_post(true, moderation, moderation_value(urgency, counted, 0));
+    uint64_t first_low = 0, low_cycles = 0;
+    bench.run_until([&] {
+      if (!bench.irq(slot)) {
+        if (!first_low) first_low = bench.cycle;
+        ++low_cycles;
+      }
+      return write->done && bench.cycle > write->done_cycle + 40;
+    }, 200, "MODERATION write");
+    bench.check(first_low == 0, "round %u: URGENCY %u and COUNT %u written at cycle %llu, line of "
+                "slot %u low from cycle %llu for %llu cycles", round, urgency, counted,
+                (unsigned long long)write->done_cycle, slot, (unsigned long long)first_low,
+                (unsigned long long)low_cycles);
+    low_rounds += first_low != 0;
+
+    std::vector<unsigned> identities = {424};
+    for (unsigned n = 1; n < counted; ++n) identities.push_back(700 + n);
+    expect_claims(bench, slot, slot, identities);
+    bench.apb_write(moderation, 0);
+    bench.step(40);
+    ++rounds;
+  }
+  bench.note("%u MODERATION writes releasing a held urgent file, %u with the line low after it",
+             rounds, low_rounds);
 }
 
 }  // namespace bc
