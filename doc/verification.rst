@@ -1033,6 +1033,18 @@ R channels of both ports are held off at random.
        asserted host line. The test works out each pick from the rule of the
        interface specification and compares it with the model's, and the
        scoreboard compares the model's with the design's
+   * - ``swap_power_random_1``, ``swap_power_random_2``
+     - 30,000 cycles of swaps among the guest slots of four cores, random
+       ``MODERATION`` writes with timers, doorbells, claims and completions,
+       with cores falling asleep at random and woken by the power controller,
+       and a Q-Channel request every 100 to 500 cycles, some in quiet
+       stretches. Every value comes from the scoreboard and the power checker
+   * - ``mod_write_glitch``
+     - a held file whose urgent best identity asserts its line, after 2 to 4
+       counted sets. A ``MODERATION`` write then lowers ``URGENCY`` below
+       that identity and sets ``COUNT`` to the sets already counted, which
+       releases the file at once, so the line must not fall. In every other
+       round only ``COUNT`` is written, as a control
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step
