@@ -1043,8 +1043,10 @@ R channels of both ports are held off at random.
      - a held file whose urgent best identity asserts its line, after 2 to 4
        counted sets. A ``MODERATION`` write then lowers ``URGENCY`` below
        that identity and sets ``COUNT`` to the sets already counted, which
-       releases the file at once, so the line must not fall. In every other
-       round only ``COUNT`` is written, as a control
+       releases the file at once, so the line must not fall. The other rounds
+       write ``COUNT`` alone, lower ``URGENCY`` on a file already released by
+       its count, or lower ``URGENCY`` with both limits turned off, and the
+       line must not fall either
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step

@@ -1678,19 +1678,23 @@ BC_TEST(mod_write_glitch, 400000) {
   enable_slots(bench, {slot});
   unsigned low_rounds = 0, rounds = 0;
 
-  for (unsigned round = 0; round < 8; ++round) {
+  for (unsigned round = 0; round < 16; ++round) {
     const unsigned counted = 2 + round % 3;
-    // odd rounds keep URGENCY, so only the count releases the file
-    const unsigned urgency = round % 2 ? 543 : 303;
-    bench.apb_write(moderation, moderation_value(543, 15, 0));
+    // Kind 0 lowers URGENCY and releases by COUNT, kind 1 releases by COUNT alone, kind 2 lowers
+    // URGENCY on a file already released by its count, and kind 3 lowers URGENCY and turns both
+    // limits off.
+    const unsigned kind = round % 4;
+    const unsigned urgency = kind == 1 ? 543 : 303;
+    const unsigned count = kind == 3 ? 0 : counted;
+    bench.apb_write(moderation, moderation_value(543, kind == 2 ? counted : 15, 0));
     bench.wait(bench.doorbell(slot, 424));
     for (unsigned n = 1; n < counted; ++n) bench.wait(bench.doorbell(slot, 700 + n));
     bench.check(wait_line(bench, slot, true, 40), "round %u: urgent identity 424 not asserted",
                 round);
     bench.step(30);
 
-    // URGENCY 303 leaves 424 not urgent, and COUNT equal to the sets so far releases the file
-    ApbPtr write = bench.apb_post(true, moderation, moderation_value(urgency, counted, 0));
+    // every kind leaves the file released with its line high
+    ApbPtr write = bench.apb_post(true, moderation, moderation_value(urgency, count, 0));
     uint64_t first_low = 0, low_cycles = 0;
     bench.run_until([&] {
       if (!bench.irq(slot)) {
@@ -1700,7 +1704,7 @@ BC_TEST(mod_write_glitch, 400000) {
       return write->done && bench.cycle > write->done_cycle + 40;
     }, 200, "MODERATION write");
     bench.check(first_low == 0, "round %u: URGENCY %u and COUNT %u written at cycle %llu, line of "
-                "slot %u low from cycle %llu for %llu cycles", round, urgency, counted,
+                "slot %u low from cycle %llu for %llu cycles", round, urgency, count,
                 (unsigned long long)write->done_cycle, slot, (unsigned long long)first_low,
                 (unsigned long long)low_cycles);
     low_rounds += first_low != 0;
