@@ -1047,6 +1047,13 @@ R channels of both ports are held off at random.
        write ``COUNT`` alone, lower ``URGENCY`` on a file already released by
        its count, or lower ``URGENCY`` with both limits turned off, and the
        line must not fall either
+   * - ``mod_released_rewrites``
+     - a file released by ``COUNT`` 2, then one operation that leaves it
+       deliverable: ``THRESHOLD`` 0, ``DELIVER`` 1, an ``ENABLE`` or
+       ``PENDING`` word and ``MODERATION`` written with their own values,
+       ``SET_EN`` of the enabled best, ``CLEAR_EN`` of a masked identity, or
+       a claim that leaves an identity. No such operation opens a new window,
+       so the line must stay high for 200 cycles
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step

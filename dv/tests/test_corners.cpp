@@ -1720,4 +1720,58 @@ BC_TEST(mod_write_glitch, 400000) {
              rounds, low_rounds);
 }
 
+// operations that leave a released file deliverable must not reopen its window
+BC_TEST(mod_released_rewrites, 600000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned slot = fold(21);
+  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  const char *names[] = {"THRESHOLD 0 again", "DELIVER 1 again", "the same ENABLE word",
+                         "SET_EN of the enabled best", "the same PENDING word",
+                         "the same MODERATION", "CLEAR_EN of a masked identity",
+                         "a claim that leaves an identity"};
+  unsigned rounds = 0;
+
+  for (unsigned kind = 0; kind < 8; ++kind) {
+    enable_all(bench, slot);
+    bench.rg_write_now(slot, reg::CLEAR_EN, 900);
+    bench.apb_write(moderation, moderation_value(0, 2, 0));
+    bench.wait(bench.doorbell(slot, 100));
+    bench.wait(bench.doorbell(slot, 110));
+    bench.check(wait_line(bench, slot, true, 40), "%s: file not released by COUNT 2", names[kind]);
+    bench.step(20);
+
+    switch (kind) {
+      case 0: bench.rg_write_now(slot, reg::THRESHOLD, 0); break;
+      case 1: bench.rg_write_now(slot, reg::DELIVER, 1); break;
+      case 2: bench.rg_write_now(slot, reg::ENABLE + 8, ~0ull); break;
+      case 3: bench.rg_write_now(slot, reg::SET_EN, 100); break;
+      case 4: bench.rg_write_now(slot, reg::PENDING + 8, (1ull << 36) | (1ull << 46)); break;
+      case 5: bench.apb_write(moderation, moderation_value(0, 2, 0)); break;
+      case 6: bench.rg_write_now(slot, reg::CLEAR_EN, 900); break;
+      default: break;
+    }
+    bool steady = true;
+    if (kind == 7) {
+      const uint32_t first = claim_now(bench, slot);
+      bench.check(first == claim_value(slot, 100), "claim returned 0x%08x", first);
+      bench.step(20);
+    }
+    for (unsigned n = 0; n < 200; ++n) {
+      steady = steady && bench.irq(slot);
+      bench.step();
+    }
+    bench.check(steady, "released file held again after %s", names[kind]);
+    if (kind == 7)
+      expect_claims(bench, slot, slot, {110});
+    else
+      expect_claims(bench, slot, slot, {100, 110});
+    bench.apb_write(moderation, 0);
+    bench.drain();
+    bench.step(40);
+    ++rounds;
+  }
+  bench.note("%u operations on a released file that leave it deliverable", rounds);
+}
+
 }  // namespace bc
