@@ -2073,8 +2073,13 @@ free input before the proof, because the shift that writes one word of a
 core set leaves undefined bits that the proof flow does not accept.
 
 The properties are held in ``bc_gateway_checker`` and ``bc_arbiter_wait``
-in ``dv/bind``, bound into ``bc_gateway`` and ``bc_wired_arbiter`` in every
-test, where each property is a concurrent assertion. In a proof the harness
+in ``dv/bind``, bound into ``bc_gateway`` and ``bc_wired_arbiter``, where
+each property is a concurrent assertion. The arbiter checker is bound in
+every test. The gateway checker is bound in every test at the mid and
+reduced sizes and in the coverage runs, but not in the full-size harness of
+the team simulator, because it took 6 s to 10 s of the CPU-time limit of that
+build's step (see the tool notes, section Build margin). The mid size has
+the same gateway, with all 256 sources. In a proof the harness
 instantiates the gateway checker on the same signals and the arbiter
 checker stays bound. The gateway checker follows one watched source: in a
 proof a free constant source, in a test the source of the first grant after
