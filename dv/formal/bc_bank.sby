@@ -1,35 +1,43 @@
 [tasks]
-nothing_lost
-no_duplicate
-correct_choice
-line_bound
-sram_access
 row_source
+sram_access
+nothing_lost
+correct_choice
+no_duplicate_bank0
+no_duplicate_bank1
+line_bound_bank0
+line_bound_bank1
 
 [options]
-nothing_lost: mode bmc
-no_duplicate: mode bmc
-correct_choice: mode bmc
-line_bound: mode bmc
-sram_access: mode prove
 row_source: mode prove
+sram_access: mode prove
+nothing_lost: mode bmc
+correct_choice: mode bmc
+no_duplicate_bank0: mode bmc
+no_duplicate_bank1: mode bmc
+line_bound_bank0: mode bmc
+line_bound_bank1: mode bmc
 depth 36
 
 [engines]
-nothing_lost: abc bmc3
-no_duplicate: abc bmc3
-correct_choice: abc bmc3
-line_bound: abc bmc3
-sram_access: abc pdr
 row_source: abc pdr
+sram_access: abc pdr
+nothing_lost: abc bmc3
+correct_choice: abc bmc3
+no_duplicate_bank0: abc bmc3
+no_duplicate_bank1: abc bmc3
+line_bound_bank0: abc bmc3
+line_bound_bank1: abc bmc3
 
 [script]
-nothing_lost: read_slang -D PROOF_NOTHING_LOST -F bc_bank.f
-no_duplicate: read_slang -D PROOF_NO_DUPLICATE -F bc_bank.f
-correct_choice: read_slang -D PROOF_CORRECT_CHOICE -F bc_bank.f
-line_bound: read_slang -D PROOF_LINE_BOUND -F bc_bank.f
-sram_access: read_slang -D PROOF_SRAM_ACCESS -F bc_bank.f
 row_source: read_slang -D PROOF_ROW_SOURCE -F bc_bank.f
+sram_access: read_slang -D PROOF_SRAM_ACCESS -F bc_bank.f
+nothing_lost: read_slang -D PROOF_NOTHING_LOST -F bc_bank.f
+correct_choice: read_slang -D PROOF_CORRECT_CHOICE -F bc_bank.f
+no_duplicate_bank0: read_slang -D PROOF_NO_DUPLICATE -G WATCH_BANK=0 -F bc_bank.f
+no_duplicate_bank1: read_slang -D PROOF_NO_DUPLICATE -G WATCH_BANK=1 -F bc_bank.f
+line_bound_bank0: read_slang -D PROOF_LINE_BOUND -G WATCH_BANK=0 -F bc_bank.f
+line_bound_bank1: read_slang -D PROOF_LINE_BOUND -G WATCH_BANK=1 -F bc_bank.f
 prep -flatten -top bc_formal_bank
 memory_map
 opt -fast

@@ -6,6 +6,7 @@ module bc_formal_bank
     parameter int NUM_IDS = 64,
     parameter int NUM_BANKS = 2,
     parameter int QUEUE_DEPTH = 2,
+    parameter int WATCH_BANK = -1,
     localparam int NUM_FILES = NUM_CORES * FILES_PER_CORE,
     localparam int FILES_PER_BANK = NUM_FILES / NUM_BANKS
 ) (
@@ -47,6 +48,7 @@ module bc_formal_bank
 
   always_comb begin
     if (started_r) assume ({free_file, free_id} == free_r);
+    if (WATCH_BANK >= 0) assume (file_bank(free_file, $clog2(NUM_BANKS)) == BANK_W'(WATCH_BANK));
   end
 
   // bank slices
@@ -64,59 +66,76 @@ module bc_formal_bank
   logic        [FILES_PER_BANK-1:0] slice_freeze    [NUM_BANKS];
   logic        [     NUM_FILES-1:0] irq;
 
+  // A run of one bank (WATCH_BANK) builds that slice alone and watches a file
+  // of it. The other banks are idle and send no line events.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    assign slice_push_valid[b] = push_valid[b];
-    assign slice_push_op[b]    = push_op[b];
-    assign slice_inject[b]     = inject_valid[b];
-    assign slice_slot_write[b] = slot_write_valid[b];
-    assign slice_cfg_valid[b]  = mod_cfg_valid[b];
-    assign slice_freeze[b]     = freeze[b];
+    if (WATCH_BANK >= 0 && b != WATCH_BANK) begin : g_off
+      assign slice_push_valid[b] = 1'b0;
+      assign slice_push_op[b]    = '0;
+      assign slice_inject[b]     = 1'b0;
+      assign slice_slot_write[b] = 1'b0;
+      assign slice_cfg_valid[b]  = 1'b0;
+      assign slice_freeze[b]     = '0;
+      assign push_ready[b]       = 1'b0;
+      assign queue_empty[b]      = 1'b1;
+      assign bank_resp_valid[b]  = 1'b0;
+      assign bank_resp[b]        = '0;
+      assign line_valid[b]       = 1'b0;
+      assign line[b]             = '0;
+    end else begin : g_on
+      assign slice_push_valid[b] = push_valid[b];
+      assign slice_push_op[b]    = push_op[b];
+      assign slice_inject[b]     = inject_valid[b];
+      assign slice_slot_write[b] = slot_write_valid[b];
+      assign slice_cfg_valid[b]  = mod_cfg_valid[b];
+      assign slice_freeze[b]     = freeze[b];
 
-    bc_bank_slice #(
-        .BANK          (b),
-        .NUM_CORES     (NUM_CORES),
-        .FILES_PER_CORE(FILES_PER_CORE),
-        .NUM_IDS       (NUM_IDS),
-        .NUM_BANKS     (NUM_BANKS),
-        .QUEUE_DEPTH   (QUEUE_DEPTH)
-    ) u_slice (
-        .i_clk             (i_clk),
-        .i_rst_n           (rst_n),
-        .i_push_valid      (push_valid[b]),
-        .i_push_op         (push_op[b]),
-        .o_push_ready      (push_ready[b]),
-        .o_queue_empty     (queue_empty[b]),
-        .o_reg_pending     (),
-        .o_resp_valid      (bank_resp_valid[b]),
-        .o_resp            (bank_resp[b]),
-        .o_ecc_valid       (),
-        .o_ecc             (),
-        .i_inject_valid    (inject_valid[b]),
-        .i_inject          (inject),
-        .o_inject_taken    (),
-        .o_init_done       (),
-        .i_idle_limit      (idle_limit),
-        .o_gated           (),
-        .o_sram_read       (),
-        .o_sram_write      (),
-        .o_bank_busy       (),
-        .o_select_busy     (),
-        .o_line_valid      (line_valid[b]),
-        .o_line            (line[b]),
-        .i_slot_write_valid(slot_write_valid[b]),
-        .i_slot_write_file (slot_write_file[b]),
-        .i_slot_write_slot (slot_write_slot[b]),
-        .i_mod_tick        (mod_tick),
-        .i_freeze          (freeze[b]),
-        .o_freeze_quiet    (),
-        .o_unsent          (),
-        .o_timer_open      (),
-        .i_cfg_valid       (mod_cfg_valid[b]),
-        .i_cfg_req         (cfg_req),
-        .o_cfg_done        (),
-        .o_cfg_rdata       (),
-        .o_cfg_error       ()
-    );
+      bc_bank_slice #(
+          .BANK          (b),
+          .NUM_CORES     (NUM_CORES),
+          .FILES_PER_CORE(FILES_PER_CORE),
+          .NUM_IDS       (NUM_IDS),
+          .NUM_BANKS     (NUM_BANKS),
+          .QUEUE_DEPTH   (QUEUE_DEPTH)
+      ) u_slice (
+          .i_clk             (i_clk),
+          .i_rst_n           (rst_n),
+          .i_push_valid      (push_valid[b]),
+          .i_push_op         (push_op[b]),
+          .o_push_ready      (push_ready[b]),
+          .o_queue_empty     (queue_empty[b]),
+          .o_reg_pending     (),
+          .o_resp_valid      (bank_resp_valid[b]),
+          .o_resp            (bank_resp[b]),
+          .o_ecc_valid       (),
+          .o_ecc             (),
+          .i_inject_valid    (inject_valid[b]),
+          .i_inject          (inject),
+          .o_inject_taken    (),
+          .o_init_done       (),
+          .i_idle_limit      (idle_limit),
+          .o_gated           (),
+          .o_sram_read       (),
+          .o_sram_write      (),
+          .o_bank_busy       (),
+          .o_select_busy     (),
+          .o_line_valid      (line_valid[b]),
+          .o_line            (line[b]),
+          .i_slot_write_valid(slot_write_valid[b]),
+          .i_slot_write_file (slot_write_file[b]),
+          .i_slot_write_slot (slot_write_slot[b]),
+          .i_mod_tick        (mod_tick),
+          .i_freeze          (freeze[b]),
+          .o_freeze_quiet    (),
+          .o_unsent          (),
+          .o_timer_open      (),
+          .i_cfg_valid       (mod_cfg_valid[b]),
+          .i_cfg_req         (cfg_req),
+          .o_cfg_done        (),
+          .o_cfg_rdata       (),
+          .o_cfg_error       ()
+      );
+    end
   end
 
   bc_line_router #(
