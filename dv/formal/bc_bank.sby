@@ -1,5 +1,6 @@
 [tasks]
-row_source
+row_source_bank0
+row_source_bank1
 sram_access
 nothing_lost
 correct_choice
@@ -9,7 +10,8 @@ line_bound_bank0
 line_bound_bank1
 
 [options]
-row_source: mode prove
+row_source_bank0: mode prove
+row_source_bank1: mode prove
 sram_access: mode prove
 nothing_lost: mode bmc
 correct_choice: mode bmc
@@ -20,7 +22,8 @@ line_bound_bank1: mode bmc
 depth 36
 
 [engines]
-row_source: abc pdr
+row_source_bank0: abc scorr; dc2; pdr
+row_source_bank1: abc scorr; dc2; pdr
 sram_access: abc pdr
 nothing_lost: abc bmc3
 correct_choice: abc bmc3
@@ -30,7 +33,8 @@ line_bound_bank0: abc bmc3
 line_bound_bank1: abc bmc3
 
 [script]
-row_source: read_slang -D PROOF_ROW_SOURCE -F bc_bank.f
+row_source_bank0: read_slang -D PROOF_ROW_SOURCE -G WATCH_BANK=0 -F bc_bank.f
+row_source_bank1: read_slang -D PROOF_ROW_SOURCE -G WATCH_BANK=1 -F bc_bank.f
 sram_access: read_slang -D PROOF_SRAM_ACCESS -F bc_bank.f
 nothing_lost: read_slang -D PROOF_NOTHING_LOST -F bc_bank.f
 correct_choice: read_slang -D PROOF_CORRECT_CHOICE -F bc_bank.f
