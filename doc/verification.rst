@@ -1561,7 +1561,7 @@ Formal proofs
 -------------
 
 The invariants are proved on the part of the block that holds the state.
-``make formal`` drives the bank queues of both bank slices (``bc_bank_slice``)
+``make formal`` drives the bank queues of the bank slices (``bc_bank_slice``)
 directly, at the proof size of Parameters (2 files of 64 identities over 2
 banks), with every unit of a slice as it is: coalescer, bitmap bank with its
 pipeline, window, SRAM wrapper and clock gate, selection, delivery and
@@ -1582,6 +1582,25 @@ Each bank has one SRAM row of 144 bits at the proof size, below the flop
 limit of ``bc_sram_1rw``, so the wrapper's own flop array is proved. The
 coalescer depth (``QUEUE_DEPTH``) is 2 at the proof size, the smallest that
 the coalescer allows.
+
+The proofs ``no_duplicate``, ``line_bound`` and ``row_source`` run once for
+each bank, as the tasks ``<proof>_bank0`` and ``<proof>_bank1``. A run of
+one bank builds the slice of that bank only (harness parameter
+``WATCH_BANK``), and the watched file is taken from it. The other bank's
+queue, injection, slot writes, freezes and moderation requests are tied to
+idle, and its line events are left out of the line router. The slices share
+no state, and the inputs that they share (the injection pattern, the idle
+limit, the moderation tick and the moderation request) stay free, so the
+watched file meets every case that it meets beside a busy second bank, and
+the two runs together cover both banks. The split leaves out one case, a
+line event of the other bank that names the watched file's slot. A bank
+sends events only for the slots of its own files until a swap, which ends
+the line check, and the scoreboard checks every line in every test. A run of
+one bank carries about half the state, which makes each step of a bounded
+check two to three times cheaper. ``nothing_lost``, ``correct_choice`` and
+``sram_access`` still run on both banks together. Within 600 s the split
+gains the first two no step, while every further bounded check adds 600 s of
+a core to ``make formal``.
 
 The clock gate is read as its cell model, a latch and an AND gate. Yosys's
 ``formalff -declockgate`` turns that pattern into a clock enable of every
@@ -1682,7 +1701,7 @@ Properties
        forwarded copy. A row read from the SRAM has no copy in the modify or
        write stage or in the window, a copy forwarded from the modify or
        write stage is held there, and the window holds each row at most once.
-     - every cycle, both banks
+     - every cycle, in the bank of the run
 
 The checks stop for good once a double-bit injection is armed in the
 watched bank, because its repair may rightly set every pending bit or clear
@@ -1748,16 +1767,27 @@ not guarantee.
 Engines and depths
 ~~~~~~~~~~~~~~~~~~
 
-``sram_access`` and ``row_source`` are proved by PDR (``abc pdr``) for every
-depth. The four invariants were tried by PDR and by k-induction first. PDR
-gave no verdict for any of them: on both banks it stopped at frames 4 to 6
-after 11 minutes, and with the other bank tied off it stopped at frames 5
-to 7 after 7 minutes, the line proof at frame 17 in both. k-induction
-(smtbmc with Yices) failed its induction step at 12 cycles within 30 s,
-because no assertion relates the shadow to the copies of the watched row in
-the queue, the pipeline and the window, and an unreachable state with a
-stale copy is always a counterexample to induction. The four invariants
-therefore run as bounded checks (``abc bmc3``).
+``sram_access`` is proved by PDR (``abc pdr``) for every depth, and
+``row_source`` by PDR after ABC's signal correspondence and rewriting
+(``abc scorr; dc2; pdr``). On both banks plain PDR took 472 s for
+``row_source`` in the last ``make formal`` and ran past 600 s in two later
+runs at load averages near 20, one of them on the harness before the split.
+On one bank plain PDR took from 113 s to 502 s, and PDR after signal
+correspondence from 46 s to 113 s in four runs.
+
+The four invariants reach no verdict. PDR gave none for any of them: on
+both banks it stopped at frames 4 to 6 after 11 minutes, and with the
+other bank tied off at frames 5 to 7 after 7 minutes, the line proof at
+frame 17 in both. k-induction (smtbmc with Yices) failed its induction step
+at 12 cycles within 30 s, because no assertion relates the shadow to the
+copies of the watched row in the queue, the pipeline and the window, and an
+unreachable state with a stale copy is always a counterexample to
+induction. The auxiliary invariants that would close the induction must
+relate the shadow to every copy of the watched row (the merged entries of
+the coalescer, the issue, read, modify and write stages, the window and the
+SRAM row) and to the cached best of the selection, whose claims the shadow
+predicts. They have not been written. The four invariants therefore run as
+bounded checks (``abc bmc3``).
 
 A bounded check must cover the line bound plus a claim, its rescan and one
 line cycle. The depth is 36 cycles:
@@ -1784,7 +1814,61 @@ line cycle. The depth is 36 cycles:
 
 None of the four bounded checks reaches that depth within the limit of
 600 s. The deepest step that each reached is given under Runs, and a check
-that stops there fails ``make formal``.
+that stops there fails ``make formal``. From step 9 on (step 21 for the
+line check), each step costs two to three times as much as the one before
+it, and a step of the line check far more, so a model that is two or four
+times cheaper gains one step at most. The attempts below were run task by
+task with ``dv/formal/run.sh``, at most three side by side, on 8 cores at
+load averages of 5 to 35. A figure is the deepest step finished within
+600 s. A figure with a time comes from a run that was stopped early, once it
+was seen to fall behind, and gives the deepest step finished by that time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - attempt
+     - ``nothing_lost``
+     - ``no_duplicate``
+     - ``correct_choice``
+     - ``line_bound``
+   * - both banks, ``abc bmc3``, in the last ``make formal`` before the
+       split by bank
+     - 12
+     - 13
+     - 10
+     - 22
+   * - both banks, ``abc bmc3``, run again for comparison
+     - 11 in 74 s
+     -
+     -
+     -
+   * - one bank a run, ``abc bmc3``, bank 0
+     - 12 in 69 s
+     - 15
+     - 11
+     - 23
+   * - one bank a run, ``abc bmc3``, bank 1
+     - 12
+     - 14
+     - 10
+     - 22
+   * - both banks, smtbmc with Bitwuzla, and with Yices
+     - 10 in 112 s, and 10 in 101 s
+     -
+     -
+     -
+   * - one bank, ABC rewriting and signal correspondence (``dc2``,
+       ``scorr``) ahead of ``abc bmc3``
+     - 11 in 58 s, against 26 s without
+     -
+     -
+     -
+
+One further run measured the error injection alone and is not a proof: on
+one bank with the injection inputs tied off, ``nothing_lost`` finished step
+12 in 48 s against 69 s with them, so the SECDED repair path is not what
+limits the depth.
 
 Runs
 ~~~~
@@ -1804,10 +1888,16 @@ listed as a known issue cannot hide the failure of another. Each
 harness names its sources in its own ``[files]`` section, relative to
 ``dv/formal``, so a copy of the tree proves the copy.
 
-The results below are those of the last ``make formal``, on 8 cores that
-other jobs shared (a CI run and other builds). The whole target took 646 s,
-within its 15 minutes, and ended with 16 passed, 4 failed. The four
-invariants of the bank proofs are the failures.
+The tasks that run on one bank were run one at a time with
+``dv/formal/run.sh``, the script that ``make formal`` runs for each task, at
+most three side by side on 8 cores at load averages of 5 to 35. ``make
+formal`` has not been run as a whole since the split by bank, so its total
+time with the split is not measured. The rows marked last ``make formal``
+and the rows of the other harnesses are those of the last ``make formal``
+before the split, on 8 cores that other jobs shared (a CI run and other
+builds). It took 646 s, within its 15 minutes, and ended with 16 passed, 4
+failed. The four invariants of the bank proofs were the failures. The
+harness of the proofs on both banks builds them as it did then.
 
 .. list-table::
    :header-rows: 1
@@ -1819,48 +1909,69 @@ invariants of the bank proofs are the failures.
      - depth
      - result
      - run time
-   * - ``bc_bank.nothing_lost``
+   * - ``bc_bank.row_source_bank0``
      - ``bc_formal_bank``
      - all of Assumptions
-     - ``abc bmc3``
-     - 36 cycles
-     - no verdict, no counterexample up to step 12 (13 cycles)
-     - stopped at 600 s
-   * - ``bc_bank.no_duplicate``
+     - ``abc pdr`` after ``scorr`` and ``dc2``
+     - unbounded
+     - proved
+     - 46 s
+   * - ``bc_bank.row_source_bank1``
      - ``bc_formal_bank``
      - all of Assumptions
-     - ``abc bmc3``
-     - 36 cycles
-     - no verdict, no counterexample up to step 13 (14 cycles)
-     - stopped at 600 s
-   * - ``bc_bank.correct_choice``
-     - ``bc_formal_bank``
-     - all of Assumptions
-     - ``abc bmc3``
-     - 36 cycles
-     - no verdict, no counterexample up to step 10 (11 cycles)
-     - stopped at 600 s
-   * - ``bc_bank.line_bound``
-     - ``bc_formal_bank``
-     - all of Assumptions
-     - ``abc bmc3``
-     - 36 cycles
-     - no verdict, no counterexample up to step 22 (23 cycles)
-     - stopped at 600 s
+     - ``abc pdr`` after ``scorr`` and ``dc2``
+     - unbounded
+     - proved
+     - 113 s
    * - ``bc_bank.sram_access``
      - ``bc_formal_bank``
      - all of Assumptions
      - ``abc pdr``
      - unbounded
      - proved
-     - 38 s
-   * - ``bc_bank.row_source``
+     - 38 s (last ``make formal``)
+   * - ``bc_bank.nothing_lost``
      - ``bc_formal_bank``
      - all of Assumptions
-     - ``abc pdr``
-     - unbounded
-     - proved
-     - 472 s
+     - ``abc bmc3``
+     - 36 cycles
+     - no verdict, no counterexample up to step 12 (13 cycles)
+     - stopped at 600 s (last ``make formal``)
+   * - ``bc_bank.correct_choice``
+     - ``bc_formal_bank``
+     - all of Assumptions
+     - ``abc bmc3``
+     - 36 cycles
+     - no verdict, no counterexample up to step 10 (11 cycles)
+     - stopped at 600 s (last ``make formal``)
+   * - ``bc_bank.no_duplicate_bank0``
+     - ``bc_formal_bank``
+     - all of Assumptions
+     - ``abc bmc3``
+     - 36 cycles
+     - no verdict, no counterexample up to step 15 (16 cycles)
+     - stopped at 600 s
+   * - ``bc_bank.no_duplicate_bank1``
+     - ``bc_formal_bank``
+     - all of Assumptions
+     - ``abc bmc3``
+     - 36 cycles
+     - no verdict, no counterexample up to step 14 (15 cycles)
+     - stopped at 600 s
+   * - ``bc_bank.line_bound_bank0``
+     - ``bc_formal_bank``
+     - all of Assumptions
+     - ``abc bmc3``
+     - 36 cycles
+     - no verdict, no counterexample up to step 23 (24 cycles)
+     - stopped at 600 s
+   * - ``bc_bank.line_bound_bank1``
+     - ``bc_formal_bank``
+     - all of Assumptions
+     - ``abc bmc3``
+     - 36 cycles
+     - no verdict, no counterexample up to step 22 (23 cycles)
+     - stopped at 600 s
    * - ``doorbell.set``
      - ``bc_formal_doorbell``
      - doorbell port rules
@@ -1960,8 +2071,7 @@ invariants of the bank proofs are the failures.
      - proved
      - 4 s
 
-The time of ``row_source`` is close enough to the limit that a loaded
-machine can fail it, as it did once under heavier load. The first step of a
+The first step of a
 bounded check is the reset cycle, so step ``n`` is cycle ``n + 1``. The
 deepest steps above fall well short of the 36 cycles that the bound needs.
 
@@ -2269,9 +2379,12 @@ counts a row only when the proof fails with a counterexample trace. The
 target is not part of CI. These are test bugs for the proofs and never a
 setting of the design.
 
-The results are those of one ``make formal-bugs`` on the same shared
+Rows F1 to F7 were run again after the split by bank, one at a time with
+``dv/formal/bug.sh``, at most three side by side at load averages of 5 to
+35. The other rows are those of one ``make formal-bugs`` on the same shared
 machine, at load averages between 34 and 54, where the front end alone took
-most of each row's time. Run alone earlier, F6 was caught in 42 s and F7 in
+most of each row's time. A bug in a unit is present in both slices, so the
+run of one bank catches it. Run alone earlier, F6 was caught in 42 s and F7 in
 45 s. Run alone later with a limit of 2,400 s, F2 was caught at step 14 in
 459 s and F5 at step 23 in 245 s, and F3 was still missed, with no
 counterexample up to step 11. After the port harnesses took their AXI rule
@@ -2295,35 +2408,35 @@ F55 was caught in 52 s and F56 in 174 s.
    * - F1
      - ``bc_bank.nothing_lost``
      - ``bc_coalescer``: a set merged into a queued set is dropped
-     - caught, with a counterexample trace, in 513 s
+     - caught, with a counterexample trace, in 54 s
    * - F2
-     - ``bc_bank.no_duplicate``
+     - ``bc_bank.no_duplicate_bank0``
      - ``bc_bank_issue``: a claim leaves its identity pending
-     - missed, no counterexample up to step 11 at 600 s. The second claim
-       that returns the identity again comes only after the first claim's
-       rescan, deeper than the check reached
+     - caught, with a counterexample trace, in 269 s
    * - F3
      - ``bc_bank.correct_choice``
      - ``bc_select``: the cached best stays valid after a claim
-     - missed, no counterexample up to step 10 at 600 s, for the same reason
+     - missed, no counterexample up to step 10 at 600 s. The second claim
+       that meets the stale best comes only after the first claim's rescan,
+       deeper than the check reaches. A run of bank 0 alone reached step 11
+       with the bug in place and missed it too
    * - F4
-     - ``bc_bank.line_bound``
+     - ``bc_bank.line_bound_bank1``
      - ``bc_deliver``: the line ignores the delivery enable
-     - caught, with a counterexample trace, in 539 s
+     - caught, with a counterexample trace, in 26 s
    * - F5
-     - ``bc_bank.line_bound``
+     - ``bc_bank.line_bound_bank0``
      - ``bc_deliver``: the line ignores the threshold
-     - missed, no counterexample up to step 21 at 600 s. The threshold write
-       ahead of the set puts the first checked cycle beyond that step
+     - caught, with a counterexample trace, in 161 s
    * - F6
      - ``bc_bank.sram_access``
      - ``bc_bank_sram``: the bank issues in the cycle after light sleep, when
        the macro takes no access
-     - caught, with a counterexample trace, in 509 s
+     - caught, with a counterexample trace, in 44 s
    * - F7
-     - ``bc_bank.row_source``
+     - ``bc_bank.row_source_bank1``
      - ``bc_bank_issue``: a row found in the window is taken from no source
-     - caught, with a counterexample trace, in 541 s
+     - caught, with a counterexample trace, in 30 s
    * - F20
      - ``doorbell.set``
      - ``bc_doorbell_port``: an erroneous doorbell with a legal identity still sets it
