@@ -1838,16 +1838,16 @@ was seen to fall behind, and gives the deepest step finished by that time.
      - 13
      - 10
      - 22
-   * - both banks, ``abc bmc3``, run again for comparison
-     - 11 in 74 s
+   * - both banks, ``abc bmc3``, run again
+     - 12, and 11 in 74 s in a run stopped early
      -
      -
      -
    * - one bank a run, ``abc bmc3``, bank 0
      - 12 in 69 s
-     - 15
+     - 15 in two runs
      - 11
-     - 23
+     - 23, and 22 in a second run
    * - one bank a run, ``abc bmc3``, bank 1
      - 12
      - 14
@@ -1963,7 +1963,8 @@ harness of the proofs on both banks builds them as it did then.
      - all of Assumptions
      - ``abc bmc3``
      - 36 cycles
-     - no verdict, no counterexample up to step 23 (24 cycles)
+     - no verdict, no counterexample up to step 22 (23 cycles), and up to
+       step 23 in an earlier run
      - stopped at 600 s
    * - ``bc_bank.line_bound_bank1``
      - ``bc_formal_bank``
