@@ -128,7 +128,7 @@ proportion, so that each file carries the load of one hot file at full size.
 Without that, the operations racing on each of the four files of the reduced
 size gave the scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 74 tests run and pass, and at reduced size 56. These tests run
+At mid size 101 tests run, and at reduced size 78. These tests run
 at full size only:
 
 .. list-table::
