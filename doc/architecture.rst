@@ -313,6 +313,14 @@ pulse follows one cycle later with the read data. The count limit is
 compared in every cycle, so a lower ``COUNT`` releases an open window at
 once. ``URGENCY`` is compared with the best in every cycle.
 
+In the cycle in which a write is applied, the written file's count is
+compared with the new limits as well as the old ones, and either can
+release it. The release by the new limits is then registered at the same
+edge as the new settings, so a write that lowers ``URGENCY`` and releases the
+file reaches the line in one step. Were the new limits compared only from
+the next cycle, the line of an urgent best would fall for one cycle between
+the two.
+
 Timer scan
 ~~~~~~~~~~
 

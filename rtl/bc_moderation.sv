@@ -200,12 +200,26 @@ module bc_moderation #(
   logic unused_inputs;
   assign unused_inputs = ^{i_cfg_req, i_upd};
 
+  // limits of a write in flight
+  // A file under a write is compared with both its old and its new limits in
+  // the write cycle. The release by the new limits then reaches the line in
+  // the same cycle as the new URGENCY, which would otherwise drop a line that
+  // both settings keep asserted.
+  logic cfg_unmoderated;
+  logic cfg_count_on;
+
+  assign cfg_unmoderated = cfg_wdata_r.count == '0 && cfg_wdata_r.timer == '0;
+  assign cfg_count_on    = cfg_wdata_r.count != '0;
+
   // per-file window
   for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_file
     mod_state_e                   state_nxt;
     logic       [  MOD_COUNT_W:0] count_sum;
     logic       [MOD_COUNT_W-1:0] count_nxt;
     logic                         count_hit;
+    logic                         written;
+    logic                         written_hit;
+    logic                         limit_hit;
     logic                         timer_hit;
     logic                         opening;
     logic                         closing;
@@ -221,11 +235,15 @@ module bc_moderation #(
     assign count_hit = setting_r[f].count != '0 && count_nxt >= setting_r[f].count;
     assign timer_hit = check_fire && check_onehot_r[f];
 
+    assign written = cfg_write_r && cfg_onehot_r[f];
+    assign written_hit = cfg_unmoderated || cfg_count_on && count_nxt >= cfg_wdata_r.count;
+    assign limit_hit = unmoderated[f] || count_hit || written && written_hit;
+
     always_comb begin
       state_nxt = state_r[f];
       if (closing) state_nxt = MOD_IDLE;
-      else if (opening) state_nxt = unmoderated[f] || count_hit ? MOD_RELEASED : MOD_OPEN;
-      else if (state_r[f] == MOD_OPEN && (unmoderated[f] || count_hit || timer_hit)) begin
+      else if (opening) state_nxt = limit_hit ? MOD_RELEASED : MOD_OPEN;
+      else if (state_r[f] == MOD_OPEN && (limit_hit || timer_hit)) begin
         state_nxt = MOD_RELEASED;
       end
     end
@@ -305,6 +323,13 @@ module bc_moderation #(
 
     assert property (open |-> !unmoderated[f] || $past(!unmoderated[f]));
     assert property (open && limits.count != '0 |-> $changed(limits) || count_r[f] < limits.count);
+
+    // a window that its own limits release is released in every cycle,
+    // including the first one after a write, so a new URGENCY never meets a
+    // stale held state on the line
+    assert property (state_r[f] != MOD_IDLE
+                     && (unmoderated[f] || limits.count != '0 && count_r[f] >= limits.count)
+                     |-> o_released[f]);
     assert property (expired |-> ##[0:FILES_PER_BANK+2] $changed(limits) || !open);
 
     // timer release latency
