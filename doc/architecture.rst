@@ -356,7 +356,10 @@ after the doorbell, so ``o_irq`` rises at most ``13 + TIMER * (PRESCALE + 1)
 ``o_timer_open`` is high while any file of the slice is open with ``TIMER``
 not 0, and also in the cycle in which such a window opens, so the block never
 looks idle between the row update and the open state. It keeps the block
-from quiescing. A count-only window does not set it.
+from quiescing. A count-only window does not set it. In the opening cycle it
+is also set for a window that the opening sets release at once, which keeps
+the count compare off its path. That cycle always carries a row update, which
+keeps the block busy in any case.
 
 Freeze for the guest file swap
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -269,10 +269,12 @@ module bc_moderation #(
 
     assign o_urgency[f] = setting_r[f].urgency;
     assign o_released[f] = state_r[f] == MOD_RELEASED || unmoderated[f];
-    // a window with a timer counts from its opening cycle, so the block is
-    // never idle between the row update and the open state
-    assign timer_running[f] = (state_r[f] == MOD_OPEN || state_nxt == MOD_OPEN)
-        && setting_r[f].timer != '0;
+    // A window with a timer counts from its opening cycle, so the block is
+    // never idle between the row update and the open state. The opening term
+    // leaves out the count compare to keep it off the path to o_timer_open. A
+    // window that the count releases at once can only open on a row update,
+    // which keeps the block busy in that cycle anyway.
+    assign timer_running[f] = (state_r[f] == MOD_OPEN || opening) && setting_r[f].timer != '0;
   end
 
   assign o_timer_open = |timer_running;
