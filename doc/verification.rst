@@ -2614,16 +2614,26 @@ testing document). The whole list also passed with ``make test`` on the
 same design before and after the proof checker was added, 100 passed and
 0 failed each time.
 
-The sign-off runs below were made on the design as it is now. ``make synth``
-at full size gave 573,947 cells, 104,460 of them registers, with 61 ps of
-setup slack with ideal clocks and 31 ps by the layout estimate. The 14 runs
-of ``make pnr`` all routed every net with no DRC violation and no negative
-setup or hold slack at either corner. Their figures are listed in the README
-under Layout.
+The sign-off runs below were made on the design before the write compare of
+``bc_moderation`` changed. ``make synth`` at full size gave 573,947 cells,
+104,460 of them registers, with 61 ps of setup slack with ideal clocks and
+31 ps by the layout estimate. The 14 runs of ``make pnr`` all routed every
+net with no DRC violation and no negative setup or hold slack at either
+corner. Their figures are listed in the README under Layout.
 
 ``make equiv`` proved all 14 routed netlists equal to the RTL in one run of
 280 s on 8 shared cores. A copy of the routed ``bc_select`` netlist with one
 AND cell changed to an OR cell was reported as not equivalent.
+
+After the change, the three runs whose netlists contain ``bc_moderation``
+(``moderation``, ``deliver`` and ``top``) were laid out again with
+``make pnr-moderation pnr-top pnr-deliver``. All three routed every net with
+no DRC violation. ``moderation`` and ``deliver`` met setup and hold at both
+corners, and the reduced top missed hold at the fast corner with -0.26 ps,
+which the README lists under Known issues. ``make equiv`` then proved the
+three new routed netlists equal to the RTL in one run of 45 s. The table
+gives the cells of the runs as they are now. ``make synth`` and
+``make gate`` were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -2636,7 +2646,7 @@ AND cell changed to an OR cell was reported as not equivalent.
    * - ``top``
      - ``bc_top``
      - 1 core of 4 files, 1 bank, 4 wired sources, 2 core sets
-     - 44,034
+     - 42,602
      - proved
    * - ``select``
      - ``bc_select``
@@ -2666,12 +2676,12 @@ AND cell changed to an OR cell was reported as not equivalent.
    * - ``moderation``
      - ``bc_moderation``
      - full size
-     - 18,017
+     - 18,310
      - proved
    * - ``deliver``
      - ``bc_deliver``
      - full size
-     - 28,963
+     - 29,165
      - proved
    * - ``lines``
      - ``bc_line_router``
@@ -2732,3 +2742,12 @@ acknowledge that was high for one cycle only. That check compared the fall
 of a request with the acknowledge view of the edge of the fall, not of the
 edge before it that ended the request. With the check corrected,
 ``wake_late_ack`` and the other power tests pass.
+
+``mod_write_glitch`` and ``swap_power_random_1`` failed on the design before
+the write compare of ``bc_moderation`` changed, on the one-cycle drop of a
+line that the design review lists. After the change, ``make test`` passed
+all 315 runs of the list at their sizes, both tests among them, with every
+harness in the simulator's fast form. ``make lint`` and ``make elab`` passed
+as well. The new assertion of ``bc_moderation``, that every window released
+by its own limits is released, was also added to a copy of the design
+before the change, where it fired in ``mod_write_glitch`` at reduced size.
