@@ -13,8 +13,9 @@ review of the RTL of those units, once built, found three faults and two gaps
 in the specification. A review of the change from the lowest-first line event
 choice to a round-robin choice found five, and a review of the two-stage
 synchronizers on the power inputs found one fault and two gaps. A failure of
-the testbench at reduced size was traced to the test, and its row is given
-last.
+the testbench at reduced size was traced to the test. A random test found a
+fault in moderation, which a directed test then isolated. These two rows are
+given last.
 
 Each finding below gives the failing case, its severity, the fix as the
 interface specification now states it, and the test that covers it. Test
@@ -627,6 +628,36 @@ Findings of the reduced-size runs
        the timer bound counts on.
      - ``mod_prescale_raise`` at every size, and ``mod_timer`` and
        ``mod_prescale_edge`` at every size for the assertion
+
+Findings of the specification tests
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - failing case
+     - severity
+     - fix
+     - test
+   * - A held file has counted 2 sets, and its urgent best identity 424
+       asserts its line under ``URGENCY`` 543. A ``MODERATION`` write sets
+       ``URGENCY`` 303 and ``COUNT`` 2. The new ``URGENCY`` reaches the line
+       in the cycle after the write is applied, but the count is compared
+       with the new ``COUNT`` only in that cycle, so the release is
+       registered a cycle later. The line is low for one cycle, 3 cycles
+       after the transfer, although it is asserted under both the old and
+       the new settings. No identity is lost or duplicated.
+     - minor
+     - In the cycle in which a write is applied, moderation compares the
+       written file's count with the new limits as well as the old ones, so
+       the release and the new ``URGENCY`` reach the line in the same cycle.
+       An assertion of ``bc_moderation`` requires every window that its own
+       limits release to be released, also in the first cycle after a write.
+       A release by the timer still waits for its scan visit, as the
+       specification allows.
+     - ``mod_write_glitch`` at every size, which fails on the old design,
+       and ``swap_power_random_1`` at mid size, where the drop was first seen
 
 Checked and held
 ----------------
