@@ -357,9 +357,9 @@ after the doorbell, so ``o_irq`` rises at most ``13 + TIMER * (PRESCALE + 1)
 not 0, and also in the cycle in which such a window opens, so the block never
 looks idle between the row update and the open state. It keeps the block
 from quiescing. A count-only window does not set it. In the opening cycle it
-is also set for a window that the opening sets release at once, which keeps
-the count compare off its path. That cycle always carries a row update, which
-keeps the block busy in any case.
+is also set for a window that is released at once, which keeps the limit
+compare off its path. Such a window opens on a row update or during a
+``MODERATION`` write, and either keeps the block busy in that cycle anyway.
 
 Freeze for the guest file swap
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -271,9 +271,9 @@ module bc_moderation #(
     assign o_released[f] = state_r[f] == MOD_RELEASED || unmoderated[f];
     // A window with a timer counts from its opening cycle, so the block is
     // never idle between the row update and the open state. The opening term
-    // leaves out the count compare to keep it off the path to o_timer_open. A
-    // window that the count releases at once can only open on a row update,
-    // which keeps the block busy in that cycle anyway.
+    // leaves out the limit compare to keep it off the path to o_timer_open. A
+    // window that is released at once opens on a row update or during a
+    // MODERATION write, and either keeps the block busy in that cycle anyway.
     assign timer_running[f] = (state_r[f] == MOD_OPEN || opening) && setting_r[f].timer != '0;
   end
 
@@ -325,14 +325,13 @@ module bc_moderation #(
 
     assert property (open |-> !unmoderated[f] || $past(!unmoderated[f]));
     assert property (open && limits.count != '0 |-> $changed(limits) || count_r[f] < limits.count);
+    assert property (expired |-> ##[0:FILES_PER_BANK+2] $changed(limits) || !open);
 
-    // a window that its own limits release is released in every cycle,
-    // including the first one after a write, so a new URGENCY never meets a
-    // stale held state on the line
+    // released with the settings that release it, also in the first cycle
+    // after a write, so a new URGENCY never meets a stale held state
     assert property (state_r[f] != MOD_IDLE
                      && (unmoderated[f] || limits.count != '0 && count_r[f] >= limits.count)
                      |-> o_released[f]);
-    assert property (expired |-> ##[0:FILES_PER_BANK+2] $changed(limits) || !open);
 
     // timer release latency
     // A tick count that reaches TIMER waits up to FILES_PER_BANK - 1 cycles
