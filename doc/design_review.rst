@@ -629,8 +629,8 @@ Findings of the reduced-size runs
      - ``mod_prescale_raise`` at every size, and ``mod_timer`` and
        ``mod_prescale_edge`` at every size for the assertion
 
-Findings of the specification tests
------------------------------------
+Findings of the tests
+---------------------
 
 .. list-table::
    :header-rows: 1
