@@ -22,6 +22,11 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# timing repair
+# Hold is repaired to 10 ps above zero, because a repair to zero left the
+# reduced top 0.26 ps short at the fast corner after routing.
+export HOLD_SLACK_MARGIN = 10
+
 # floorplan and placement
 export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
