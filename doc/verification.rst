@@ -2616,10 +2616,13 @@ same design before and after the proof checker was added, 100 passed and
 
 The sign-off runs below were made on the design before the write compare of
 ``bc_moderation`` changed. ``make synth`` at full size gave 573,947 cells,
-104,460 of them registers, with 61 ps of setup slack with ideal clocks and
-31 ps by the layout estimate. The 14 runs of ``make pnr`` all routed every
-net with no DRC violation and no negative setup or hold slack at either
-corner. Their figures are listed in the README under Layout.
+104,460 of them registers, with 61 ps of setup slack with ideal clocks and 31
+ps by the layout estimate. After the change it gave 576,515 cells, 104,453 of
+them registers, with -124 ps of setup slack with ideal clocks, on a path from
+the register port's write FIFO to a bank's coalescer that the change does not
+touch, and 23 ps by the layout estimate. The 14 runs of ``make pnr`` all
+routed every net with no DRC violation and no negative setup or hold slack at
+either corner. Their figures are listed in the README under Layout.
 
 ``make equiv`` proved all 14 routed netlists equal to the RTL in one run of
 280 s on 8 shared cores. A copy of the routed ``bc_select`` netlist with one
@@ -2632,8 +2635,9 @@ no DRC violation. ``moderation`` and ``deliver`` met setup and hold at both
 corners, and the reduced top missed hold at the fast corner with -0.26 ps,
 which the README lists under Known issues. ``make equiv`` then proved the
 three new routed netlists equal to the RTL in one run of 45 s. The table
-gives the cells of the runs as they are now. ``make synth`` and
-``make gate`` were not run again.
+gives the cells of the runs as they are now. ``make gate`` was not run
+again, and the check of the full-size netlist below was made before the
+change.
 
 .. list-table::
    :header-rows: 1
