@@ -2752,6 +2752,10 @@ the write compare of ``bc_moderation`` changed, on the one-cycle drop of a
 line that the design review lists. After the change, ``make test`` passed
 all 315 runs of the list at their sizes, both tests among them, with every
 harness in the simulator's fast form. ``make lint`` and ``make elab`` passed
-as well. The new assertion of ``bc_moderation``, that every window released
+as well. The four delivery slice proofs, ``bc_bank.sram_access`` and
+``bc_bank.row_source`` passed with ``make formal``, and the three mutant rows
+of ``bc_moderation`` were killed by ``make mutants`` with ``MUTANT_UNITS``
+set to that unit. The other proofs and mutant rows were not run again. The
+new assertion of ``bc_moderation``, that every window released
 by its own limits is released, was also added to a copy of the design
 before the change, where it fired in ``mod_write_glitch`` at reduced size.
