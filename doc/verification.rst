@@ -2614,30 +2614,18 @@ testing document). The whole list also passed with ``make test`` on the
 same design before and after the proof checker was added, 100 passed and
 0 failed each time.
 
-The sign-off runs below were made on the design before the write compare of
-``bc_moderation`` changed. ``make synth`` at full size gave 573,947 cells,
-104,460 of them registers, with 61 ps of setup slack with ideal clocks and 31
-ps by the layout estimate. After the change it gave 576,515 cells, 104,453 of
-them registers, with -124 ps of setup slack with ideal clocks, on a path from
-the register port's write FIFO to a bank's coalescer that the change does not
-touch, and 23 ps by the layout estimate. The 14 runs of ``make pnr`` all
-routed every net with no DRC violation and no negative setup or hold slack at
-either corner. Their figures are listed in the README under Layout.
-
-``make equiv`` proved all 14 routed netlists equal to the RTL in one run of
-280 s on 8 shared cores. A copy of the routed ``bc_select`` netlist with one
-AND cell changed to an OR cell was reported as not equivalent.
-
-After the change, the three runs whose netlists contain ``bc_moderation``
-(``moderation``, ``deliver`` and ``top``) were laid out again with
-``make pnr-moderation pnr-top pnr-deliver``. All three routed every net with
-no DRC violation. ``moderation`` and ``deliver`` met setup and hold at both
-corners, and the reduced top missed hold at the fast corner with -0.26 ps,
-which the README lists under Known issues. ``make equiv`` then proved the
-three new routed netlists equal to the RTL in one run of 45 s. The table
-gives the cells of the runs as they are now. ``make gate`` was not run
-again, and the check of the full-size netlist below was made before the
-change.
+The sign-off runs below were made on the design as it is now. ``make synth``
+at full size gave 576,515 cells, 104,453 of them registers, with -124 ps of
+setup slack with ideal clocks, on a path from the register port's write FIFO
+to a bank's coalescer, and 23 ps by the layout estimate. Before the write
+compare of ``bc_moderation`` changed it gave 573,947 cells with 61 ps and
+31 ps, and the change does not touch the new worst path. The 14 runs of
+``make pnr`` all routed every net with no DRC violation and no negative
+setup or hold slack at either corner, with the hold repair aiming at 10 ps.
+Their figures are listed in the README under Layout. ``make equiv`` proved
+all 14 routed netlists equal to the RTL in one run of 151 s. In an earlier round a
+copy of the routed ``bc_select`` netlist with one AND cell changed to an OR
+cell was reported as not equivalent.
 
 .. list-table::
    :header-rows: 1
@@ -2721,13 +2709,14 @@ change.
 The cell counts are those of the layout report, without fill, decap and tap
 cells.
 
-The full-size top is not routed. Its netlist of ``make synth`` (573,947
-cells, 64 SRAM macros) was given to the same check by hand, with every wired
+The full-size top is not routed. An earlier netlist of ``make synth``
+(573,947 cells, 64 SRAM macros, before the write compare of
+``bc_moderation`` changed) was given to the same check by hand, with every wired
 input as a clock and with the stages of a second synthesis run of the same
 design, whose netlist was the same byte for byte. It was proved equal to the
 RTL in 971 s of a budget of 2,400 s. No make target repeats that check. In an
 earlier round the check of an older full-size netlist without stages gave no
-answer within 1,500 s.
+answer within 1,500 s. The check was not repeated on the current netlist.
 
 ``make gate`` ran on the full-size netlist of ``make synth`` and passed all
 25 of its checks. ``smoke`` passed with 3,223 scoreboard checks in 1,091
