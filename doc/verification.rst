@@ -2623,7 +2623,7 @@ compare of ``bc_moderation`` changed it gave 573,947 cells with 61 ps and
 ``make pnr`` all routed every net with no DRC violation and no negative
 setup or hold slack at either corner, with the hold repair aiming at 10 ps.
 Their figures are listed in the README under Layout. ``make equiv`` proved
-all 14 routed netlists equal to the RTL in one run of 151 s. In an earlier round a
+all 14 routed netlists equal to the RTL in one run of 153 s. In an earlier round a
 copy of the routed ``bc_select`` netlist with one AND cell changed to an OR
 cell was reported as not equivalent.
 
