@@ -306,6 +306,14 @@ module bc_moderation #(
   assert property (i_rst_n && scan_r != LAST_FILE |=> scan_r == $past(scan_r) + 1'b1);
   assert property ($onehot0(check_onehot_r));
 
+  // released with the settings that release it, also in the first cycle
+  // after a write, so a new URGENCY never meets a stale held state
+  // One assertion covers the bank, to keep the count of assertions low at
+  // full size.
+  logic [FILES_PER_BANK-1:0] release_due;
+
+  assert property ((release_due & ~o_released) == '0);
+
   for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_check
     // a released file stays deliverable or goes back to held
     assert property (state_r[f] == MOD_RELEASED && i_best_known[f] && !i_deliverable[f]
@@ -327,11 +335,8 @@ module bc_moderation #(
     assert property (open && limits.count != '0 |-> $changed(limits) || count_r[f] < limits.count);
     assert property (expired |-> ##[0:FILES_PER_BANK+2] $changed(limits) || !open);
 
-    // released with the settings that release it, also in the first cycle
-    // after a write, so a new URGENCY never meets a stale held state
-    assert property (state_r[f] != MOD_IDLE
-                     && (unmoderated[f] || limits.count != '0 && count_r[f] >= limits.count)
-                     |-> o_released[f]);
+    assign release_due[f] = state_r[f] != MOD_IDLE
+        && (unmoderated[f] || limits.count != '0 && count_r[f] >= limits.count);
 
     // timer release latency
     // A tick count that reaches TIMER waits up to FILES_PER_BANK - 1 cycles
