@@ -23,13 +23,16 @@ module bc_arbiter_wait #(
 
   assign passed = request & ~grant & {NUM_WIRED{grant_valid}};
 
-  for (genvar s = 0; s < NUM_WIRED; s++) begin : g_passed
-    always_ff @(posedge i_clk) begin
+  // counts of every source in one process
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_WIRED; s++) begin
       if (!i_rst_n || !request[s] || grant[s]) passed_r[s] <= '0;
       else if (passed[s] && 32'(passed_r[s]) < LIMIT) passed_r[s] <= passed_r[s] + 1'b1;
     end
+  end
 
-    assign over[s] = passed[s] && 32'(passed_r[s]) >= LIMIT - 1;
+  always_comb begin
+    for (int s = 0; s < NUM_WIRED; s++) over[s] = passed[s] && 32'(passed_r[s]) >= LIMIT - 1;
   end
 
   assign wait_bound = over == '0;
