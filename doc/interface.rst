@@ -560,7 +560,8 @@ While the window is open the file counts sets and ticks:
 * Count. Every set executed on the file while the window is open counts one,
   including the set that opens it. Sets are doorbells, wired messages,
   ``SET_PEND`` and ``RESTORE`` beats. A set counts whatever its identity, also
-  one that is masked, above the threshold or already pending. A ``RESTORE``
+  one that is masked, above the threshold or already pending. A doorbell that
+  is dropped and a ``SET_PEND`` value that is ignored are not sets. A ``RESTORE``
   beat counts one, also when its data is 0. Sets that the bank queue merges
   count one by one. A merged entry executes as one operation, so when it
   opens the window every set it holds counts, also one that alone would not
@@ -724,7 +725,9 @@ after it is armed. An operation writes its row only when it changes the row,
 or to repair an error it found, and initialization writes are never
 injected. Row bits 63:0 are the pending word, 71:64 its check bits,
 135:72 the enable word and 143:136 its check bits. A bit number above 143
-flips nothing.
+flips nothing, and when both bit numbers are equal that bit is flipped once.
+An injection that names a bank the design does not have is never taken, so
+it stays armed.
 
 Configuration port
 ------------------
