@@ -256,7 +256,7 @@ module bc_moderation #(
         stamp_r[f] <= '0;
         aged_r[f] <= 1'b0;
       end else begin
-        if (cfg_write_r && cfg_onehot_r[f]) setting_r[f] <= cfg_wdata_r;
+        if (written) setting_r[f] <= cfg_wdata_r;
         state_r[f] <= state_nxt;
         count_r[f] <= state_nxt == MOD_IDLE ? '0 : count_nxt;
 
