@@ -127,6 +127,18 @@ merges nor goes straight to the head. The bank decides the pop late in its
 cycle, and the pop therefore reaches only the head's input select, the valid
 bits and the pointers.
 
+The register port pushes its operations into the bank router from the same
+cycle in which it takes them from its write data queue, so that path runs on
+through the router's select and the coalescer compare. The small queues of
+the ports (``bc_reg_fifo``) therefore keep their oldest entry again in a head
+register, which is what the consumer reads. A push into an empty queue, or
+into one whose only entry leaves in that cycle, loads the head directly, and
+any other pop loads it from the next stored entry. The head is thus a flop
+output, not a mux on the read pointer, and each queue keeps its depth and
+its one cycle from acceptance to the head. With this register, ``make
+synth`` at full size gives 351 ps of setup slack with ideal clocks on the
+worst path from the register port to a coalescer.
+
 Bank pipeline
 -------------
 
