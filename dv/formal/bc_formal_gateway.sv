@@ -172,10 +172,11 @@ module bc_formal_gateway
   );
 
   // lemmas
-  // The message queue agrees with its credits, the checker's view of the
-  // trigger is the gateway's synchronizer, and a live level message belongs
-  // to an enabled level source and sits in exactly one stage or is
-  // outstanding. The edge proof takes the count of held and waiting edges.
+  // The message queue agrees with its credits and its head copy, the
+  // checker's view of the trigger is the gateway's synchronizer, and a live
+  // level message belongs to an enabled level source and sits in exactly one
+  // stage or is outstanding. The edge proof takes the count of held and
+  // waiting edges.
   localparam int MSG_DEPTH = 4;
 
   wired_msg_t       queued      [MSG_DEPTH];
@@ -225,7 +226,9 @@ module bc_formal_gateway
       && u_gateway.u_msg_fifo.count_r <= 3'(MSG_DEPTH)
       && u_gateway.u_msg_fifo.write_ptr_r
       == 2'(u_gateway.u_msg_fifo.read_ptr_r + u_gateway.u_msg_fifo.count_r)
-      && u_gateway.msg_count_r == 3'(u_gateway.route_valid_r) + u_gateway.u_msg_fifo.count_r;
+      && u_gateway.msg_count_r == 3'(u_gateway.route_valid_r) + u_gateway.u_msg_fifo.count_r
+      && (u_gateway.u_msg_fifo.count_r == '0 || u_gateway.u_msg_fifo.head_r
+      == u_gateway.u_msg_fifo.entry_r[u_gateway.u_msg_fifo.read_ptr_r]);
 
   assign level_lemma = queue_lemma && u_checker.level_view_r
       == {u_gateway.wired_sync[watch_source], u_gateway.u_wired_sync.stage_r[0][watch_source]}
