@@ -2241,7 +2241,8 @@ reset, whose route entry it then copies from the table.
 ``level_once`` and ``edge_caught`` are proved together with lemmas that the
 harness asserts in the same run. ``edge_caught`` takes the count of
 ``edge_kept``. ``level_once`` takes that the message queue agrees with its
-credits, that the checker's view of the trigger is the gateway's
+credits and that its head register holds the entry at its read pointer,
+that the checker's view of the trigger is the gateway's
 synchronizer, that the watched source's level messages in the route stage,
 the message queue and steering number exactly its on-the-way flag, and that
 an alive message belongs to an enabled level source with no edge request
