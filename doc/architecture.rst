@@ -135,9 +135,7 @@ register, which is what the consumer reads. A push into an empty queue, or
 into one whose only entry leaves in that cycle, loads the head directly, and
 any other pop loads it from the next stored entry. The head is thus a flop
 output, not a mux on the read pointer, and each queue keeps its depth and
-its one cycle from acceptance to the head. With this register, ``make
-synth`` at full size gives 351 ps of setup slack with ideal clocks on the
-worst path from the register port to a coalescer.
+its one cycle from acceptance to the head.
 
 Bank pipeline
 -------------

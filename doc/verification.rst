@@ -2611,16 +2611,24 @@ empty environment apart from ``PATH``, failed only the two mutant rows whose
 proof of equivalence needs ``FLOW_HOME``. The second passed: 345 checks passed, the six bank tasks were reported as known issues, and all 46 mutant rows passed.
 
 The sign-off runs below were made on the design as it is now. ``make synth``
-at full size gave 576,515 cells, 104,453 of them registers, with -124 ps of
-setup slack with ideal clocks, on a path from the register port's write FIFO
-to a bank's coalescer, and 23 ps by the layout estimate. Before the write
-compare of ``bc_moderation`` changed it gave 573,947 cells with 61 ps and
-31 ps, and the change does not touch the new worst path. The 14 runs of
-``make pnr`` all routed every net with no DRC violation and no negative
-setup or hold slack at either corner, with the hold repair aiming at 10 ps.
+at full size gave 578,565 cells, 104,755 of them registers, with 45.8 ps of
+setup slack with ideal clocks and 31 ps by the layout estimate. The worst
+path with ideal clocks runs from the forwarding window of a bank to the
+rescan flags of its selection slice. Before the port queues had their head
+register, the same target gave 576,515 cells with -124 ps and 23 ps, and the
+worst path ran from the register port's write data queue through the bank
+router to a coalescer. That path now has 351 ps of slack, in a report of
+the same synthesis limited to paths from the register port to the
+coalescers, which the target does not write. The runs ``top``,
+``register``, ``moderation`` and ``deliver`` were laid out and proved equal
+again after that change, and the other runs hold no ``bc_reg_fifo``. The
+14 runs of ``make pnr`` all routed every net with no DRC violation and no
+negative setup or hold slack at either corner, with the hold repair aiming
+at 10 ps.
 Their figures are listed in the README under Layout. ``make equiv`` proved
-all 14 routed netlists equal to the RTL in one run of 153 s. In an earlier round a
-copy of the routed ``bc_select`` netlist with one AND cell changed to an OR
+all 14 routed netlists equal to the RTL in one run of 153 s, and the four
+runs repeated since in one run of 225 s. ``make gate`` was not run again on
+the netlist with the head registers. In an earlier round a copy of the routed ``bc_select`` netlist with one AND cell changed to an OR
 cell was reported as not equivalent.
 
 .. list-table::
