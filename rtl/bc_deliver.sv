@@ -213,20 +213,41 @@ module bc_deliver #(
   assert property (i_slot_write_valid |-> slot_hit != '0);
 
   // line rules
-  for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_check
-    assert property (i_best_known[f] |-> 32'(i_best_id[f]) < NUM_IDS);
-    assert property (!i_best_known[f] |=> $stable(level_r[f]));
-    assert property (i_best_known[f] && (i_best_id[f] == '0 || !deliver_en_r[f]) |=> !level_r[f]);
-    assert property (i_best_known[f] && threshold_r[f] != '0 && i_best_id[f] >= threshold_r[f]
-                     |=> !level_r[f]);
-    assert property ($changed(level_r[f]) |-> mark_r[f]);
+  // The files of a bank are checked together over these vectors. One
+  // assertion per file made the full-size harness too large for the fast
+  // form of the simulator.
+  logic [FILES_PER_BANK-1:0] known;
+  logic [FILES_PER_BANK-1:0] unknown;
+  logic [FILES_PER_BANK-1:0] id_legal;
+  logic [FILES_PER_BANK-1:0] blocked;
+  logic [FILES_PER_BANK-1:0] over_threshold;
+  logic [FILES_PER_BANK-1:0] held;
+  logic [FILES_PER_BANK-1:0] raised;
 
-    // held and not urgent
-    assert property (i_best_known[f] && deliverable[f] && !urgent[f] && !released[f]
-                     |=> !level_r[f]);
-    assert property (i_best_known[f] && deliverable[f] && (urgent[f] || released[f])
-                     |=> level_r[f]);
+  always_comb begin
+    for (int f = 0; f < FILES_PER_BANK; f++) begin
+      known[f] = i_best_known[f];
+      id_legal[f] = 32'(i_best_id[f]) < NUM_IDS;
+      blocked[f] = i_best_id[f] == '0 || !deliver_en_r[f];
+      over_threshold[f] = threshold_r[f] != '0 && i_best_id[f] >= threshold_r[f];
+    end
   end
+
+  assign unknown = ~known;
+
+  assert property ((known & ~id_legal) == '0);
+  assert property (unknown != '0 |=> ($past(unknown) & (level_r ^ $past(level_r))) == '0);
+  assert property ((known & blocked) != '0 |=> ($past(known & blocked) & level_r) == '0);
+  assert property ((known & over_threshold) != '0
+                   |=> ($past(known & over_threshold) & level_r) == '0);
+  assert property (((level_r ^ $past(level_r)) & ~mark_r) == '0);
+
+  // held and not urgent
+  assign held   = known & deliverable & ~urgent & ~released;
+  assign raised = known & deliverable & (urgent | released);
+
+  assert property (held != '0 |=> ($past(held) & level_r) == '0);
+  assert property (raised != '0 |=> ($past(raised) & ~level_r) == '0);
 
   // line event pipeline
   assert property ($onehot0(sent_r));
@@ -250,19 +271,26 @@ module bc_deliver #(
   // count again.
   localparam int WAIT_W = $clog2(FILES_PER_BANK + 1);
 
-  logic [FILES_PER_BANK-1:0] ready;
+  logic [  FILES_PER_BANK-1:0] ready;
+  logic [  FILES_PER_BANK-1:0] overdue;
+  logic [          WAIT_W-1:0] waited_r[FILES_PER_BANK];
+
   assign ready = mark_r & ~i_freeze;
 
-  for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_wait
-    logic [WAIT_W-1:0] waited_r;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || !ready[f] || sent[f]) waited_r <= '0;
-      else waited_r <= waited_r + 1'b1;
+  always_ff @(posedge i_clk) begin
+    for (int f = 0; f < FILES_PER_BANK; f++) begin
+      if (!i_rst_n || !ready[f] || sent[f]) waited_r[f] <= '0;
+      else waited_r[f] <= waited_r[f] + 1'b1;
     end
-
-    assert property (ready[f] |-> 32'(waited_r) < FILES_PER_BANK);
   end
+
+  always_comb begin
+    for (int f = 0; f < FILES_PER_BANK; f++) begin
+      overdue[f] = ready[f] && 32'(waited_r[f]) >= FILES_PER_BANK;
+    end
+  end
+
+  assert property (overdue == '0);
 `endif
 
 endmodule

@@ -306,49 +306,108 @@ module bc_moderation #(
   assert property (i_rst_n && scan_r != LAST_FILE |=> scan_r == $past(scan_r) + 1'b1);
   assert property ($onehot0(check_onehot_r));
 
+  // per-file terms
+  // The files of a bank are checked together over these vectors. One
+  // assertion per file made the full-size harness too large for the fast
+  // form of the simulator.
+  logic         [FILES_PER_BANK-1:0] known;
+  logic         [FILES_PER_BANK-1:0] idle;
+  logic         [FILES_PER_BANK-1:0] open;
+  logic         [FILES_PER_BANK-1:0] released;
+  logic         [FILES_PER_BANK-1:0] count_clear;
+  logic         [FILES_PER_BANK-1:0] count_on;
+  logic         [FILES_PER_BANK-1:0] below_count;
+  logic         [FILES_PER_BANK-1:0] limits_changed;
+  logic         [FILES_PER_BANK-1:0] expired;
+  logic         [FILES_PER_BANK-1:0] due;
+  logic         [FILES_PER_BANK-1:0] release_due;
+  mod_setting_t                      past_setting_r[FILES_PER_BANK];
+  logic         [       STAMP_W-1:0] elapsed       [FILES_PER_BANK];
+
+  // settings of the cycle before, for a change of limits
+  always_ff @(posedge i_clk) past_setting_r <= setting_r;
+
+  always_comb begin
+    for (int f = 0; f < FILES_PER_BANK; f++) begin
+      known[f] = i_best_known[f];
+      idle[f] = state_r[f] == MOD_IDLE;
+      open[f] = state_r[f] == MOD_OPEN;
+      released[f] = state_r[f] == MOD_RELEASED;
+      count_clear[f] = count_r[f] == '0 && !aged_r[f];
+      count_on[f] = setting_r[f].count != '0;
+      below_count[f] = count_r[f] < setting_r[f].count;
+      limits_changed[f] = setting_r[f] != past_setting_r[f];
+      elapsed[f] = now_r - stamp_r[f];
+      expired[f] = open[f] && setting_r[f].timer != '0 && aged_r[f];
+      due[f] = open[f] && setting_r[f].timer != '0 && elapsed[f] >= STAMP_W'(setting_r[f].timer);
+    end
+  end
+
+  // a released file stays deliverable or goes back to held
+  logic [FILES_PER_BANK-1:0] leaving;
+  logic [FILES_PER_BANK-1:0] staying;
+  logic [FILES_PER_BANK-1:0] opened;
+
+  assign leaving = released & known & ~i_deliverable;
+  assign staying = released & ~(known & ~i_deliverable);
+  assign opened  = known & i_deliverable;
+
+  assert property (leaving != '0 |=> ($past(leaving) & ~idle) == '0);
+  assert property (staying != '0 |=> ($past(staying) & ~released) == '0);
+  assert property (opened != '0 |=> ($past(opened) & idle) == '0);
+  assert property ((idle & ~count_clear) == '0);
+
+  // a window is released by a limit it reached, or because it has none
+  assert property ((open & unmoderated & $past(unmoderated)) == '0);
+  assert property ((open & count_on & ~limits_changed & ~below_count) == '0);
+
   // released with the settings that release it, also in the first cycle
   // after a write, so a new URGENCY never meets a stale held state
-  // One assertion covers the bank, to keep the count of assertions low at
-  // full size.
-  logic [FILES_PER_BANK-1:0] release_due;
+  assign release_due = ~idle & (unmoderated | count_on & ~below_count);
 
   assert property ((release_due & ~o_released) == '0);
 
-  for (genvar f = 0; f < FILES_PER_BANK; f++) begin : g_check
-    // a released file stays deliverable or goes back to held
-    assert property (state_r[f] == MOD_RELEASED && i_best_known[f] && !i_deliverable[f]
-                     |=> state_r[f] == MOD_IDLE);
-    assert property (state_r[f] == MOD_RELEASED && !(i_best_known[f] && !i_deliverable[f])
-                     |=> state_r[f] == MOD_RELEASED);
-    assert property (i_best_known[f] && i_deliverable[f] |=> state_r[f] != MOD_IDLE);
-    assert property (state_r[f] == MOD_IDLE |-> count_r[f] == '0 && !aged_r[f]);
+  // timer release bounds
+  // An expired window must close or see its limits change within
+  // FILES_PER_BANK + 2 cycles. A window whose tick count has reached TIMER
+  // waits up to FILES_PER_BANK - 1 cycles for its scan visit, and the check
+  // stage and the state register add one cycle each, so it must close or see
+  // its limits change from 1 to FILES_PER_BANK + 1 cycles later. The timer
+  // bound of the line counts on these two cycles. Each file counts the cycles
+  // since its oldest pending deadline, because a vector cannot carry the
+  // window of a ##[m:n] property.
+  localparam int EXPIRED_BOUND = FILES_PER_BANK + 2;
+  localparam int DUE_BOUND = FILES_PER_BANK + 1;
+  localparam int WAIT_W = $clog2(EXPIRED_BOUND + 2);
 
-    // a window is released by a limit it reached, or because it has none
-    mod_setting_t limits;
-    logic open;
-    logic expired;
-    assign limits  = setting_r[f];
-    assign open    = state_r[f] == MOD_OPEN;
-    assign expired = open && limits.timer != '0 && aged_r[f];
+  logic [         WAIT_W-1:0] expired_wait_r[FILES_PER_BANK];
+  logic [         WAIT_W-1:0] due_wait_r    [FILES_PER_BANK];
+  logic [FILES_PER_BANK-1:0] settled;
+  logic [FILES_PER_BANK-1:0] expired_late;
+  logic [FILES_PER_BANK-1:0] due_late;
 
-    assert property (open |-> !unmoderated[f] || $past(!unmoderated[f]));
-    assert property (open && limits.count != '0 |-> $changed(limits) || count_r[f] < limits.count);
-    assert property (expired |-> ##[0:FILES_PER_BANK+2] $changed(limits) || !open);
+  assign settled = limits_changed | ~open;
 
-    assign release_due[f] = state_r[f] != MOD_IDLE
-        && (unmoderated[f] || limits.count != '0 && count_r[f] >= limits.count);
+  always_ff @(posedge i_clk) begin
+    for (int f = 0; f < FILES_PER_BANK; f++) begin
+      if (!i_rst_n || settled[f]) expired_wait_r[f] <= '0;
+      else if (expired_wait_r[f] != '0 || expired[f]) expired_wait_r[f] <= expired_wait_r[f] + 1'b1;
 
-    // timer release latency
-    // A tick count that reaches TIMER waits up to FILES_PER_BANK - 1 cycles
-    // for its scan visit, and the check stage and the state register add one
-    // cycle each. The timer bound of the line counts on these two cycles.
-    logic [STAMP_W-1:0] elapsed;
-    logic due;
-    assign elapsed = now_r - stamp_r[f];
-    assign due = open && limits.timer != '0 && elapsed >= STAMP_W'(limits.timer);
-
-    assert property (due |-> ##[1:FILES_PER_BANK+1] $changed(limits) || !open);
+      if (!i_rst_n) due_wait_r[f] <= '0;
+      else if (due_wait_r[f] != '0 && !settled[f]) due_wait_r[f] <= due_wait_r[f] + 1'b1;
+      else due_wait_r[f] <= WAIT_W'(due[f]);
+    end
   end
+
+  always_comb begin
+    for (int f = 0; f < FILES_PER_BANK; f++) begin
+      expired_late[f] = !settled[f] && 32'(expired_wait_r[f]) == EXPIRED_BOUND;
+      due_late[f] = !settled[f] && 32'(due_wait_r[f]) == DUE_BOUND;
+    end
+  end
+
+  assert property (expired_late == '0);
+  assert property (due_late == '0);
 `endif
 
 endmodule
