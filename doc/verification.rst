@@ -48,7 +48,10 @@ The harness is built once for each size and every test runs from that
 build, with ``--assert`` on. The testbench C++ is compiled first, into
 objects of its own, and only ``dv/tb/main.cpp``, which binds the ports of the
 generated model to the testbench's view of them in ``dv/tb/top.h``, is
-compiled with the design. The team simulator builds the full-size harness in
+compiled with the design. Each object is a make target with its source and
+headers as dependencies. An object or a harness is dated from the start of
+its build, so a source that is edited while the build runs is built again by
+the next make. The team simulator builds the full-size harness in
 about a minute and runs the tests about three times as fast as Verilator,
 with the same results (see Tools). A Verilator build spends most of its time
 in the C++ compiler, which compiles the generated model and the harness at
@@ -59,7 +62,11 @@ near 20 and 537 s at one near 37.
 A property that calls a function with loops moves the whole design into a
 slower form of the team simulator, many times slower than Verilator. The
 assertions therefore read such values from nets, and the build of ``dv/``
-warns when the simulator reports the slow form.
+warns when the simulator reports the slow form. Every concurrent assertion
+also adds to the CPU time of the simulator's build step, so a rule that holds
+for each file of a bank is asserted once for the bank, over a vector with one
+bit per file. A rule with a window of cycles keeps a cycle count per file in
+one process, and the bank's counts are asserted at once.
 
 The test names, their seeds, the sizes they run at and extra arguments are
 listed in ``dv/tests/tests.list``. The runs ``random_init_1`` and ``random_init_2`` start

@@ -118,15 +118,26 @@ BENCH_OBJECTS := $(patsubst %.cpp,$(BENCH_DIR)/%.o,$(notdir $(BENCH_SOURCES)))
 BENCH_OPT ?= -O1
 vpath %.cpp $(CURDIR)/tb $(CURDIR)/model $(CURDIR)/tests
 
+# the objects build side by side unless a parent make shares its jobs
+ifeq ($(findstring jobserver,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
+
+# stale builds
+# An object or harness takes the time at which its build started, not the
+# time it was written. A source edited while the build runs is then newer
+# than the result, so the next make builds it again. The harness is removed
+# first, because Verilator's own make does not relink it for a changed
+# testbench object.
 $(BENCH_DIR)/%.o: %.cpp
 	@mkdir -p $(BENCH_DIR)
+	@touch $@.start
 	$(OBJCACHE) $(CXX) $(CXXFLAGS) $(BENCH_OPT) -MMD -MP -c -o $@ $<
+	@touch -r $@.start $@ && rm -f $@.start
 
 -include $(wildcard $(BENCH_DIR)/*.d)
 
-bench-objects: $(BENCH_OBJECTS)
-
-.PHONY: build bench-objects form list list-harness list-sizes run test clean model-test FORCE
+.PHONY: build form list list-harness list-sizes run test clean model-test FORCE
 
 build: $(HARNESS)
 
@@ -151,13 +162,15 @@ $(SOURCE_LIST): FORCE
 
 FORCE:
 
-$(HARNESS): $(RTL_SOURCES) $(BIND_SOURCES) $(TB_SOURCES) $(TB_HEADERS) $(RTL_F) $(MACRO_F) \
-	$(SOURCE_LIST)
+$(HARNESS): $(RTL_SOURCES) $(BIND_SOURCES) $(HARNESS_MAIN) $(BENCH_OBJECTS) $(TB_HEADERS) \
+	$(RTL_F) $(MACRO_F) $(SOURCE_LIST)
 	@mkdir -p $(OBJ_DIR)
-	@$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS)) bench-objects
+	@touch $(OBJ_DIR)/build.start
+	rm -f $@
 	cd $(ROOT) && $(VERILATE) $(VERILATE_FLAGS) $(COVERAGE_FLAGS) $(VERILATE_EXTRA) $(DESIGN_ARGS) $(BIND_SOURCES) \
 		$(HARNESS_MAIN) $(BENCH_OBJECTS) \
 		> $(OBJ_DIR)/build.log 2>&1 || { tail -40 $(OBJ_DIR)/build.log; exit 1; }
+	@touch -r $(OBJ_DIR)/build.start $@
 	$(if $(FORM_CHECK),$(FORM_CHECK) $(OBJ_DIR)/build.log)
 
 # Every run of the list, one line each. A run at full size has the test's own
