@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdint>
+#include <utility>
 #include <vector>
 
 #include "agents.h"
@@ -80,6 +81,58 @@ inline std::vector<unsigned> fold(const std::vector<unsigned> &numbers) {
     if (std::find(folded.begin(), folded.end(), fold(number)) == folded.end())
       folded.push_back(fold(number));
   return folded;
+}
+
+// Core numbers that a test names for the full size. Where every one of them
+// is a core of the size built they are kept, and otherwise they are spread
+// evenly over the cores in their own order, clear of core 0 and of core
+// NUM_CORES - 1, where the steering pointers start.
+class CoreMap {
+ public:
+  explicit CoreMap(std::vector<unsigned> named) : named_(std::move(named)) {
+    std::sort(named_.begin(), named_.end());
+    named_.erase(std::unique(named_.begin(), named_.end()), named_.end());
+    keep_ = named_.empty() || named_.back() < NUM_CORES;
+  }
+
+  unsigned operator()(unsigned core) const {
+    if (keep_) return core;
+    const auto rank = unsigned(std::lower_bound(named_.begin(), named_.end(), core) - named_.begin());
+    return (rank + 1) * NUM_CORES / unsigned(named_.size() + 1);
+  }
+
+  std::vector<unsigned> operator()(const std::vector<unsigned> &cores) const {
+    std::vector<unsigned> mapped;
+    for (unsigned core : cores) mapped.push_back((*this)(core));
+    return mapped;
+  }
+
+ private:
+  std::vector<unsigned> named_;
+  bool keep_ = true;
+};
+
+// The files of a bank for a test that keeps a backlog in it. The backlog takes
+// up to count files from local index first on, at most half the bank, and the
+// test's own files are the others in local order. At full size both keep the
+// local indices that the test names.
+struct BankSplit {
+  std::vector<unsigned> backlog;
+  std::vector<unsigned> own;
+};
+
+inline BankSplit split_bank(unsigned bank, unsigned first, unsigned count) {
+  const unsigned per_bank = NUM_FILES / NUM_BANKS;
+  count = std::min(count, per_bank / 2);
+  std::vector<bool> taken(per_bank, false);
+  BankSplit split;
+  for (unsigned n = 0; n < count; ++n) {
+    taken[(first + n) % per_bank] = true;
+    split.backlog.push_back(files_in_bank(bank, (first + n) % per_bank));
+  }
+  for (unsigned index = 0; index < per_bank; ++index)
+    if (!taken[index]) split.own.push_back(files_in_bank(bank, index));
+  return split;
 }
 
 inline std::vector<unsigned> all_slots() {
