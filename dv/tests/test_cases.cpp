@@ -354,7 +354,15 @@ BC_TEST(rescan_superseded, 600000) {
 BC_TEST(claim_file_number, 400000) {
   start(bench, 100);
   tight(bench);
-  std::vector<unsigned> slots = {0, 1, 2, 3, 127, 128, 255, 256, 383, 384, 510, 511};
+  // the first slots and both sides of each quarter of the slots built
+  const unsigned quarter = NUM_FILES / 4;
+  std::vector<unsigned> slots = {0, 1, 2, 3};
+  for (unsigned edge : {quarter, 2 * quarter, 3 * quarter}) {
+    slots.push_back(edge - 1);
+    slots.push_back(edge);
+  }
+  slots.push_back(NUM_FILES - 2);
+  slots.push_back(NUM_FILES - 1);
   for (int n = 0; n < 8; ++n) slots.push_back(unsigned(bench.rng() % NUM_FILES));
   const uint32_t identities[] = {1, 63, 64, 511, 512, 1022, 1023};
   unsigned completes = 0;

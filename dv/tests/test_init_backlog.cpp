@@ -56,7 +56,8 @@ BC_TEST(swap_queued_init, 300000) {
     const bool bank_taken = std::any_of(files.begin(), files.end(), [file](unsigned other) {
       return bank_of(other) == bank_of(file);
     });
-    if (file % FILES_PER_CORE != 0 && file > 64 && !bank_taken) files.push_back(file);
+    if (file % FILES_PER_CORE != 0 && file > std::min(64u, NUM_FILES / 2) && !bank_taken)
+      files.push_back(file);
   }
   const unsigned first_source = 40;
   for (unsigned n = 0; n < NUM_BANKS; ++n)

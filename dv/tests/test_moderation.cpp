@@ -165,7 +165,7 @@ BC_TEST(mod_count, 2000000) {
 
   // quiet bank
   for (unsigned count : {1u, 2u, 5u, 15u}) {
-    const unsigned file = 40 + count;
+    const unsigned file = fold(40 + count);
     test.prepare(file);
     test.moderate(file, 0, count, 0);
     for (unsigned n = 1; n < count; ++n) {
@@ -190,10 +190,10 @@ BC_TEST(mod_count, 2000000) {
   MeshMaster mesh(bench);
   mesh.rate_pct = 100;
   mesh.backlog = 8;
-  const unsigned bank = 3;
-  const unsigned target = files_in_bank(bank, 20);
-  std::vector<unsigned> others;
-  for (unsigned n = 0; n < 8; ++n) others.push_back(files_in_bank(bank, 30 + n));
+  const unsigned bank = 3 % NUM_BANKS;
+  const BankSplit split = split_bank(bank, 30, 8);
+  const unsigned target = split.own[20 % split.own.size()];
+  const std::vector<unsigned> &others = split.backlog;
   mesh.pick_file = [&] { return others[bench.rng() % others.size()]; };
   bench.agents = {&mesh};
   test.prepare(target);
@@ -676,7 +676,7 @@ BC_TEST(mod_masked_merge, 2000000) {
   };
 
   // quiet bank: the masked sets execute while the window is closed
-  const unsigned quiet = 90;
+  const unsigned quiet = fold(90);
   hold(quiet);
   for (int n = 0; n < 2; ++n) {
     test.ring(quiet, masked);
@@ -710,14 +710,14 @@ BC_TEST(mod_masked_merge, 2000000) {
   MeshMaster mesh(bench);
   mesh.rate_pct = 100;
   mesh.backlog = 8;
-  const unsigned bank = 5;
-  std::vector<unsigned> others;
-  for (unsigned n = 0; n < 8; ++n) others.push_back(files_in_bank(bank, 30 + n));
+  const unsigned bank = 5 % NUM_BANKS;
+  const BankSplit split = split_bank(bank, 30, 8);
+  const std::vector<unsigned> &others = split.backlog;
   mesh.pick_file = [&] { return others[bench.rng() % others.size()]; };
   bench.agents = {&mesh};
   unsigned opened_with[count + 1] = {};
   for (unsigned round = 0; round < 6; ++round) {
-    const unsigned file = files_in_bank(bank, 10 + round);
+    const unsigned file = split.own[(10 + round) % split.own.size()];
     hold(file);
     mesh.enabled = true;
     bench.step(60);

@@ -38,8 +38,9 @@ void quiet_request(Bench &bench, QChannelController &qchannel) {
 BC_TEST(steer_burst_wake, 300000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned set = 5;
-  const std::vector<unsigned> members = {33, 40, 47, 90};
+  const unsigned set = 5 % NUM_CORE_SETS;
+  const std::vector<unsigned> named = {33, 40, 47, 90};
+  const std::vector<unsigned> members = CoreMap(named)(named);
   wired.wake.wake_latency = 80;
   wired.core_set(set, members);
   for (unsigned core : members) {
@@ -83,11 +84,12 @@ BC_TEST(steer_burst_wake, 300000) {
 BC_TEST(steer_round_robin, 400000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned set = 3, source = 120, identity = 77;
-  const std::vector<unsigned> members = {2, 9, 64, 100};
+  const unsigned set = 3 % NUM_CORE_SETS, source = 120 % NUM_WIRED, identity = 77;
+  const CoreMap core({2, 9, 64, 100});
+  const std::vector<unsigned> members = core({2, 9, 64, 100});
   wired.core_set(set, members);
-  for (unsigned core : members) wired.enable(core * FILES_PER_CORE + 1);
-  wired.enable(64 * FILES_PER_CORE);
+  for (unsigned member : members) wired.enable(member * FILES_PER_CORE + 1);
+  wired.enable(core(64) * FILES_PER_CORE);
   bench.drain();
   wired.route(source, Route::steered(set, 1, identity));
   wired.wake.wake_latency = 1000000;
@@ -114,29 +116,31 @@ BC_TEST(steer_round_robin, 400000) {
   };
 
   for (int n = 0; n < 8; ++n) fire("all awake");
-  expect_picks({2, 9, 64, 100, 2, 9, 64, 100}, "all awake");
+  expect_picks(core({2, 9, 64, 100, 2, 9, 64, 100}), "all awake");
 
-  wired.wake.sleep(9);
-  wired.wake.sleep(64);
+  wired.wake.sleep(core(9));
+  wired.wake.sleep(core(64));
   for (int n = 0; n < 4; ++n) fire("two asleep");
-  expect_picks({2, 100, 2, 100}, "two asleep");
+  expect_picks(core({2, 100, 2, 100}), "two asleep");
 
   // with none awake the core picked before keeps the messages, and its request stays open
-  for (unsigned core : members) wired.wake.sleep(core);
+  for (unsigned member : members) wired.wake.sleep(member);
   for (int n = 0; n < 3; ++n) fire("none awake");
-  expect_picks({100, 100, 100}, "none awake");
-  bench.check(wake_request(bench, 100), "no wake request for core 100");
+  expect_picks(core({100, 100, 100}), "none awake");
+  bench.check(wake_request(bench, core(100)), "no wake request for core %u", core(100));
 
-  // core 64 will be woken by its own line, so it is preferred after the pointer
-  bench.wait(bench.doorbell(64 * FILES_PER_CORE, 900));
-  wired.expect.set(64 * FILES_PER_CORE, 900);
-  bench.run_until([&] { return wake_request(bench, 64); }, 100, "no wake request for core 64");
+  // the third member will be woken by its own line, so it is preferred after the pointer
+  const unsigned lined = core(64);
+  bench.wait(bench.doorbell(lined * FILES_PER_CORE, 900));
+  wired.expect.set(lined * FILES_PER_CORE, 900);
+  bench.run_until([&] { return wake_request(bench, lined); }, 100,
+                  "no wake request for the member with a line");
   for (int n = 0; n < 4; ++n) fire("two waking");
-  expect_picks({64, 100, 64, 100}, "two waking");
+  expect_picks(core({64, 100, 64, 100}), "two waking");
 
   wired.wake.wake_latency = 10;
   bench.run_until([&] { return !any_wake_request(bench); }, 500, "wake requests still open");
-  wired.claim(64 * FILES_PER_CORE);
+  wired.claim(lined * FILES_PER_CORE);
   bench.note("19 steered edges: round robin over 4 awake and over 2 awake members, the pointer's "
              "core with none awake, and two waking cores in turn");
 }
@@ -254,8 +258,9 @@ BC_TEST(wake_handshake, 400000) {
 BC_TEST(steer_sleep_race, 300000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned set = 9, source = 130;
-  const std::vector<unsigned> members = {20, 21, 22};
+  const unsigned set = 9 % NUM_CORE_SETS, source = 130 % NUM_WIRED;
+  const std::vector<unsigned> named = {20, 21, 22};
+  const std::vector<unsigned> members = CoreMap(named)(named);
   wired.core_set(set, members);
   for (unsigned core : members) wired.enable(core * FILES_PER_CORE + 3);
   bench.drain();
@@ -467,7 +472,7 @@ BC_TEST(q_sleep_after_accept, 300000) {
 BC_TEST(q_swap_race, 300000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned first = 4 * 10 + 1, second = 4 * 30 + 2;
+  const unsigned first = fold(4 * 10 + 1), second = fold(4 * 30 + 2);
   enable_slots(bench, {first, second});
   wired.qchannel.hold_cycles = 30;
   std::string outcomes;

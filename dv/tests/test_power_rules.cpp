@@ -41,7 +41,7 @@ BC_TEST(wake_qactive_open, 400000) {
   start(bench, 100);
   tight(bench);
   auto *top = bench.top;
-  const unsigned core = 45, slot = core * FILES_PER_CORE + 3;
+  const unsigned core = 45 % NUM_CORES, slot = core * FILES_PER_CORE + 3;
   enable_slots(bench, {slot});
   auto request = [&] { return wake.requesting(core); };
 
@@ -184,7 +184,7 @@ BC_TEST(wake_late_ack, 600000) {
   bench.agents = {&wake};
   start(bench, 100);
   tight(bench);
-  const unsigned core = 93, slot = core * FILES_PER_CORE + 2;
+  const unsigned core = 93 % NUM_CORES, slot = core * FILES_PER_CORE + 2;
   auto request = [&] { return wake.requesting(core); };
 
   // a request that the coming reset withdraws; the power controller does not answer it in time
@@ -297,7 +297,7 @@ BC_TEST(power_short_sleep, 600000) {
   start(bench, 100);
   tight(bench);
   auto *top = bench.top;
-  const unsigned core = 21, slot = core * FILES_PER_CORE + 1;
+  const unsigned core = 21 % NUM_CORES, slot = core * FILES_PER_CORE + 1;
   enable_slots(bench, {slot});
   auto request = [&] { return pin(top->o_wake_req, core); };
   auto eighth = [&] { return 1 + unsigned(bench.rng() % 7); };

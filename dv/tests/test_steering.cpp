@@ -20,11 +20,17 @@ struct SteeredGroup {
 using Pulse = std::pair<unsigned, unsigned>;
 using Pick = std::pair<unsigned, unsigned>;
 
+// Groups, members and picks name cores for the full size, and every core is
+// mapped onto the cores built as it comes in.
 class MixedSets {
  public:
   MixedSets(Bench &bench, WiredBench &wired, std::vector<SteeredGroup> list)
-      : groups(std::move(list)), bench_(bench), wired_(wired) {
-    for (const SteeredGroup &group : groups) cores_.insert(group.pool.begin(), group.pool.end());
+      : groups(std::move(list)), bench_(bench), wired_(wired), core_(named_cores(groups)) {
+    for (SteeredGroup &group : groups) {
+      group.pool = core_(group.pool);
+      group.members = core_(group.members);
+      cores_.insert(group.pool.begin(), group.pool.end());
+    }
   }
 
   static constexpr unsigned SLOT = 1;
@@ -47,6 +53,12 @@ class MixedSets {
   }
 
   void members(unsigned index, const std::vector<unsigned> &cores) {
+    groups[index].members = core_(cores);
+    wired_.core_set(groups[index].set, groups[index].members);
+  }
+
+  // members already mapped, as the random rounds take them from the pools
+  void mapped_members(unsigned index, const std::vector<unsigned> &cores) {
     groups[index].members = cores;
     wired_.core_set(groups[index].set, cores);
   }
@@ -108,6 +120,7 @@ class MixedSets {
   }
 
   void expect(std::vector<Pick> seen, std::vector<Pick> rule, const char *phase) {
+    for (Pick &pick : rule) pick.second = core_(pick.second);
     std::sort(rule.begin(), rule.end());
     bench_.check(seen == rule, "%s: the model's picks differ from the steering rule", phase);
   }
@@ -138,8 +151,15 @@ class MixedSets {
     return groups.front();
   }
 
+  static std::vector<unsigned> named_cores(const std::vector<SteeredGroup> &list) {
+    std::vector<unsigned> named;
+    for (const SteeredGroup &group : list) named.insert(named.end(), group.pool.begin(), group.pool.end());
+    return named;
+  }
+
   Bench &bench_;
   WiredBench &wired_;
+  CoreMap core_;
   std::set<unsigned> cores_;
 };
 
@@ -214,7 +234,7 @@ BC_TEST(steer_mixed_sets, 400000) {
       for (unsigned core : group.pool)
         if (bench.rng() % 3) cores.push_back(core);
       if (cores.empty()) cores.push_back(group.pool[bench.rng() % group.pool.size()]);
-      sets.members(index, cores);
+      sets.mapped_members(index, cores);
     }
     sets.rest();
 

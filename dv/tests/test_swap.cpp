@@ -16,10 +16,12 @@ struct SwapEnd {
 
 bool guest(unsigned slot) { return slot % FILES_PER_CORE != 0; }
 
+// the guest slot after skip others of the bank, counted round the bank's guests
 unsigned guest_in_bank(unsigned bank, unsigned skip) {
+  std::vector<unsigned> found;
   for (unsigned slot = 0; slot < NUM_FILES; ++slot)
-    if (guest(slot) && bank_of(slot) == bank && skip-- == 0) return slot;
-  return 1;
+    if (guest(slot) && bank_of(slot) == bank) found.push_back(slot);
+  return found.empty() ? 1 : found[skip % found.size()];
 }
 
 // The register writes and the slot map go to the reference model as well, so
@@ -127,8 +129,12 @@ BC_TEST(swap_errors, 1000000) {
   Swapper test(bench);
   unsigned refused = 0;
 
-  // slots out of range cannot be named at full size, because the fields have 9 bits
-  const unsigned pairs[][2] = {{4, 5}, {5, 8}, {0, 1}, {508, 2}, {7, 7}, {511, 511}};
+  // slots out of range can only be named below full size, because the fields have 9 bits
+  std::vector<std::array<unsigned, 2>> pairs = {{4, 5}, {5, 8}, {0, 1}, {508, 2}, {7, 7}, {511, 511}};
+  if (NUM_FILES < 511) {
+    pairs.push_back({NUM_FILES - 1, NUM_FILES + 1});
+    pairs.push_back({NUM_FILES + 2, 1});
+  }
   for (auto &pair : pairs) {
     bench.check(!test.swap(pair[0], pair[1]), "SWAP of %u and %u accepted", pair[0], pair[1]);
     ++refused;
@@ -138,34 +144,37 @@ BC_TEST(swap_errors, 1000000) {
               "SWAP reads non-zero after refused writes");
 
   // bits outside the slot fields are ignored
-  ApbPtr wide = bench.apb_post(true, uint16_t(cfg::SWAP), 0x7E0B7E05u);
+  const unsigned wide_first = fold(5), wide_second = fold(11);
+  const uint32_t wide_value = SwapRequest{wide_first, wide_second}.to_register() | 0x7E007E00u;
+  ApbPtr wide = bench.apb_post(true, uint16_t(cfg::SWAP), wide_value);
   bench.check(test.settle(wide), "SWAP with extra bits set refused");
   test.wait_end();
   uint32_t value = bench.apb_read(uint16_t(cfg::SWAP), &slverr);
-  bench.check(value == SwapRequest{5, 11}.to_register(), "SWAP read 0x%08x after a swap of 5 and 11",
-              value);
-  test.check_map(5);
-  test.check_map(11);
+  bench.check(value == SwapRequest{wide_first, wide_second}.to_register(),
+              "SWAP read 0x%08x after a swap of %u and %u", value, wide_first, wide_second);
+  test.check_map(wide_first);
+  test.check_map(wide_second);
 
   // a swap held open by a write whose data is late
+  const unsigned slot_a = fold(6), slot_b = fold(9);
   const uint64_t release = bench.cycle + 300;
-  TxnPtr stalled = stalled_write(bench, 20, release);
-  ApbPtr first = test.post(6, 9);
-  bench.check(test.settle(first), "SWAP of 6 and 9 refused");
+  TxnPtr stalled = stalled_write(bench, fold(20), release);
+  ApbPtr first = test.post(slot_a, slot_b);
+  bench.check(test.settle(first), "SWAP of %u and %u refused", slot_a, slot_b);
   value = bench.apb_read(uint16_t(cfg::STATUS));
   bench.check(value == (cfg::STATUS_INIT_DONE | cfg::STATUS_SWAP_BUSY),
               "STATUS 0x%08x during a swap", value);
   value = bench.apb_read(uint16_t(cfg::SWAP));
-  bench.check(value == (cfg::SWAP_BUSY | SwapRequest{6, 9}.to_register()), "SWAP 0x%08x during a swap",
-              value);
-  TxnPtr blocked = bench.rg_read(30, reg::TOP);
-  for (auto &pair : {std::array<unsigned, 2>{1, 2}, std::array<unsigned, 2>{6, 9}}) {
+  bench.check(value == (cfg::SWAP_BUSY | SwapRequest{slot_a, slot_b}.to_register()),
+              "SWAP 0x%08x during a swap", value);
+  TxnPtr blocked = bench.rg_read(fold(30), reg::TOP);
+  for (auto &pair : {std::array<unsigned, 2>{1, 2}, std::array<unsigned, 2>{slot_a, slot_b}}) {
     bench.check(!test.settle(test.post(pair[0], pair[1])), "SWAP of %u and %u accepted while busy",
                 pair[0], pair[1]);
     ++refused;
   }
   value = bench.apb_read(uint16_t(cfg::SWAP));
-  bench.check(value == (cfg::SWAP_BUSY | SwapRequest{6, 9}.to_register()),
+  bench.check(value == (cfg::SWAP_BUSY | SwapRequest{slot_a, slot_b}.to_register()),
               "SWAP 0x%08x after a refused write", value);
   bench.check(!blocked->addr_done, "register port accepted an address during the swap");
   const SwapEnd end = test.wait_end();
@@ -176,11 +185,11 @@ BC_TEST(swap_errors, 1000000) {
   bench.check(blocked->addr_cycle > end.last_busy,
               "register port address at %llu while STATUS.SWAP_BUSY read 1 at %llu",
               (unsigned long long)blocked->addr_cycle, (unsigned long long)end.last_busy);
-  test.check_map(6);
-  test.check_map(9);
-  for (unsigned slot : {1u, 2u, 3u, 511u}) test.check_map(slot);
-  bench.check(bench.apb_write(uint16_t(cfg::SLOT_FILE + 4 * 6), 0), "SLOT_FILE write refused");
-  test.check_map(6);
+  test.check_map(slot_a);
+  test.check_map(slot_b);
+  for (unsigned slot : {1u, 2u, 3u, NUM_FILES - 1}) test.check_map(slot);
+  bench.check(bench.apb_write(uint16_t(cfg::SLOT_FILE + 4 * slot_a), 0), "SLOT_FILE write refused");
+  test.check_map(slot_a);
   bench.drain();
   bench.note("%u refused swaps with PSLVERR, busy for %llu cycles behind late write data, "
              "APB wait states up to %u",

@@ -423,11 +423,12 @@ BC_TEST(wired_route_map, 200000) {
              (unsigned long long)wired.cfg.writes, (unsigned long long)wired.cfg.reads, refused);
 }
 
-// all 256 edge sources rise in one cycle, and each message is delivered exactly once
+// every edge source rises in one cycle, and each message is delivered exactly once
 BC_TEST(wired_edge_all, 400000) {
   WiredBench wired(bench);
   wired.start();
-  auto file_of_source = [](unsigned source) { return 2 * source; };
+  // below full size several sources share a file, each with its own identity
+  auto file_of_source = [](unsigned source) { return fold(2 * source); };
   auto identity_of_source = [](unsigned source) { return 1 + (source * 37) % 1023; };
   for (unsigned source = 0; source < NUM_WIRED; ++source) {
     wired.enable(file_of_source(source));
@@ -438,7 +439,7 @@ BC_TEST(wired_edge_all, 400000) {
   wired.scoring.settle_after = 600;
   for (unsigned source = 0; source < NUM_WIRED; ++source) wired.devices.set(source, true);
   auto messages = wired.settle(2000);
-  expect_messages(bench, messages, NUM_WIRED, "256 edges");
+  expect_messages(bench, messages, NUM_WIRED, "every edge");
 
   unsigned lines = 0, claimed = 0;
   for (unsigned source = 0; source < NUM_WIRED; ++source) {
@@ -446,10 +447,10 @@ BC_TEST(wired_edge_all, 400000) {
     lines += bench.irq(file);
     bench.check(bench.irq(file) == wired.expect.line(file), "line of slot %u is %d", file,
                 bench.irq(file));
-    auto results = wired.claim_all(file, 4);
+    auto results = wired.claim_all(file);
     claimed += unsigned(results.size());
   }
-  bench.check(claimed == NUM_WIRED, "%u identities claimed for 256 edges", claimed);
+  bench.check(claimed == NUM_WIRED, "%u identities claimed for %u edges", claimed, NUM_WIRED);
 
   // a late duplicate would set a bit again
   bench.step(500);
@@ -478,16 +479,16 @@ BC_TEST(wired_edge_all, 400000) {
     wired.devices.set(source, false);
   }
   bench.measure("cycles from an edge to the line", worst, wired::FIXED_LINE_BOUND, true);
-  bench.note("256 edges in one cycle, %u lines asserted, %u identities claimed once each, "
+  bench.note("%u edges in one cycle, %u lines asserted, %u identities claimed once each, "
              "16 single edges",
-             lines, claimed);
+             NUM_WIRED, lines, claimed);
 }
 
 // a level source stays outstanding until COMPLETE and re-arms while its input is high
 BC_TEST(wired_level_rearm, 400000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned file = 6, other_slot = 301, source = 40, identity = 333;
+  const unsigned file = fold(6), other_slot = fold(301), source = 40 % NUM_WIRED, identity = 333;
   wired.enable(file);
   wired.enable(other_slot);
   bench.drain();
@@ -532,7 +533,7 @@ BC_TEST(wired_level_rearm, 400000) {
   wired.claim(file);
 
   // two sources with one identity end with one COMPLETE and both re-arm
-  const unsigned second = 41;
+  const unsigned second = 41 % NUM_WIRED;
   wired.route(second, Route::fixed(file, identity, true));
   bench.step(8);
   wired.devices.set(source, true);
@@ -572,24 +573,25 @@ BC_TEST(wired_level_rearm, 400000) {
 BC_TEST(wired_disabled_inverted, 400000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned file = 130;
+  const unsigned file = fold(130);
+  const unsigned disabled = std::min(32u, NUM_WIRED);
   wired.enable(file);
   bench.drain();
 
   // disabled sources with and without an entry
-  for (unsigned source = 0; source < 32; ++source)
+  for (unsigned source = 0; source < disabled; ++source)
     if (source % 2) wired.route(source, Route::fixed(file, 500 + source) & ~wired::ENABLE);
   for (int n = 0; n < 20; ++n) {
-    for (unsigned source = 0; source < 32; ++source) wired.devices.set(source, n % 2 == 0);
+    for (unsigned source = 0; source < disabled; ++source) wired.devices.set(source, n % 2 == 0);
     bench.step(10);
-    wired.devices.short_pulse(unsigned(bench.rng() % 32));
+    wired.devices.short_pulse(unsigned(bench.rng() % disabled));
   }
   wired.settle(100);
   bench.check(!bench.irq(file), "line asserted by disabled sources");
   wired.claim(file);
 
   // inverted edge: the input falls
-  const unsigned edge_source = 60, level_source = 61;
+  const unsigned edge_source = 60 % NUM_WIRED, level_source = 61 % NUM_WIRED;
   wired.devices.set(edge_source, true);
   bench.step(4);
   wired.route(edge_source, Route::fixed(file, 20, false, true));
@@ -617,7 +619,7 @@ BC_TEST(wired_disabled_inverted, 400000) {
   expect_messages(bench, messages, 1, "inverted level source low again");
   wired.claim(file);
   wired.claim(file);
-  bench.note("32 disabled sources toggled and pulsed, inverted edge and level sources");
+  bench.note("%u disabled sources toggled and pulsed, inverted edge and level sources", disabled);
 }
 
 // route entries rewritten while a source fires; a message near a write may take either entry,
@@ -730,9 +732,10 @@ BC_TEST(wired_route_traffic, 600000) {
 BC_TEST(wired_drop, 300000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned edge_source = 90, level_source = 91;
-  wired.route(edge_source, Route::steered(7, 1, 11));
-  wired.route(level_source, Route::steered(7, 2, 12, true));
+  const unsigned edge_source = 90 % NUM_WIRED, level_source = 91 % NUM_WIRED;
+  const unsigned set = 7 % NUM_CORE_SETS, core = 64 % NUM_CORES, slot = core * FILES_PER_CORE + 2;
+  wired.route(edge_source, Route::steered(set, 1, 11));
+  wired.route(level_source, Route::steered(set, 2, 12, true));
   bench.step(8);
   for (int n = 0; n < 5; ++n) {
     wired.devices.pulse(edge_source, 2);
@@ -746,15 +749,15 @@ BC_TEST(wired_drop, 300000) {
               drops, wired.model.drop_count());
 
   // the dropped level message stays outstanding until its entry is written
-  wired.core_set(7, {64});
-  wired.enable(64 * 4 + 2);
+  wired.core_set(set, {core});
+  wired.enable(slot);
   bench.drain();
   wired.complete(0, 0);
   wired.settle(200);
-  bench.check(!bench.irq(64 * 4 + 2), "dropped level message raised again");
-  wired.route(level_source, Route::steered(7, 2, 12, true));
+  bench.check(!bench.irq(slot), "dropped level message raised again");
+  wired.route(level_source, Route::steered(set, 2, 12, true));
   wired.settle(100);
-  bench.check(wired.claim(64 * 4 + 2) == claim_value(64 * 4 + 2, 12),
+  bench.check(wired.claim(slot) == claim_value(slot, 12),
               "level source not re-raised after its ROUTE write");
   bench.apb_write(wired::DROP_COUNT, 0);
   drops = bench.apb_read(wired::DROP_COUNT);
@@ -767,7 +770,8 @@ BC_TEST(wired_drop, 300000) {
 BC_TEST(wired_swap_complete, 300000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned first = 4 * 9 + 1, second = 4 * 20 + 3, source = 150, identity = 44;
+  const unsigned first = fold(4 * 9 + 1), second = fold(4 * 20 + 3), source = 150 % NUM_WIRED;
+  const unsigned identity = 44;
   wired.enable(first);
   wired.enable(second);
   bench.drain();

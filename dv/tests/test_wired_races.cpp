@@ -292,7 +292,7 @@ BC_TEST(wired_level_to_edge, 100000) {
 BC_TEST(wired_level_complete_bready, 50000) {
   WiredBench wired(bench);
   wired.start();
-  const unsigned source = 200, file = 4 * 33 + 2, identity = 321;
+  const unsigned source = 200 % NUM_WIRED, file = fold(4 * 33 + 2), identity = 321;
   const uint32_t value = claim_value(file, identity);
   wired.enable(file);
   bench.drain();
