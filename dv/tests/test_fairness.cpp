@@ -363,20 +363,24 @@ BC_TEST(line_fair_bank, 2000000) {
     stream.stop();
     bench.drain();
 
-    // A change seen on another line of the bank from 16 cycles after the
-    // doorbell was sent after the file's own change was waiting.
-    const unsigned sent_ahead = stream_changes.between(accepted + LINE_BOUND_CYCLES, seen - 1) +
-                                releases.between(accepted + LINE_BOUND_CYCLES, seen - 1);
-    bench.check(sent_ahead <= EVENTS_AHEAD,
-                "round %u: %u line changes of other files of bank %u seen from cycle %llu until "
-                "file %u showed at %llu",
-                round, sent_ahead, bank, (unsigned long long)(accepted + LINE_BOUND_CYCLES), high,
-                (unsigned long long)seen);
-
-    // the bound, once the reads behind the set have shown what had executed
     const bool queued_behind = stream.doorbell_open_at(accepted);
     const uint64_t anchor = queued_behind ? set->resp_cycle : accepted;
     const uint64_t wait = stream.wait_ahead(accepted, set->resp_cycle);
+
+    // A change seen on another line of the bank from 16 cycles after the
+    // doorbell was sent after the file's own change was waiting. While the
+    // stream runs on, the set can wait in the bank queue behind it, and its
+    // change waits only once it has executed, so the queue wait is skipped.
+    const uint64_t waiting_from = accepted + LINE_BOUND_CYCLES + (swept ? 0 : wait);
+    const unsigned sent_ahead = stream_changes.between(waiting_from, seen - 1) +
+                                releases.between(waiting_from, seen - 1);
+    bench.check(sent_ahead <= EVENTS_AHEAD,
+                "round %u: %u line changes of other files of bank %u seen from cycle %llu until "
+                "file %u showed at %llu",
+                round, sent_ahead, bank, (unsigned long long)waiting_from, high,
+                (unsigned long long)seen);
+
+    // the bound, once the reads behind the set have shown what had executed
     const uint64_t due = anchor + LINE_BOUND_CYCLES + wait + EVENTS_AHEAD;
     bench.check(shown != 0 && shown <= due,
                 "round %u: o_irq[%u] (local file %u of bank %u) %s at cycle %llu, doorbell "
