@@ -246,11 +246,15 @@ BC_TEST(steer_mixed_sets, 400000) {
 
     std::vector<unsigned> order = {high, middle, low, spread};
     std::shuffle(order.begin(), order.end(), bench.rng);
+    // The second message of a set follows once the first has been picked. The
+    // gateway can send two waiting messages of one group of sources in either
+    // order, and the model picks in the order of the edges.
     std::vector<Pulse> pulses;
     unsigned count = 2 + unsigned(bench.rng() % 4);
     for (unsigned n = 0; n < count; ++n) {
       const SteeredGroup &group = sets.groups[order[n % order.size()]];
-      pulses.emplace_back(group.sources[n / order.size()], unsigned(bench.rng() % 4));
+      const unsigned later = n < order.size() ? 0 : 16;
+      pulses.emplace_back(group.sources[n / order.size()], later + unsigned(bench.rng() % 4));
     }
     sets.fire(pulses, "random mix");
   }
