@@ -129,14 +129,23 @@ harness, and the CI log repeats those lines.
 
 Tests written for the full size name some files and slots above those of the
 smaller sizes. Where the number is only a choice, ``fold()`` maps it to that
-number modulo ``NUM_FILES``, which leaves every full-size run unchanged. A
-random test with fewer files than its hot picks lowers its traffic rates in
-proportion, so that each file carries the load of one hot file at full size.
-Without that, the operations racing on each of the four files of the reduced
-size gave the scoreboard more than its 4,096 allowed states of a file.
+number modulo ``NUM_FILES``, which leaves every full-size run unchanged. Core,
+wired source and core set numbers are folded in the same way where their
+order does not matter. The steering tests expect picks that follow from the
+order of the members, so their cores go through ``CoreMap``. It keeps the
+numbers when every one is a core of the size built, and otherwise spreads
+them evenly over the cores in their own order, clear of core 0 and of core
+``NUM_CORES - 1``, where the steering pointers start. A test that keeps a
+backlog in one bank takes the backlog files and its own files from
+``split_bank()``, which keeps the local indices that the test names at full
+size and gives the backlog at most half of a smaller bank. A random test with
+fewer files than its hot picks lowers its traffic rates in proportion, so
+that each file carries the load of one hot file at full size. Without that,
+the operations racing on each of the four files of the reduced size gave the
+scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 101 tests run, and at reduced size 78. These tests run
-at full size only:
+At mid size 125 tests run, and at reduced size 94. These tests run at full
+size only:
 
 .. list-table::
    :header-rows: 1
@@ -146,33 +155,32 @@ at full size only:
    * - ``perf_throughput``, ``perf_line_latency``, ``perf_claim_latency``, ``perf_storm``, ``perf_idle``
      - the targets are stated for the full-size block
    * - ``model_selftest``, ``wired_model_selftest``, ``unit_bank``
-     - they do not use the harness
-   * - ``claim_file_number``, ``mod_count``, ``mod_masked_merge``, ``swap_errors``, ``swap_lines``, ``swap_moderation``, ``q_swap_race``
-     - they name files or slots above the 64 of the mid size, or need more than the eight files of a bank at mid size
-   * - ``steer_burst_wake``, ``steer_round_robin``, ``steer_sleep_race``, ``steer_mixed_sets``
-     - they name cores above the 16 of the mid size
-   * - ``swap_line_backlog``, ``swap_queued_init``
-     - at mid size the test itself stops, on a division by zero and on a bad access, which has not been traced
-   * - ``wired_edge_all``, ``wired_level_rearm``, ``wired_disabled_inverted``, ``wired_drop``, ``wired_swap_complete``, ``wired_level_complete_bready``
-     - they route sources to files above the 64 of the mid size
+     - they check a reference model or the bank unit alone, at sizes that they set themselves
+   * - ``swap_line_backlog``
+     - it toggles the thresholds of four host files in each of two banks, and a bank holds two host files at mid size
    * - ``queue_merge_limit``, ``steer_membership_backlog``, ``wired_level_to_edge``
-     - they queue traffic during initialization, which takes 1,024 cycles at full size and 128 at mid size
+     - they queue traffic during initialization, which takes 1,024 cycles at full size and 128 at mid size, where it ends before their set-up does
 
 At reduced size the ECC tests (``ecc_single``, ``ecc_double``,
 ``ecc_double_twice``, ``ecc_forward_stage``, ``err_irq_enable``,
 ``err_loc_word``) are left out because they push a row out of the forwarding
 window with writes to five other files of its bank, and the bank holds only
-four files. ``swap_bound_load``, ``swap_bound_stretch``, ``swap_line_queue``
-and ``swap_queued`` are left out there because they swap files of two
-different banks, and ``idle_all_units``, ``idle_bank_min``, ``mod_limits``,
-``q_level_race``, ``q_stopped_edge``, ``q_stopped_gap``,
+four files. ``swap_bound_load``, ``swap_bound_stretch``, ``swap_line_queue``,
+``swap_queued``, ``swap_lines``, ``swap_queued_init`` and ``line_fair_swap``
+are left out there because they swap files of two different banks, and
+``line_fair_bank`` because it needs more lower files in its bank than the
+four of the reduced size. ``steer_burst_wake``, ``steer_round_robin``,
+``steer_sleep_race`` and ``steer_mixed_sets`` pick among several member
+cores, and the reduced size has one. ``idle_all_units``, ``idle_bank_min``,
+``mod_limits``, ``q_level_race``, ``q_stopped_edge``, ``q_stopped_gap``,
 ``wired_route_traffic``, ``wired_wait_bound``, ``router_register_wait``,
-``router_wired_wait`` and ``init_queue_wait`` because they name files, banks,
-cores or wired sources above those of the reduced size. ``random_ecc_kinds_1``
-and ``random_ecc_kinds_2`` are left out there because a double-bit error whose
-row is not yet known, in the one bank of four files with traffic racing on
-each, took the scoreboard past its 4,096 allowed states of a file with both
-listed seeds, also with the files read out after each injection.
+``router_wired_wait`` and ``init_queue_wait`` are left out because they name
+files, banks, cores or wired sources above those of the reduced size.
+``random_ecc_kinds_1`` and ``random_ecc_kinds_2`` are left out there because
+a double-bit error whose row is not yet known, in the one bank of four files
+with traffic racing on each, took the scoreboard past its 4,096 allowed
+states of a file with both listed seeds, also with the files read out after
+each injection.
 
 Where a moderation test waits on a transfer between the operation that sets
 a bound and its look at the line, it records the first cycle in which the line
@@ -749,7 +757,9 @@ R channels of both ports are held off at random.
        doorbells), plus the queue wait that the stream may cause and
        ``FILES_PER_BANK - 1``, and at most ``FILES_PER_BANK - 1`` changes of
        other lines of the bank may be seen from 16 cycles after the
-       handshake until it rises
+       handshake until it rises. In the first two rounds the doorbell can
+       wait in the bank queue behind the stream, so the count starts after
+       that queue wait as well
    * - ``line_fair_swap``
      - eight swaps of the guest file with the highest local index of a bank
        with a file of another bank, while doorbells, claims and
