@@ -97,7 +97,8 @@ class CoreMap {
 
   unsigned operator()(unsigned core) const {
     if (keep_) return core;
-    const auto rank = unsigned(std::lower_bound(named_.begin(), named_.end(), core) - named_.begin());
+    const auto rank =
+        unsigned(std::lower_bound(named_.begin(), named_.end(), core) - named_.begin());
     return (rank + 1) * NUM_CORES / unsigned(named_.size() + 1);
   }
 

@@ -153,7 +153,8 @@ class MixedSets {
 
   static std::vector<unsigned> named_cores(const std::vector<SteeredGroup> &list) {
     std::vector<unsigned> named;
-    for (const SteeredGroup &group : list) named.insert(named.end(), group.pool.begin(), group.pool.end());
+    for (const SteeredGroup &group : list)
+      named.insert(named.end(), group.pool.begin(), group.pool.end());
     return named;
   }
 

@@ -130,7 +130,8 @@ BC_TEST(swap_errors, 1000000) {
   unsigned refused = 0;
 
   // slots out of range can only be named below full size, because the fields have 9 bits
-  std::vector<std::array<unsigned, 2>> pairs = {{4, 5}, {5, 8}, {0, 1}, {508, 2}, {7, 7}, {511, 511}};
+  std::vector<std::array<unsigned, 2>> pairs = {{4, 5},   {5, 8}, {0, 1},
+                                                {508, 2}, {7, 7}, {511, 511}};
   if (NUM_FILES < 511) {
     pairs.push_back({NUM_FILES - 1, NUM_FILES + 1});
     pairs.push_back({NUM_FILES + 2, 1});
