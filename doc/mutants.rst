@@ -806,6 +806,11 @@ wait counter in the unit's assertion section, which is checker code, so
 ```endif``, and the row drawn there was replaced before the table was
 committed. M49 (a broken prefix of the search) and M51 (a pointer held at
 file 0, which is the old lowest-first choice) survive ``random_1``, so their
-test column names ``line_fair_bank``, which runs at full size only. M45 is
+test column names ``line_fair_bank`` at full size. That test now runs at mid
+size as well, but with eight files to a bank the lower files there do not
+change often enough to hold the last file's line past its bound under the
+lowest-first choice. Run with ``dv/mutants/run.sh`` on a copy whose table
+gives mid size, M49 was killed and M51 survived, so both rows stay at full
+size. M45 is
 the one earlier row whose line lies in an assertion section. It stays in the
 table, and its proof of equivalence says nothing about the design.
