@@ -811,6 +811,9 @@ size as well, but with eight files to a bank the lower files there do not
 change often enough to hold the last file's line past its bound under the
 lowest-first choice. Run with ``dv/mutants/run.sh`` on a copy whose table
 gives mid size, M49 was killed and M51 survived, so both rows stay at full
-size. M45 is
+size. With the later start of the count in the first two rounds of
+``line_fair_bank``, ``make mutants`` run on these two rows alone killed both
+at full size again, M49 by the scoreboard's line check and M51 by the wait
+assertion of ``bc_deliver``. M45 is
 the one earlier row whose line lies in an assertion section. It stays in the
 table, and its proof of equivalence says nothing about the design.
