@@ -1,0 +1,433 @@
+#include <string>
+
+#include "common.h"
+
+namespace bc {
+
+namespace {
+
+uint32_t moderation_word(unsigned urgency, unsigned count, unsigned timer) {
+  return urgency | (count << 12) | (timer << 16);
+}
+
+uint32_t inject_word(unsigned bank, unsigned bit) { return bit | (bank << 16) | (1u << 31); }
+
+uint32_t err_loc_word(unsigned bank, unsigned row, bool enable_word, bool double_bit) {
+  return row | (bank << 10) | (enable_word ? 1u << 13 : 0) | (double_bit ? 1u << 14 : 0) |
+         (1u << 31);
+}
+
+// first cycle at which a line is high, recorded from construction on
+struct LineWatch {
+  LineWatch(Bench &bench, unsigned slot) : bench_(bench) {
+    bench.monitors.push_back([this, slot](uint64_t cycle) {
+      if (!first_high && bench_.irq(slot)) first_high = cycle;
+    });
+  }
+  ~LineWatch() { bench_.monitors.clear(); }
+  uint64_t first_high = 0;
+
+ private:
+  Bench &bench_;
+};
+
+uint64_t accepted_at(const TxnPtr &txn) { return std::max(txn->addr_cycle, txn->last_data_cycle); }
+
+// SRAM row reads and writes counted step by step against the forwarding rule
+class AccessSteps {
+ public:
+  AccessSteps(Bench &bench, unsigned settle) : bench_(bench), settle_(settle) {}
+
+  void begin() {
+    bench_.step(settle_);
+    bench_.apb_write(cfg::SRAM_READS, 0);
+    bench_.apb_write(cfg::SRAM_WRITES, 0);
+    reads_ = writes_ = 0;
+  }
+
+  void expect(const std::string &what, unsigned reads, unsigned writes) {
+    bench_.step(settle_);
+    const uint32_t seen_reads = bench_.apb_read(cfg::SRAM_READS);
+    const uint32_t seen_writes = bench_.apb_read(cfg::SRAM_WRITES);
+    bench_.check(seen_reads - reads_ == reads && seen_writes - writes_ == writes,
+                 "%s: %u SRAM reads and %u writes, expected %u and %u", what.c_str(),
+                 seen_reads - reads_, seen_writes - writes_, reads, writes);
+    reads_ = seen_reads;
+    writes_ = seen_writes;
+    ++steps;
+  }
+
+  void skip() {
+    bench_.step(settle_);
+    reads_ = bench_.apb_read(cfg::SRAM_READS);
+    writes_ = bench_.apb_read(cfg::SRAM_WRITES);
+  }
+
+  unsigned steps = 0;
+
+ private:
+  Bench &bench_;
+  unsigned settle_;
+  uint32_t reads_ = 0;
+  uint32_t writes_ = 0;
+};
+
+void access_round(Bench &bench, unsigned settle) {
+  const unsigned bank = 1 % NUM_BANKS;
+  const unsigned file = files_in_bank(bank, 0);
+  const unsigned other = files_in_bank(bank, 1);
+  const auto row = [&](unsigned f, unsigned word) { return built_size().row_of(f, word); };
+  AccessSteps steps(bench, settle);
+
+  // enables stay 0, so no file has a best identity and nothing rescans
+  for (unsigned word = 0; word < 5; ++word) bench.wait(bench.doorbell(other, 64 * word + 1));
+  bench.apb_write(cfg::ERR_STATUS, 3);
+  bench.apb_write(cfg::ERR_CE_COUNT, 0);
+  steps.begin();
+
+  bench.wait(bench.doorbell(file, 3));
+  steps.expect("doorbell to a new row", 1, 1);
+  bench.wait(bench.doorbell(file, 3));
+  steps.expect("doorbell of a pending identity in the window", 0, 0);
+  bench.rg_write_now(file, reg::SET_PEND, 4);
+  steps.expect("SET_PEND in the window", 0, 1);
+  bench.rg_write_now(file, reg::CLEAR_PEND, 9);
+  steps.expect("CLEAR_PEND of a clear identity in the window", 0, 0);
+  for (unsigned word = 1; word <= 4; ++word) bench.wait(bench.doorbell(file, 64 * word + 3));
+  steps.expect("doorbells to four new rows", 4, 4);
+  bench.check(bench.rg_read_now(file, reg::PENDING) == 0x18,
+              "PENDING[0] of file %u does not hold identities 3 and 4", file);
+  steps.expect("PENDING read of a row pushed out of the window", 1, 0);
+
+  // operations that leave their row as it is
+  bench.rg_write_now(file, reg::RESTORE + 8 * 6, 0);
+  bench.check(bench.rg_read_now(file, reg::TAKE + 8 * 7) == 0, "TAKE[7] of file %u not empty",
+              file);
+  bench.rg_write_now(file, reg::CLEAR_EN, 64 * 8 + 5);
+  bench.rg_read_now(file, reg::ENABLE + 8 * 9);
+  steps.expect("RESTORE of 0, TAKE of an empty word, CLEAR_EN and ENABLE read", 4, 0);
+
+  // a corrected error is written back and found once
+  bench.apb_write(cfg::INJECT, inject_word(bank, 20));
+  bench.wait(bench.doorbell(file, 64 * 10 + 1));
+  bench.step(30);
+  bench.check((bench.apb_read(cfg::INJECT) >> 31) == 0, "INJECT still armed after a write to bank %u",
+              bank);
+  steps.expect("doorbell that takes the injection", 1, 1);
+  for (unsigned word = 11; word <= 14; ++word) bench.wait(bench.doorbell(file, 64 * word + 3));
+  steps.expect("doorbells to four more new rows", 4, 4);
+  bench.wait(bench.doorbell(file, 64 * 10 + 1));
+  steps.expect("doorbell that finds the single-bit error", 1, 1);
+  bench.check(bench.apb_read(cfg::ERR_CE_COUNT) == 1, "ERR_CE_COUNT is not 1 after the first read");
+  const uint32_t loc = bench.apb_read(cfg::ERR_LOC);
+  bench.check(loc == err_loc_word(bank, row(file, 10), false, false),
+              "ERR_LOC 0x%08x, expected 0x%08x", loc, err_loc_word(bank, row(file, 10), false, false));
+  for (unsigned word = 5; word <= 8; ++word) bench.wait(bench.doorbell(other, 64 * word + 1));
+  steps.expect("doorbells to four rows of another file", 4, 4);
+  bench.check(bench.rg_read_now(file, reg::PENDING + 8 * 10) == 2,
+              "PENDING[10] of file %u does not hold identity 641 alone", file);
+  steps.expect("PENDING read of the repaired row", 1, 0);
+  bench.check(bench.apb_read(cfg::ERR_CE_COUNT) == 1, "repaired error counted again");
+
+  // claims read their own row, and a rescan reads the next word only when the claim empties one
+  const unsigned third = files_in_bank(bank, 2);
+  enable_slots(bench, {third});
+  for (unsigned identity : {64 * 2 + 3, 64 * 2 + 9, 64 * 5 + 1}) bench.rg_write_now(third, reg::SET_PEND, identity);
+  for (unsigned word = 9; word <= 13; ++word) bench.wait(bench.doorbell(other, 64 * word + 1));
+  steps.skip();
+  bench.check(claim_now(bench, third) == claim_value(third, 131), "first claim of file %u", third);
+  steps.expect("claim that leaves its word", 1, 1);
+  bench.check(claim_now(bench, third) == claim_value(third, 137), "second claim of file %u", third);
+  steps.expect("claim in the window that empties its word, and its rescan", 1, 1);
+  for (unsigned word = 11; word >= 8; --word) bench.wait(bench.doorbell(third, 64 * word + 7));
+  steps.expect("doorbells behind the best of the claimed file", 4, 4);
+  bench.check(claim_now(bench, third) == claim_value(third, 321), "third claim of file %u", third);
+  steps.expect("claim that empties a new row, and a rescan of a row still in the window", 1, 1);
+  bench.note("%u steps of SRAM accesses on bank %u with %u idle cycles between", steps.steps, bank,
+             settle);
+}
+
+}  // namespace
+
+// SRAM reads and writes of single operations, with the bank running and with its clock
+// stopped between them
+BC_TEST(sram_counts, 400000) {
+  start(bench, 100);
+  tight(bench);
+  bench.apb_write(cfg::BANK_IDLE, 255);
+  access_round(bench, 24);
+
+  // the rule names no exception for a stopped bank
+  bench.reset(4);
+  bench.wait_init();
+  bench.apb_write(cfg::BANK_IDLE, 1);
+  access_round(bench, 48);
+  bench.check(bench.apb_read(cfg::BANK_STATUS) != 0, "no bank stopped with BANK_IDLE 1");
+}
+
+// settings written while the banks initialize
+BC_TEST(init_settings, 300000) {
+  bench.reset(4);
+  bench.apb.gap_pct = 0;
+  const unsigned host = 0;
+  const unsigned first = 1, second = 2;
+  const unsigned target = second;
+  const unsigned bank = bank_of(target);
+
+  bench.check((bench.apb_read(cfg::STATUS) & cfg::STATUS_INIT_DONE) == 0,
+              "STATUS.INIT_DONE set right after reset");
+  bench.apb_write(cfg::MOD_PRESCALE, 7);
+  bench.apb_write(uint16_t(cfg::MODERATION + 4 * host), moderation_word(0, 2, 0));
+  bench.apb_write(cfg::INJECT, inject_word(bank, 33));
+  bench.apb_write(cfg::ERR_CTRL, 1);
+  ApbPtr swap = bench.apb_post(true, cfg::SWAP, first | (second << 16));
+  bench.wait(swap);
+  bench.check(!swap->slverr, "SWAP of slots %u and %u refused during initialization", first, second);
+
+  uint64_t last_busy = 0;
+  for (unsigned polls = 0; polls < 60; ++polls) {
+    const uint32_t status = bench.apb_read(cfg::STATUS);
+    if (!(status & cfg::STATUS_SWAP_BUSY)) break;
+    last_busy = bench.cycle;
+  }
+  bench.check(last_busy == 0 || last_busy <= swap->done_cycle + 64,
+              "swap during initialization busy until cycle %llu, transfer at %llu",
+              (unsigned long long)last_busy, (unsigned long long)swap->done_cycle);
+  bench.check(bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * first)) == second &&
+                  bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * second)) == first,
+              "SLOT_FILE does not show the swap made during initialization");
+  const uint32_t still_armed = bench.apb_read(cfg::INJECT);
+  bench.wait_init();
+  tight(bench);
+  const uint32_t after_init = bench.apb_read(cfg::INJECT);
+  bench.check(still_armed == inject_word(bank, 33) && after_init == inject_word(bank, 33),
+              "INJECT read 0x%08x during and 0x%08x after initialization, armed 0x%08x",
+              still_armed, after_init, inject_word(bank, 33));
+  bench.check(bench.apb_read(cfg::MOD_PRESCALE) == 7, "MOD_PRESCALE lost over initialization");
+
+  // the first write of the bank takes the flip, and a read out of the SRAM finds it
+  bench.wait(bench.doorbell(target, 64 * 3 + 5));
+  bench.step(30);
+  bench.check((bench.apb_read(cfg::INJECT) >> 31) == 0, "INJECT still armed after the first write");
+  for (unsigned word = 5; word <= 9; ++word) bench.wait(bench.doorbell(target, 64 * word + 2));
+  bench.check(bench.rg_read_now(first, reg::PENDING + 8 * 3) == (1ull << 5),
+              "PENDING[3] through slot %u does not hold identity 197 alone", first);
+  bench.check(bench.apb_read(cfg::ERR_CE_COUNT) == 1, "ERR_CE_COUNT is not 1");
+  const uint32_t loc = bench.apb_read(cfg::ERR_LOC);
+  const uint32_t row = built_size().row_of(target, 3);
+  bench.check(loc == err_loc_word(bank, row, false, false), "ERR_LOC 0x%08x, expected 0x%08x", loc,
+              err_loc_word(bank, row, false, false));
+  bench.check(!bench.top->o_err_irq, "o_err_irq asserted for a single-bit error");
+
+  // claims through the swapped slot name the moved file
+  enable_slots(bench, {first});
+  std::vector<unsigned> identities = {64 * 3 + 5};
+  for (unsigned word = 5; word <= 9; ++word) identities.push_back(64 * word + 2);
+  for (unsigned identity : identities) {
+    const uint32_t seen = claim_now(bench, first);
+    bench.check(seen == claim_value(target, identity), "CLAIM of slot %u returned 0x%08x, expected 0x%08x",
+                first, seen, claim_value(target, identity));
+  }
+
+  // the moderation written during initialization holds the file until its second set
+  enable_all(bench, host);
+  bench.drain();
+  {
+    LineWatch watch(bench, host);
+    bench.wait(bench.doorbell(host, 7));
+    bench.step(150);
+    bench.check(watch.first_high == 0, "file %u released at cycle %llu after one set of COUNT 2",
+                host, (unsigned long long)watch.first_high);
+    TxnPtr last = bench.doorbell(host, 8);
+    bench.wait(last);
+    bench.step(40 + NUM_FILES / NUM_BANKS);
+    const uint64_t bound = accepted_at(last) + 15 + NUM_FILES / NUM_BANKS;
+    bench.check(watch.first_high != 0 && watch.first_high <= bound,
+                "file %u line high at cycle %llu, second set accepted at %llu", host,
+                (unsigned long long)watch.first_high, (unsigned long long)accepted_at(last));
+  }
+  for (unsigned identity : {7u, 8u}) {
+    const uint32_t seen = claim_now(bench, host);
+    bench.check(seen == claim_value(host, identity), "CLAIM of slot %u returned 0x%08x", host, seen);
+  }
+  bench.note("MOD_PRESCALE, MODERATION, INJECT, ERR_CTRL and SWAP written during initialization");
+}
+
+// sets that leave the row as it is still count toward COUNT, and dropped or ignored
+// identities do not
+BC_TEST(mod_set_kinds, 800000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned slot = fold(40);
+  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  const unsigned bound = 15 + NUM_FILES / NUM_BANKS;
+  struct Kind {
+    const char *name;
+    bool counts;
+  };
+  const Kind kinds[] = {
+      {"RESTORE of 0", true},
+      {"doorbell of the pending best", true},
+      {"SET_PEND of the pending best", true},
+      {"RESTORE of the pending best", true},
+      {"RESTORE of bit 0 of word 0", true},
+      {"doorbell of a masked identity", true},
+      {"doorbell above the threshold", true},
+      {"three-beat RESTORE of 0 with COUNT 4", true},
+      {"doorbell of identity 0", false},
+      {"doorbell of identity NUM_IDS", false},
+      {"SET_PEND of identity 0", false},
+  };
+  unsigned released = 0, held = 0;
+
+  for (unsigned kind = 0; kind < sizeof(kinds) / sizeof(kinds[0]); ++kind) {
+    enable_all(bench, slot);
+    bench.rg_write_now(slot, reg::CLEAR_EN, 900);
+    bench.rg_write_now(slot, reg::THRESHOLD, kind == 6 ? 500 : 0);
+    bench.apb_write(moderation, moderation_word(0, kind == 7 ? 4 : 2, 0));
+    bench.drain();
+    bench.step(20);
+
+    LineWatch watch(bench, slot);
+    bench.wait(bench.doorbell(slot, 100));
+    bench.step(100);
+    bench.check(watch.first_high == 0, "%s: line high after the opening set", kinds[kind].name);
+
+    TxnPtr set;
+    switch (kind) {
+      case 0: set = bench.rg_write(slot, reg::RESTORE + 8 * 5, {0}, 3); break;
+      case 1: set = bench.doorbell(slot, 100); break;
+      case 2: set = bench.rg_write32(slot, reg::SET_PEND, 100); break;
+      case 3: set = bench.rg_write(slot, reg::RESTORE + 8, {1ull << 36}, 3); break;
+      case 4: set = bench.rg_write(slot, reg::RESTORE, {1}, 3); break;
+      case 5: set = bench.doorbell(slot, 900); break;
+      case 6: set = bench.doorbell(slot, 700); break;
+      case 7: set = bench.rg_write(slot, reg::RESTORE + 8 * 2, {0, 0, 0}, 3); break;
+      case 8: set = bench.doorbell(slot, 0); break;
+      case 9: set = bench.doorbell(slot, NUM_IDS); break;
+      default: set = bench.rg_write32(slot, reg::SET_PEND, 0); break;
+    }
+    bench.wait(set);
+    bench.check(set->resp == RESP_OKAY, "%s answered %u", kinds[kind].name, set->resp);
+    bench.step(kinds[kind].counts ? bound + 10 : 200);
+    if (kinds[kind].counts) {
+      bench.check(watch.first_high != 0 && watch.first_high <= accepted_at(set) + bound,
+                  "%s: line high at cycle %llu, set accepted at %llu", kinds[kind].name,
+                  (unsigned long long)watch.first_high, (unsigned long long)accepted_at(set));
+      ++released;
+    } else {
+      bench.check(watch.first_high == 0, "%s counted, line high at cycle %llu", kinds[kind].name,
+                  (unsigned long long)watch.first_high);
+      ++held;
+    }
+
+    const uint32_t seen = claim_now(bench, slot);
+    bench.check(seen == claim_value(slot, 100), "%s: CLAIM returned 0x%08x", kinds[kind].name,
+                seen);
+    bench.rg_write(slot, reg::PENDING, std::vector<uint64_t>(WORDS, 0), 3);
+    bench.apb_write(moderation, 0);
+    bench.drain();
+    bench.step(40);
+  }
+  bench.note("%u sets that change no row released the file, %u dropped or ignored held it",
+             released, held);
+}
+
+// URGENCY at and next to the best identity
+BC_TEST(mod_urgency_edges, 400000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned slot = fold(42);
+  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  struct Case {
+    unsigned best;
+    unsigned urgency;
+    bool high;
+  };
+  const Case cases[] = {{200, 200, false}, {200, 201, true},         {1, 1, false},
+                        {1, 2, true},      {NUM_IDS - 2, NUM_IDS - 1, true},
+                        {NUM_IDS - 1, NUM_IDS - 1, false}, {5, 0, false}};
+  unsigned rounds = 0;
+  enable_all(bench, slot);
+
+  for (const Case &round : cases) {
+    bench.apb_write(moderation, moderation_word(round.urgency, 15, 0));
+    bench.drain();
+    LineWatch watch(bench, slot);
+    TxnPtr set = bench.doorbell(slot, round.best);
+    bench.wait(set);
+    bench.step(120);
+    if (round.high)
+      bench.check(watch.first_high != 0 && watch.first_high <= accepted_at(set) + 16,
+                  "URGENCY %u, best %u: line high at cycle %llu, set accepted at %llu",
+                  round.urgency, round.best, (unsigned long long)watch.first_high,
+                  (unsigned long long)accepted_at(set));
+    else
+      bench.check(watch.first_high == 0, "URGENCY %u, best %u: line high at cycle %llu",
+                  round.urgency, round.best, (unsigned long long)watch.first_high);
+    const uint32_t seen = claim_now(bench, slot);
+    bench.check(seen == claim_value(slot, round.best), "CLAIM returned 0x%08x, expected 0x%08x",
+                seen, claim_value(slot, round.best));
+    bench.apb_write(moderation, 0);
+    bench.step(30);
+    ++rounds;
+  }
+  bench.note("%u URGENCY marks at and next to a held file's best identity", rounds);
+}
+
+// error transactions held by their responses count against the outstanding limits
+BC_TEST(outstanding_errors, 200000) {
+  start(bench, 100);
+  tight(bench);
+  const uint32_t beyond = NUM_FILES * PAGE_BYTES;
+  bench.apb_write(cfg::DB_ERR_COUNT, 0);
+  bench.apb_write(cfg::REG_ERR_COUNT, 0);
+
+  bench.db.knobs.bready_pct = 0;
+  unsigned db_errors = 0;
+  for (unsigned n = 0; n < 40; ++n) {
+    const unsigned file = unsigned(bench.rng() % NUM_FILES);
+    switch (n % 4) {
+      case 0: bench.db_write(file * PAGE_BYTES + 4, {5}, {0xF0}, 0, 2, BURST_INCR); break;
+      case 1: bench.db_write(beyond + file * PAGE_BYTES, {5}, {0x0F}, 0, 2, BURST_INCR); break;
+      case 2: bench.db_write(file * PAGE_BYTES, {5}, {0x03}, 0, 2, BURST_INCR); break;
+      default: bench.db_write(file * PAGE_BYTES, {5, 6}, {0x0F, 0x0F}, 1, 2, BURST_INCR); break;
+    }
+    ++db_errors;
+  }
+  bench.step(400);
+  bench.check(bench.db.writes_unanswered() == 32,
+              "%zu erroneous doorbell writes accepted with no response taken, expected 32",
+              bench.db.writes_unanswered());
+  bench.db.knobs.bready_pct = 100;
+  bench.drain();
+
+  bench.rg.knobs.bready_pct = 0;
+  bench.rg.knobs.rready_pct = 0;
+  unsigned rg_errors = 0;
+  for (unsigned n = 0; n < 12; ++n) {
+    const unsigned slot = unsigned(bench.rng() % NUM_FILES);
+    bench.rg_read(slot, n % 2 ? 0x048 : reg::SET_PEND);
+    bench.rg_write32(slot, n % 2 ? 0x048 : reg::TOP, 1);
+    rg_errors += 2;
+  }
+  bench.step(300);
+  bench.note("register port holds %zu erroneous writes and %zu erroneous reads",
+             bench.rg.writes_unanswered(), bench.rg.reads_unanswered());
+  bench.check(bench.rg.writes_unanswered() == 8 && bench.rg.reads_unanswered() == 8,
+              "register port accepted %zu writes and %zu reads with errors, expected 8 each",
+              bench.rg.writes_unanswered(), bench.rg.reads_unanswered());
+  bench.set_backpressure(100);
+  bench.drain();
+  bench.step(10);
+
+  const uint32_t db_count = bench.apb_read(cfg::DB_ERR_COUNT);
+  const uint32_t rg_count = bench.apb_read(cfg::REG_ERR_COUNT);
+  bench.check(db_count == db_errors && rg_count == rg_errors,
+              "DB_ERR_COUNT %u and REG_ERR_COUNT %u, expected %u and %u", db_count, rg_count,
+              db_errors, rg_errors);
+  bench.note("%u doorbell and %u register port errors held by their responses", db_errors,
+             rg_errors);
+}
+
+}  // namespace bc
