@@ -430,4 +430,139 @@ BC_TEST(outstanding_errors, 200000) {
              rg_errors);
 }
 
+// operations that empty the word of a released or urgent best while a deliverable identity
+// is left in a later word, so the file stays deliverable through the rescan
+BC_TEST(mod_released_rescans, 800000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned slot = fold(37);
+  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  const char *names[] = {"CLAIM", "CLEAR_PEND", "CLEAR_EN", "PENDING write", "ENABLE write",
+                         "TAKE"};
+  struct Hold {
+    const char *name;
+    uint32_t setting;
+  };
+  const Hold holds[] = {{"released by COUNT 2", moderation_word(0, 2, 0)},
+                        {"released by TIMER 2", moderation_word(0, 0, 2)},
+                        {"held with urgent identities", moderation_word(500, 15, 0)},
+                        {"unmoderated", 0}};
+  unsigned rounds = 0, dropped = 0;
+
+  for (const Hold &hold : holds) {
+    for (unsigned kind = 0; kind < 6; ++kind) {
+      enable_slots(bench, {slot});
+      bench.apb_write(moderation, hold.setting);
+      bench.drain();
+      bench.wait(bench.doorbell(slot, 100));
+      bench.wait(bench.doorbell(slot, 300));
+      bench.check(wait_line(bench, slot, true, 200), "%s, %s: line never rose", hold.name,
+                  names[kind]);
+      bench.step(100);
+
+      TxnPtr op;
+      switch (kind) {
+        case 0: op = bench.rg_read(slot, reg::CLAIM); break;
+        case 1: op = bench.rg_write32(slot, reg::CLEAR_PEND, 100); break;
+        case 2: op = bench.rg_write32(slot, reg::CLEAR_EN, 100); break;
+        case 3: op = bench.rg_write(slot, reg::PENDING + 8, {0}, 3); break;
+        case 4: op = bench.rg_write(slot, reg::ENABLE + 8, {0}, 3); break;
+        default: op = bench.rg_read(slot, reg::TAKE + 8, 0, 3); break;
+      }
+      uint64_t first_low = 0, low_cycles = 0;
+      for (unsigned n = 0; n < 200; ++n) {
+        bench.step();
+        if (!bench.irq(slot)) {
+          if (!first_low) first_low = bench.cycle;
+          ++low_cycles;
+        }
+      }
+      bench.check(op->done && op->resp == RESP_OKAY, "%s, %s: no OKAY response", hold.name,
+                  names[kind]);
+      if (kind == 0)
+        bench.check(uint32_t(op->rdata.at(0)) == claim_value(slot, 100), "%s: CLAIM returned 0x%08x",
+                    hold.name, uint32_t(op->rdata.at(0)));
+      if (kind == 5)
+        bench.check(op->rdata.at(0) == (1ull << 36), "%s: TAKE[1] returned 0x%016llx", hold.name,
+                    (unsigned long long)op->rdata.at(0));
+      bench.check(first_low == 0, "%s, %s of identity 100 at cycle %llu with 300 left: line low "
+                  "from cycle %llu for %llu of 200 cycles", hold.name, names[kind],
+                  (unsigned long long)op->addr_cycle, (unsigned long long)first_low,
+                  (unsigned long long)low_cycles);
+      dropped += first_low != 0;
+
+      const uint32_t seen = claim_now(bench, slot);
+      bench.check(seen == claim_value(slot, 300), "%s, %s: CLAIM returned 0x%08x", hold.name,
+                  names[kind], seen);
+      bench.rg_write(slot, reg::PENDING, std::vector<uint64_t>(WORDS, 0), 3);
+      bench.apb_write(moderation, 0);
+      bench.drain();
+      bench.step(40);
+      ++rounds;
+    }
+  }
+  bench.note("%u rescans of a deliverable file, %u with its line low", rounds, dropped);
+}
+
+// resets while the banks initialize, each followed by a full initialization
+BC_TEST(reset_during_init, 600000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned slot = fold(9);
+  const unsigned offsets[] = {1, 2, 17, ROWS_PER_BANK / 2, ROWS_PER_BANK - 2, ROWS_PER_BANK + 3};
+  unsigned rounds = 0;
+
+  for (unsigned offset : offsets) {
+    bench.doorbell(slot, 77);
+    bench.step(3);
+    bench.reset(2 + rounds % 4);
+    bench.apb_write(uint16_t(cfg::MODERATION + 4 * slot), moderation_word(0, 3, 0));
+    bench.apb_write(cfg::BANK_IDLE, 5);
+    bench.step(offset > 4 ? offset - 4 : 0);
+    const bool done_before = bench.apb_read(cfg::STATUS) & cfg::STATUS_INIT_DONE;
+
+    // the second reset lands while the rows are still being cleared, except in the last round
+    bench.reset(2 + rounds % 3);
+    const TxnPtr early_doorbell = bench.doorbell(slot, 5);
+    const TxnPtr early_claim = bench.rg_read(slot, reg::TOP);
+    bench.wait_init();
+    bench.check(offset + 16 > ROWS_PER_BANK || !done_before,
+                "STATUS.INIT_DONE read 1 %u cycles after reset", offset);
+    bench.wait(early_doorbell);
+    bench.wait(early_claim);
+    bench.check(early_doorbell->addr_cycle <= bench.init_done_cycle() + 1 &&
+                    early_claim->addr_cycle <= bench.init_done_cycle() + 1,
+                "first accesses accepted at cycles %llu and %llu, INIT_DONE read at %llu",
+                (unsigned long long)early_doorbell->addr_cycle,
+                (unsigned long long)early_claim->addr_cycle,
+                (unsigned long long)bench.init_done_cycle());
+    bench.check(bench.apb_read(uint16_t(cfg::MODERATION + 4 * slot)) == 0 &&
+                    bench.apb_read(cfg::BANK_IDLE) == cfg::BANK_IDLE_RESET,
+                "settings written before the second reset survived it");
+
+    // every row reads 0 but for the doorbell after the reset
+    for (unsigned file = 0; file < NUM_FILES; ++file) {
+      if (NUM_FILES > 64 && file % 7 != 0 && file != slot) continue;
+      const TxnPtr pending = bench.rg_read(file, reg::PENDING, uint8_t(WORDS - 1), 3);
+      const TxnPtr enable = bench.rg_read(file, reg::ENABLE, uint8_t(WORDS - 1), 3);
+      bench.wait(pending);
+      bench.wait(enable);
+      for (unsigned word = 0; word < WORDS; ++word) {
+        const uint64_t expected = file == slot && word == 0 ? 1ull << 5 : 0;
+        bench.check(pending->rdata.at(word) == expected && enable->rdata.at(word) == 0,
+                    "file %u word %u: PENDING 0x%016llx, ENABLE 0x%016llx after the reset", file,
+                    word, (unsigned long long)pending->rdata.at(word),
+                    (unsigned long long)enable->rdata.at(word));
+      }
+    }
+    bench.check(bench.apb_read(cfg::ERR_CE_COUNT) == 0 && bench.apb_read(cfg::ERR_UE_COUNT) == 0,
+                "memory errors counted after a reset during initialization");
+    enable_slots(bench, {slot});
+    bench.check(claim_now(bench, slot) == claim_value(slot, 5), "claim after the reset");
+    bench.check(claim_now(bench, slot) == 0, "second claim after the reset");
+    ++rounds;
+  }
+  bench.note("%u resets during initialization, each row read back", rounds);
+}
+
 }  // namespace bc
