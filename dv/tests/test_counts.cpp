@@ -565,4 +565,154 @@ BC_TEST(reset_during_init, 600000) {
   bench.note("%u resets during initialization, each row read back", rounds);
 }
 
+// operations that change the best identity of a file whose line stays asserted
+BC_TEST(mod_line_steady, 800000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned slot = fold(26);
+  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  const char *names[] = {"THRESHOLD above the best",  "SET_EN of a better pending identity",
+                         "CLEAR_EN of the best",      "doorbell of a better identity",
+                         "CLAIM with the next in its word", "RESTORE of a better identity",
+                         "PENDING write with a better identity", "ENABLE write without the best",
+                         "SET_PEND of a better identity", "MODERATION with URGENCY raised"};
+  struct Hold {
+    const char *name;
+    uint32_t setting;
+  };
+  const Hold holds[] = {{"released by COUNT 2", moderation_word(0, 2, 0)},
+                        {"held with urgent identities", moderation_word(500, 15, 0)},
+                        {"held with urgent identities and a timer", moderation_word(500, 0, 4000)},
+                        {"unmoderated", 0}};
+  const unsigned kinds = sizeof(names) / sizeof(names[0]);
+  unsigned rounds = 0, dropped = 0;
+
+  for (const Hold &hold : holds) {
+    for (unsigned kind = 0; kind < kinds; ++kind) {
+      enable_slots(bench, {slot});
+      bench.rg_write_now(slot, reg::CLEAR_EN, 80);
+      bench.apb_write(moderation, hold.setting);
+      bench.drain();
+      bench.wait(bench.doorbell(slot, 80));
+      bench.wait(bench.doorbell(slot, 300));
+      bench.wait(bench.doorbell(slot, 310));
+      bench.check(wait_line(bench, slot, true, 200), "%s, %s: line never rose", hold.name,
+                  names[kind]);
+      bench.step(60);
+
+      // 80 is pending and masked, 300 is the best and 310 the next
+      std::vector<unsigned> left = {300, 310};
+      TxnPtr op;
+      ApbPtr write;
+      switch (kind) {
+        case 0: op = bench.rg_write32(slot, reg::THRESHOLD, 301); break;
+        case 1: op = bench.rg_write32(slot, reg::SET_EN, 80); left = {80, 300, 310}; break;
+        case 2: op = bench.rg_write32(slot, reg::CLEAR_EN, 300); break;
+        case 3: op = bench.doorbell(slot, 60); left = {60, 300, 310}; break;
+        case 4: op = bench.rg_read(slot, reg::CLAIM); left = {310}; break;
+        case 5: op = bench.rg_write(slot, reg::RESTORE + 8 * 4, {1ull << 2}, 3); left = {258, 300, 310}; break;
+        case 6:
+          op = bench.rg_write(slot, reg::PENDING + 8 * 4, {(1ull << 1) | (1ull << 44) | (1ull << 54)}, 3);
+          left = {257, 300, 310};
+          break;
+        case 7: op = bench.rg_write(slot, reg::ENABLE + 8 * 4, {~(1ull << 44)}, 3); break;
+        case 8: op = bench.rg_write32(slot, reg::SET_PEND, 200); left = {200, 300, 310}; break;
+        default: write = bench.apb_post(true, moderation, hold.setting ? hold.setting + 100 : 0); break;
+      }
+      uint64_t first_low = 0, low_cycles = 0;
+      for (unsigned n = 0; n < 200; ++n) {
+        bench.step();
+        if (!bench.irq(slot)) {
+          if (!first_low) first_low = bench.cycle;
+          ++low_cycles;
+        }
+      }
+      if (op) bench.check(op->done && op->resp == RESP_OKAY, "%s, %s: no OKAY response", hold.name, names[kind]);
+      if (write) bench.check(write->done && !write->slverr, "%s: MODERATION write refused", hold.name);
+      if (kind == 4)
+        bench.check(uint32_t(op->rdata.at(0)) == claim_value(slot, 300), "%s: CLAIM returned 0x%08x",
+                    hold.name, uint32_t(op->rdata.at(0)));
+      bench.check(first_low == 0, "%s, %s at cycle %llu: line low from cycle %llu for %llu of 200 "
+                  "cycles", hold.name, names[kind],
+                  (unsigned long long)(op ? op->addr_cycle : write->done_cycle),
+                  (unsigned long long)first_low, (unsigned long long)low_cycles);
+      dropped += first_low != 0;
+
+      // claims run with every identity but 80 enabled again
+      bench.rg_write_now(slot, reg::THRESHOLD, 0);
+      bench.rg_write_now(slot, reg::ENABLE + 8 * 4, ~0ull);
+      bench.rg_write_now(slot, reg::CLEAR_EN, 80);
+      for (unsigned identity : left) {
+        if (identity == 80) continue;
+        const uint32_t seen = claim_now(bench, slot);
+        bench.check(seen == claim_value(slot, identity), "%s, %s: CLAIM returned 0x%08x, expected %u",
+                    hold.name, names[kind], seen, identity);
+      }
+      bench.rg_write(slot, reg::PENDING, std::vector<uint64_t>(WORDS, 0), 3);
+      bench.apb_write(moderation, 0);
+      bench.drain();
+      bench.step(40);
+      ++rounds;
+    }
+  }
+  bench.note("%u operations that keep a line asserted, %u with the line low", rounds, dropped);
+}
+
+// a set to a row that is still queued behind slow reads, followed by a clear or a write of
+// the row and then another set of it, which must not merge ahead of the clear or write
+BC_TEST(merge_order, 800000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned bank = 2 % NUM_BANKS;
+  const unsigned target = files_in_bank(bank, 0);
+  const unsigned slow = files_in_bank(bank, 1);
+  const unsigned word = 3;
+  const unsigned early = 64 * word + 20, late = 64 * word + 10;
+  const char *names[] = {"doorbell after an answered CLEAR_PEND",
+                         "doorbell after an answered PENDING write",
+                         "SET_PEND, CLEAR_PEND and SET_PEND on one channel"};
+  unsigned rounds = 0, overlapped = 0;
+  bench.rg_write_now(target, reg::PENDING + 8 * word, 1ull << (late % 64));
+  bench.drain();
+
+  for (unsigned round = 0; round < 45; ++round) {
+    const unsigned reads = 3 + round % 5;
+    const unsigned variant = round % 3;
+    const unsigned gap = 2 + (round / 3) % 4;
+
+    // reads of one file behind each other hold the queue of the bank
+    std::vector<TxnPtr> held;
+    for (unsigned n = 0; n < reads; ++n) held.push_back(bench.rg_read(slow, reg::PENDING, 0, 3));
+    bench.step(gap);
+
+    TxnPtr last;
+    if (variant == 2) {
+      bench.rg_write32(target, reg::SET_PEND, early);
+      bench.rg_write32(target, reg::CLEAR_PEND, late);
+      last = bench.rg_write32(target, reg::SET_PEND, late);
+    } else {
+      TxnPtr first = bench.doorbell(target, early);
+      bench.run_until([&] { return first->done; }, 2000, "first doorbell");
+      TxnPtr middle = variant == 0 ? bench.rg_write32(target, reg::CLEAR_PEND, late)
+                                   : bench.rg_write(target, reg::PENDING + 8 * word, {0}, 3);
+      bench.run_until([&] { return middle->done; }, 2000, "clear of the row");
+      last = bench.doorbell(target, late);
+    }
+    bench.drain();
+    bench.step(30);
+    overlapped += last->addr_cycle < held.back()->first_resp_cycle;
+
+    const uint64_t expected = (variant == 1 ? 0 : 1ull << (early % 64)) | (1ull << (late % 64));
+    const uint64_t seen = bench.rg_read_now(target, reg::PENDING + 8 * word);
+    bench.check(seen == expected, "round %u, %s behind %u reads: PENDING[%u] of file %u is "
+                "0x%016llx, expected 0x%016llx", round, names[variant], reads, word, target,
+                (unsigned long long)seen, (unsigned long long)expected);
+    bench.rg_write_now(target, reg::PENDING + 8 * word, 1ull << (late % 64));
+    bench.step(20);
+    ++rounds;
+  }
+  bench.note("%u rounds of a set, a clear and a set of one row behind held reads, %u with the "
+             "last set accepted before the last read was answered", rounds, overlapped);
+}
+
 }  // namespace bc
