@@ -715,4 +715,94 @@ BC_TEST(merge_order, 800000) {
              "last set accepted before the last read was answered", rounds, overlapped);
 }
 
+// errors in both words of one row, found by one read, and bit numbers that flip nothing
+BC_TEST(err_loc_both_words, 600000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned bank = 3 % NUM_BANKS;
+  const unsigned target = files_in_bank(bank, 0);
+  const unsigned other = files_in_bank(bank, 1);
+  struct Case {
+    const char *name;
+    unsigned first, second;
+    unsigned ce, ue;
+    bool enable_word, double_bit;
+  };
+  const Case cases[] = {
+      {"data bits of both words", 5, 100, 2, 0, false, false},
+      {"check bits of both words", 70, 140, 2, 0, false, false},
+      {"enable data bit and pending check bit", 130, 66, 2, 0, false, false},
+      {"a second bit above 143", 9, 200, 1, 0, false, false},
+      {"a first bit above 143", 250, 90, 1, 0, true, false},
+      {"two bits of the enable word", 80, 131, 0, 1, true, true},
+      {"one bit named twice", 20, 20, 1, 0, false, false},
+  };
+  bench.apb_write(cfg::ERR_CTRL, 1);
+  unsigned rounds = 0, evictions = 0;
+
+  for (const Case &round : cases) {
+    const unsigned word = 2 + rounds;
+    const unsigned row = built_size().row_of(target, word);
+    bench.apb_write(cfg::ERR_STATUS, 3);
+    bench.apb_write(cfg::ERR_CE_COUNT, 0);
+    bench.apb_write(cfg::ERR_UE_COUNT, 0);
+    bench.rg_write_now(target, reg::ENABLE + 8 * word, 0xF0F0F0F0F0F0F0F0ull);
+    bench.step(20);
+
+    bench.apb_write(cfg::INJECT, round.first | (round.second << 8) | (bank << 16) | (1u << 24) |
+                                     (1u << 31));
+    bench.wait(bench.doorbell(target, 64 * word + 7));
+    bench.step(30);
+    bench.check((bench.apb_read(cfg::INJECT) >> 31) == 0, "%s: INJECT still armed", round.name);
+    for (unsigned n = 0; n < 5; ++n) bench.wait(bench.doorbell(other, 64 * ((evictions + n) % WORDS) + 1 + rounds));
+    evictions += 5;
+    bench.step(30);
+
+    const uint64_t pending = bench.rg_read_now(target, reg::PENDING + 8 * word);
+    bench.step(30);
+    const uint32_t ce = bench.apb_read(cfg::ERR_CE_COUNT), ue = bench.apb_read(cfg::ERR_UE_COUNT);
+    const uint32_t loc = bench.apb_read(cfg::ERR_LOC);
+    const uint32_t expected_loc = err_loc_word(bank, row, round.enable_word, round.double_bit);
+    bench.check(ce == round.ce && ue == round.ue, "%s: ERR_CE_COUNT %u and ERR_UE_COUNT %u, "
+                "expected %u and %u", round.name, ce, ue, round.ce, round.ue);
+    bench.check(loc == expected_loc, "%s: ERR_LOC 0x%08x, expected 0x%08x", round.name, loc,
+                expected_loc);
+    bench.check(pending == (1ull << 7), "%s: PENDING[%u] read 0x%016llx", round.name, word,
+                (unsigned long long)pending);
+    const uint64_t enable = bench.rg_read_now(target, reg::ENABLE + 8 * word);
+    const uint64_t expected_enable = round.ue ? 0 : 0xF0F0F0F0F0F0F0F0ull;
+    bench.check(enable == expected_enable, "%s: ENABLE[%u] read 0x%016llx, expected 0x%016llx",
+                round.name, word, (unsigned long long)enable, (unsigned long long)expected_enable);
+    bench.check(bench.top->o_err_irq == (round.ue != 0), "%s: o_err_irq is %u", round.name,
+                unsigned(bench.top->o_err_irq));
+    ++rounds;
+  }
+  bench.apb_write(cfg::ERR_STATUS, 3);
+  bench.note("%u rows with errors in both words or bit numbers past the row", rounds);
+}
+
+// INJECT naming a bank that the size built does not have
+BC_TEST(inject_missing_bank, 200000) {
+  start(bench, 100);
+  tight(bench);
+  unsigned rounds = 0;
+  for (unsigned bank = NUM_BANKS; bank < 8; ++bank) {
+    const uint32_t value = 12 | (bank << 16) | (1u << 31);
+    bench.apb_write(cfg::INJECT, value);
+    for (unsigned file = 0; file < NUM_FILES; ++file) bench.wait(bench.doorbell(file, 64 + bank));
+    bench.step(40);
+    const uint32_t seen = bench.apb_read(cfg::INJECT);
+    bench.check(seen == value, "INJECT of bank %u read 0x%08x after a write to every bank", bank,
+                seen);
+    bench.apb_write(cfg::INJECT, 0);
+    ++rounds;
+  }
+  for (unsigned file = 0; file < NUM_FILES; ++file) {
+    bench.check(bench.rg_read_now(file, reg::PENDING + 8) == (NUM_BANKS < 8 ? ((~0ull << NUM_BANKS) & 0xFF) : 0),
+                "PENDING[1] of file %u", file);
+  }
+  bench.check(bench.apb_read(cfg::ERR_CE_COUNT) == 0, "an error was counted");
+  bench.note("%u banks past the last one named in INJECT", rounds);
+}
+
 }  // namespace bc
