@@ -182,6 +182,9 @@ with traffic racing on each, took the scoreboard past its 4,096 allowed
 states of a file with both listed seeds, also with the files read out after
 each injection.
 
+``inject_missing_bank`` runs at reduced size only, because the mid and full
+sizes have all eight banks that the ``INJECT`` bank field can name.
+
 Where a moderation test waits on a transfer between the operation that sets
 a bound and its look at the line, it records the first cycle in which the line
 is high with a monitor that runs in every cycle from that operation. A look
@@ -1071,6 +1074,94 @@ R channels of both ports are held off at random.
        ``SET_EN`` of the enabled best, ``CLEAR_EN`` of a masked identity, or
        a claim that leaves an identity. No such operation opens a new window,
        so the line must stay high for 200 cycles
+   * - ``sram_counts``
+     - ``SRAM_READS`` and ``SRAM_WRITES`` after each of 17 single operations
+       on one bank with no enabled identity, checked against the forwarding
+       rule of the interface specification: a doorbell to a new row, a set
+       that is already pending, ``SET_PEND`` and ``CLEAR_PEND`` in the window,
+       a read of a row pushed out by four others, ``RESTORE`` of 0, ``TAKE``
+       of an empty word, ``CLEAR_EN`` and ``ENABLE`` reads that leave their
+       rows as they are, a single-bit error written back once and not found
+       again, and claims with and without a rescan. The sequence runs with
+       ``BANK_IDLE`` 255 and again with ``BANK_IDLE`` 1, so that the bank
+       stops its clock between operations and the counts must not change
+   * - ``init_settings``
+     - ``MOD_PRESCALE``, ``MODERATION``, ``INJECT``, ``ERR_CTRL`` and a
+       ``SWAP`` of two guest slots written while the banks initialize. The
+       swap must end within 64 cycles of its transfer, ``INJECT`` must stay
+       armed through initialization and land on the first write after it,
+       which a read out of the SRAM must find as one corrected error, claims
+       through the swapped slot must name the moved file, and the file with
+       ``COUNT`` 2 must stay low after one set and rise after the second
+   * - ``mod_set_kinds``
+     - a window with ``COUNT`` 2 opened by one doorbell, then one more set that
+       changes no row: ``RESTORE`` of 0, of bit 0 of word 0 or of the pending
+       best, a doorbell or ``SET_PEND`` of the pending best, a doorbell of a
+       masked identity or of one above the threshold, and a three-beat
+       ``RESTORE`` of 0 with ``COUNT`` 4. Each must release the file within
+       ``15 + FILES_PER_BANK`` cycles of its acceptance. Doorbells of identity
+       0 and ``NUM_IDS`` and ``SET_PEND`` of identity 0 are not sets, so the
+       line must stay low for 200 cycles
+   * - ``mod_urgency_edges``
+     - a held file with ``COUNT`` 15 whose best identity equals ``URGENCY``,
+       lies one below it, or sits at 1 and at ``NUM_IDS - 1``, and
+       ``URGENCY`` 0. The line must rise within 16 cycles exactly when the
+       identity is below the mark, and stay low for 120 cycles otherwise
+   * - ``outstanding_errors``
+     - 40 erroneous doorbell writes of four kinds (offset, address, strobe and
+       burst length) with B held off, of which exactly 32 must be accepted,
+       and 12 erroneous reads and 12 erroneous writes on the register port
+       with B and R held off, of which exactly 8 each must be accepted. Then
+       ``DB_ERR_COUNT`` and ``REG_ERR_COUNT`` must count every transaction
+   * - ``mod_released_rescans``
+     - a file with identities 100 and 300 in two words, released by ``COUNT``
+       2, released by ``TIMER`` 2, held with both identities urgent, or
+       unmoderated. A ``CLAIM``, ``CLEAR_PEND``, ``CLEAR_EN``, ``PENDING`` or
+       ``ENABLE`` write of 0, or ``TAKE`` then empties the word of 100, and the
+       rescan finds 300. The line must not fall in the 200 cycles after it
+   * - ``mod_line_steady``
+     - the same four kinds of file with a masked pending identity 80, best 300
+       and 310 next in its word, then one operation that changes the best but
+       keeps the line asserted: a ``THRESHOLD`` above the best, ``SET_EN`` of
+       80, ``CLEAR_EN`` of the best, doorbell, ``SET_PEND``, ``RESTORE`` and
+       ``PENDING`` write of better identities, a ``CLAIM``, an ``ENABLE``
+       write without the best, or ``MODERATION`` with ``URGENCY`` raised. The
+       line must not fall in the 200 cycles after it
+   * - ``reset_during_init``
+     - six resets that land 1 to ``ROWS_PER_BANK + 3`` cycles after an earlier
+       reset, with ``MODERATION`` and ``BANK_IDLE`` written in between. A
+       doorbell and a ``TOP`` shown from the first cycle must be accepted in
+       the cycle after ``STATUS.INIT_DONE`` reads 1, the settings must read
+       their reset values, and every ``PENDING`` and ``ENABLE`` word must read
+       0 but for the doorbell. ``reset_during_init_random`` starts from random
+       flop and memory contents
+   * - ``merge_order``
+     - 45 rounds in which reads of one file hold a bank queue while a set of a
+       second file's row is queued behind them, then a ``CLEAR_PEND`` or a
+       ``PENDING`` write of that row is answered, and then a doorbell sets the
+       cleared identity again, or ``SET_PEND``, ``CLEAR_PEND`` and ``SET_PEND``
+       follow each other on the register port's write channel. The last set
+       must not merge ahead of the clear, so the identity must be pending at
+       the end. The test reports the rounds in which the last set was
+       accepted before the last read was answered
+   * - ``err_loc_both_words``
+     - ``INJECT`` with two bits, one in each word of the row (data or check
+       bits), a bit number past 143 as the first or second, two bits of the
+       enable word, and one bit number named twice. One read out of the SRAM
+       must count each word once, record the pending word in ``ERR_LOC`` when
+       both words have errors, clear the enable word on a double-bit error
+       and raise ``o_err_irq`` only then. A bit named twice flips once, as the
+       reference model takes it
+   * - ``inject_missing_bank``
+     - at reduced size, ``INJECT`` naming each bank number from ``NUM_BANKS``
+       to 7. A write to every file must leave it armed and count no error
+   * - ``swap_ecc_random_1``, ``swap_ecc_random_2``
+     - 30,000 cycles of swaps among the guest slots of four cores with a
+       random ``MODERATION`` write at each swap, up to 56 single-bit errors
+       injected at random into the banks of those files, ``BANK_IDLE``
+       changed among 1, 2, 5 and 32, and quiet stretches in which the banks
+       stop and timers run out, under doorbells, claims and completions.
+       Every value comes from the scoreboard
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step

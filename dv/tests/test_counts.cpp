@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <string>
 
 #include "common.h"
@@ -803,6 +804,98 @@ BC_TEST(inject_missing_bank, 200000) {
   }
   bench.check(bench.apb_read(cfg::ERR_CE_COUNT) == 0, "an error was counted");
   bench.note("%u banks past the last one named in INJECT", rounds);
+}
+
+// guest file swaps under moderation, with single-bit errors corrected and banks stopping
+// their clocks between bursts
+BC_TEST(swap_ecc_random, 4000000) {
+  start(bench, 70);
+  std::vector<unsigned> slots, guests;
+  for (unsigned core : {1u, 4u, 9u, 14u})
+    for (unsigned slot = 0; slot < FILES_PER_CORE; ++slot) {
+      const unsigned number = (core % NUM_CORES) * FILES_PER_CORE + slot;
+      if (std::find(slots.begin(), slots.end(), number) != slots.end()) continue;
+      slots.push_back(number);
+      if (slot != 0) guests.push_back(number);
+    }
+  enable_slots(bench, slots);
+  bench.apb_write(cfg::MOD_PRESCALE, 2);
+  bench.apb_write(cfg::ERR_CTRL, 1);
+
+  MeshMaster mesh(bench);
+  mesh.enabled = true;
+  mesh.rate_pct = 25;
+  mesh.drop_pct = 2;
+  mesh.illegal_pct = 2;
+  mesh.pick_file = [&] { return slots[bench.rng() % slots.size()]; };
+  CoreClaimer cores(bench);
+  cores.enabled = true;
+  cores.per_mille = 60;
+  cores.max_per_slot = 2;
+  cores.complete_pct = 20;
+  bench.agents = {&mesh, &cores};
+
+  unsigned swaps = 0, injections = 0, idle_writes = 0, quiet = 0;
+  const uint64_t end = bench.cycle + 30000;
+  uint64_t next_swap = bench.cycle + 200, next_inject = bench.cycle + 100;
+  uint64_t next_idle = bench.cycle + 500, next_quiet = bench.cycle + 2000;
+  while (bench.cycle < end) {
+    if (bench.cycle >= next_swap && bench.apb.idle()) {
+      const unsigned first = guests[bench.rng() % guests.size()];
+      const unsigned second = guests[bench.rng() % guests.size()];
+      bench.apb_post(true, cfg::SWAP, first | (second << 16));
+      const unsigned file = slots[bench.rng() % slots.size()];
+      const unsigned timer = bench.rng() % 2 ? unsigned(1 + bench.rng() % 60) : 0;
+      bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file),
+                     moderation_word(unsigned(bench.rng() % 700), unsigned(bench.rng() % 6), timer));
+      bench.apb_post(false, cfg::STATUS);
+      next_swap = bench.cycle + 150 + bench.rng() % 300;
+      ++swaps;
+    }
+    // the scoreboard follows up to 64 injections from reset
+    if (bench.cycle >= next_inject && bench.apb.idle() && injections < 56) {
+      const unsigned file = slots[bench.rng() % slots.size()];
+      bench.apb_post(true, cfg::INJECT, inject_word(bank_of(file), unsigned(bench.rng() % 150)));
+      bench.apb_post(false, bench.rng() % 2 ? cfg::ERR_CE_COUNT : cfg::ERR_LOC);
+      if (bench.rng() % 4 == 0) bench.apb_post(true, cfg::ERR_STATUS, 3);
+      next_inject = bench.cycle + 200 + bench.rng() % 400;
+      ++injections;
+    }
+    if (bench.cycle >= next_idle && bench.apb.idle()) {
+      static const uint32_t limits[] = {1, 2, 5, 32};
+      bench.apb_post(true, cfg::BANK_IDLE, limits[bench.rng() % 4]);
+      bench.apb_post(false, cfg::BANK_STATUS);
+      next_idle = bench.cycle + 800 + bench.rng() % 1200;
+      ++idle_writes;
+    }
+
+    // quiet stretches let banks stop and timers run out
+    if (bench.cycle >= next_quiet) {
+      mesh.enabled = !mesh.enabled;
+      next_quiet = bench.cycle + (mesh.enabled ? 1500 + bench.rng() % 1500 : 100 + bench.rng() % 200);
+      quiet += !mesh.enabled;
+    }
+    bench.step();
+  }
+
+  mesh.enabled = false;
+  bench.drain(50000);
+  for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, cfg::STATUS);
+  for (unsigned slot : slots) bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * slot), 0);
+  bench.drain(50000);
+  bench.step(400);
+  cores.per_mille = 500;
+  bench.step(5000);
+  cores.enabled = false;
+  bench.drain(50000);
+  bench.step(200);
+  for (uint16_t addr : {cfg::ERR_CE_COUNT, cfg::ERR_UE_COUNT, cfg::ERR_LOC, cfg::ERR_STATUS, cfg::INJECT})
+    bench.apb_read(addr);
+  bench.agents.clear();
+  bench.note("%u swap writes, %u single-bit injections, %u BANK_IDLE writes and %u quiet "
+             "stretches among %zu slots, %llu doorbells, %llu claims", swaps, injections,
+             idle_writes, quiet, slots.size(), (unsigned long long)mesh.doorbells,
+             (unsigned long long)cores.claims);
 }
 
 }  // namespace bc
