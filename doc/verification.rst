@@ -1162,6 +1162,26 @@ R channels of both ports are held off at random.
        changed among 1, 2, 5 and 32, and quiet stretches in which the banks
        stop and timers run out, under doorbells, claims and completions.
        Every value comes from the scoreboard
+   * - ``apb_strobes``
+     - writes of ``ERR_CTRL``, ``BANK_IDLE``, ``MOD_PRESCALE``, ``INJECT``
+       (not armed), ``MODERATION``, ``ROUTE`` and ``CORE_SET`` with ``PSTRB``
+       0 or another value below ``0xF``, each read back whole, a counter
+       cleared with ``PSTRB`` 0, and a ``SWAP`` written with ``PSTRB`` 1,
+       which must exchange both slots
+   * - ``swap_save_random_1``, ``swap_save_random_2``
+     - 30,000 cycles in which a guest slot is saved with ``ENABLE`` and
+       ``TAKE`` bursts and restored with ``ENABLE``, ``THRESHOLD``,
+       ``DELIVER`` and ``RESTORE`` bursts, to the same slot or to the other
+       slot of a swap that half of the saves start with, among random
+       ``MODERATION`` writes, doorbells, claims and completions on four cores.
+       Every value comes from the scoreboard
+   * - ``q_race_claim``
+     - a Q-Channel request in a quiet system with one transfer shown 4 cycles
+       before to 4 cycles after its answer: a ``CLAIM``, a ``SET_PEND``, a
+       4-beat ``TAKE``, an APB ``MODERATION`` read, or a doorbell and a
+       ``CLAIM`` of its identity in the same cycle. The power checker rules
+       on every answer, and each identity must be claimed once, before or
+       after the quiescence
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step

@@ -2,6 +2,8 @@
 #include <string>
 
 #include "common.h"
+#include "power_agent.h"
+#include "wired_common.h"
 
 namespace bc {
 
@@ -896,6 +898,250 @@ BC_TEST(swap_ecc_random, 4000000) {
              "stretches among %zu slots, %llu doorbells, %llu claims", swaps, injections,
              idle_writes, quiet, slots.size(), (unsigned long long)mesh.doorbells,
              (unsigned long long)cores.claims);
+}
+
+// configuration writes with partial and empty strobes replace the whole register
+BC_TEST(apb_strobes, 300000) {
+  start(bench, 100);
+  tight(bench);
+  unsigned writes = 0;
+  const auto write = [&](uint16_t addr, uint32_t value, uint8_t strobe) {
+    auto txn = std::make_shared<ApbTxn>();
+    txn->write = true;
+    txn->addr = addr;
+    txn->wdata = value;
+    txn->strb = strobe;
+    bench.apb.submit(txn);
+    bench.wait(txn);
+    ++writes;
+    return !txn->slverr;
+  };
+  const auto strobe = [&] { return uint8_t(bench.rng() % 2 ? bench.rng() % 15 : 0); };
+
+  // registers below the windows
+  struct Plain {
+    uint16_t addr;
+    uint32_t mask;
+  };
+  const Plain plain[] = {{cfg::ERR_CTRL, 0x1}, {cfg::BANK_IDLE, 0xFF}, {cfg::MOD_PRESCALE, 0xFFFF},
+                         {cfg::INJECT, 0x0107FFFF}};
+  for (const Plain &reg_entry : plain)
+    for (unsigned n = 0; n < 6; ++n) {
+      uint32_t value = uint32_t(bench.rng()) & reg_entry.mask;
+      if (reg_entry.addr == cfg::BANK_IDLE) value |= 1u << (n % 8);
+      const uint8_t bytes = strobe();
+      write(reg_entry.addr, value, bytes);
+      const uint32_t seen = bench.apb_read(reg_entry.addr);
+      bench.check(seen == value, "0x%03x written 0x%08x with PSTRB 0x%x, read 0x%08x",
+                  reg_entry.addr, value, bytes, seen);
+    }
+  write(cfg::INJECT, 0, 0);
+  write(cfg::BANK_IDLE, cfg::BANK_IDLE_RESET, 0);
+
+  // moderation, routes and core sets
+  for (unsigned n = 0; n < 12; ++n) {
+    const unsigned file = unsigned(bench.rng() % NUM_FILES);
+    const uint16_t addr = uint16_t(cfg::MODERATION + 4 * file);
+    const uint32_t value = uint32_t(bench.rng()) & cfg::MODERATION_MASK & ~0xF000u;
+    const uint8_t bytes = strobe();
+    write(addr, value, bytes);
+    const uint32_t seen = bench.apb_read(addr);
+    bench.check(seen == value, "MODERATION[%u] written 0x%08x with PSTRB 0x%x, read 0x%08x", file,
+                value, bytes, seen);
+    bench.apb_write(addr, 0);
+  }
+  for (unsigned n = 0; n < 12; ++n) {
+    const unsigned source = unsigned(bench.rng() % NUM_WIRED);
+    const uint16_t addr = uint16_t(cfg::ROUTE + 4 * source);
+    const uint32_t value = (unsigned(bench.rng() % NUM_FILES) << 16) |
+                           (unsigned(1 + bench.rng() % (NUM_IDS - 1)) << 4) | (n % 2 ? 2u : 4u);
+    const uint8_t bytes = strobe();
+    write(addr, value, bytes);
+    const uint32_t seen = bench.apb_read(addr);
+    bench.check(seen == value, "ROUTE[%u] written 0x%08x with PSTRB 0x%x, read 0x%08x", source,
+                value, bytes, seen);
+    bench.apb_write(addr, 0);
+  }
+  const uint32_t core_mask = NUM_CORES >= 32 ? ~0u : (1u << NUM_CORES) - 1;
+  for (unsigned n = 0; n < 8; ++n) {
+    const unsigned set = unsigned(bench.rng() % NUM_CORE_SETS);
+    const uint16_t addr = uint16_t(cfg::CORE_SET + 16 * set);
+    const uint32_t value = uint32_t(bench.rng()) | 1u;
+    const uint8_t bytes = strobe();
+    write(addr, value, bytes);
+    const uint32_t seen = bench.apb_read(addr);
+    bench.check(seen == (value & core_mask), "CORE_SET[%u][0] written 0x%08x with PSTRB 0x%x, "
+                "read 0x%08x", set, value, bytes, seen);
+    bench.apb_write(addr, 0);
+  }
+
+  // clears and a swap whose second slot lies in a byte that the strobe leaves out
+  bench.doorbell(0, 0);
+  bench.drain();
+  bench.step(10);
+  write(cfg::DB_DROP_COUNT, 0, 0);
+  bench.check(bench.apb_read(cfg::DB_DROP_COUNT) == 0, "DB_DROP_COUNT not cleared with PSTRB 0");
+  write(cfg::SWAP, 1 | (2u << 16), 0x1);
+  bench.run_until([&] { return !(bench.apb_read(cfg::STATUS) & cfg::STATUS_SWAP_BUSY); }, 2000,
+                  "swap written with PSTRB 1");
+  const uint32_t first = bench.apb_read(uint16_t(cfg::SLOT_FILE + 4));
+  const uint32_t second = bench.apb_read(uint16_t(cfg::SLOT_FILE + 8));
+  bench.check(first == 2 && second == 1, "SWAP of slots 1 and 2 with PSTRB 1 left SLOT_FILE %u and %u",
+              first, second);
+  bench.note("%u configuration writes with strobes other than 0xF", writes);
+}
+
+// hypervisor saves and restores of guest files racing swaps, under moderation
+BC_TEST(swap_save_random, 4000000) {
+  start(bench, 70);
+  std::vector<unsigned> slots, guests;
+  for (unsigned core : {3u, 6u, 11u, 13u})
+    for (unsigned slot = 0; slot < FILES_PER_CORE; ++slot) {
+      const unsigned number = (core % NUM_CORES) * FILES_PER_CORE + slot;
+      if (std::find(slots.begin(), slots.end(), number) != slots.end()) continue;
+      slots.push_back(number);
+      if (slot != 0) guests.push_back(number);
+    }
+  enable_slots(bench, slots);
+  bench.apb_write(cfg::MOD_PRESCALE, 1);
+
+  MeshMaster mesh(bench);
+  mesh.enabled = true;
+  mesh.rate_pct = 25;
+  mesh.pick_file = [&] { return slots[bench.rng() % slots.size()]; };
+  CoreClaimer cores(bench);
+  cores.enabled = true;
+  cores.per_mille = 60;
+  cores.max_per_slot = 2;
+  cores.complete_pct = 20;
+  bench.agents = {&mesh, &cores};
+  SaveRestore hypervisor(bench);
+
+  unsigned swaps = 0, saves = 0, moved = 0;
+  const uint64_t end = bench.cycle + 30000;
+  while (bench.cycle < end) {
+    bench.step(100 + unsigned(bench.rng() % 400));
+    const unsigned slot = guests[bench.rng() % guests.size()];
+    const unsigned partner = guests[bench.rng() % guests.size()];
+    if (bench.rng() % 2) {
+      bench.apb_post(true, cfg::SWAP, slot | (partner << 16));
+      ++swaps;
+    }
+    if (bench.rng() % 2) {
+      const unsigned file = slots[bench.rng() % slots.size()];
+      const unsigned timer = bench.rng() % 2 ? unsigned(1 + bench.rng() % 50) : 0;
+      bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file),
+                     moderation_word(unsigned(bench.rng() % 700), unsigned(bench.rng() % 6), timer));
+    }
+    bench.step(unsigned(bench.rng() % 8));
+    SaveRestore::Image image = hypervisor.save(slot);
+    bench.step(unsigned(bench.rng() % 50));
+    const unsigned target = bench.rng() % 3 ? slot : partner;
+    moved += target != slot;
+    hypervisor.restore(target, image);
+    bench.apb_post(false, cfg::STATUS);
+    ++saves;
+  }
+
+  mesh.enabled = false;
+  bench.drain(50000);
+  for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, cfg::STATUS);
+  for (unsigned slot : slots) bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * slot), 0);
+  bench.drain(50000);
+  bench.step(400);
+  cores.per_mille = 500;
+  bench.step(5000);
+  cores.enabled = false;
+  bench.drain(50000);
+  bench.step(200);
+  bench.agents.clear();
+  bench.note("%u saves and restores (%u restored to another slot), %u swap writes among %zu "
+             "slots, %llu doorbells, %llu claims", saves, moved, swaps, slots.size(),
+             (unsigned long long)mesh.doorbells, (unsigned long long)cores.claims);
+}
+
+// register port and configuration transfers shown around the edges of a Q-Channel request
+BC_TEST(q_race_claim, 600000) {
+  WiredBench wired(bench);
+  wired.start();
+  const unsigned slot = fold(301);
+  enable_slots(bench, {slot});
+  wired.qchannel.hold_cycles = 30;
+  const auto finish = [&] {
+    bench.run_until([&] { return !wired.qchannel.busy(); }, 2000, "Q-Channel request not finished");
+  };
+
+  bench.drain();
+  bench.step(40);
+  const uint64_t before = wired.qchannel.accepted;
+  wired.qchannel.request();
+  finish();
+  bench.check(wired.qchannel.accepted == before + 1, "request in a quiet system denied");
+  const int answer = int(wired.qchannel.accept_cycle - wired.qchannel.request_cycle);
+
+  const char *names[] = {"CLAIM", "SET_PEND", "TAKE burst", "MODERATION read", "doorbell and CLAIM"};
+  unsigned accepted = 0, denied = 0;
+  std::string outcomes;
+  for (unsigned kind = 0; kind < 5; ++kind) {
+    outcomes += kind ? " " : "";
+    for (int offset = -4; offset <= answer + 4; ++offset) {
+      bench.drain();
+      const unsigned identity = 100 + 64 * kind + unsigned(offset + 4);
+      if (kind != 1 && kind != 4) bench.wait(bench.doorbell(slot, identity));
+      bench.step(40);
+      const uint64_t request = bench.cycle + 8;
+      const uint64_t launch = uint64_t(int64_t(request) + offset);
+      const uint64_t counted = wired.qchannel.accepted;
+      TxnPtr op, second;
+      ApbPtr read;
+      while (bench.cycle <= std::max(request, launch)) {
+        if (bench.cycle == launch) {
+          switch (kind) {
+            case 0: op = bench.rg_read(slot, reg::CLAIM); break;
+            case 1: op = bench.rg_write32(slot, reg::SET_PEND, identity); break;
+            case 2: op = bench.rg_read(slot, reg::TAKE, 3, 3); break;
+            case 3: read = bench.apb_post(false, uint16_t(cfg::MODERATION + 4 * slot)); break;
+            default:
+              op = bench.doorbell(slot, identity);
+              second = bench.rg_read(slot, reg::CLAIM);
+              break;
+          }
+        }
+        if (bench.cycle == request) wired.qchannel.request();
+        bench.step();
+      }
+      finish();
+      if (op) bench.wait(op);
+      if (second) bench.wait(second);
+      if (read) bench.wait(read);
+      const bool was_accepted = wired.qchannel.accepted > counted;
+      (was_accepted ? accepted : denied)++;
+      outcomes += was_accepted ? 'A' : 'D';
+
+      // what is left pending after the transfer
+      uint32_t left = claim_value(slot, identity);
+      if (kind == 0) {
+        bench.check(uint32_t(op->rdata.at(0)) == claim_value(slot, identity),
+                    "%s at offset %d returned 0x%08x", names[kind], offset, uint32_t(op->rdata.at(0)));
+        left = 0;
+      } else if (kind == 2) {
+        const unsigned word = identity / 64;
+        bench.check(op->rdata.at(word) == 1ull << (identity % 64), "%s at offset %d: word %u 0x%016llx",
+                    names[kind], offset, word, (unsigned long long)op->rdata.at(word));
+        left = 0;
+      } else if (kind == 4) {
+        const uint32_t result = uint32_t(second->rdata.at(0));
+        bench.check(result == 0 || result == claim_value(slot, identity),
+                    "%s at offset %d: CLAIM returned 0x%08x", names[kind], offset, result);
+        if (result) left = 0;
+      }
+      const uint32_t seen = claim_now(bench, slot);
+      bench.check(seen == left, "%s at offset %d: CLAIM afterwards returned 0x%08x, expected 0x%08x",
+                  names[kind], offset, seen, left);
+    }
+  }
+  bench.note("request answered %d cycles after it was driven; transfers at offsets -4 to +%d, "
+             "%s (%u accepted, %u denied)", answer, answer + 4, outcomes.c_str(), accepted, denied);
 }
 
 }  // namespace bc
