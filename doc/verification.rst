@@ -1182,6 +1182,19 @@ R channels of both ports are held off at random.
        ``CLAIM`` of its identity in the same cycle. The power checker rules
        on every answer, and each identity must be claimed once, before or
        after the quiescence
+   * - ``everything_random_1``, ``everything_random_2``
+     - 30,000 cycles of the traffic of ``swap_wired_random`` (16 edge and
+       level sources, one of them steered at the mid and full sizes) with
+       cores falling asleep and woken by the power controller, a Q-Channel
+       request every 200 to 700 cycles, up to 50 single-bit errors injected
+       into the banks of the files, and ``BANK_IDLE`` changed among 1, 3 and
+       32. The scoreboard, the power checker and a ledger of every set check
+       the run. The two cores of the steered set never sleep, because the
+       wired model takes the pick from the inputs at the trigger's edge,
+       while the block may take ``i_core_awake`` up to 6 cycles before the
+       message enters its queue. With a member waking in that time, a run
+       flagged a message that the block had rightly steered to it. At the mid
+       size the traffic leaves almost no request to be accepted
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step

@@ -1,4 +1,6 @@
 #include <algorithm>
+#include <map>
+#include <set>
 #include <string>
 
 #include "common.h"
@@ -1142,6 +1144,161 @@ BC_TEST(q_race_claim, 600000) {
   }
   bench.note("request answered %d cycles after it was driven; transfers at offsets -4 to +%d, "
              "%s (%u accepted, %u denied)", answer, answer + 4, outcomes.c_str(), accepted, denied);
+}
+
+// swaps, moderation, wired sources, sleeping cores, Q-Channel requests, corrected errors and
+// stopping banks at once
+BC_TEST(everything_random, 6000000) {
+  WiredBench wired(bench);
+  wired.start();
+  wired.scoring.settle_after = 600;
+  bench.set_backpressure(70);
+  std::vector<unsigned> slots, guests;
+  for (unsigned core : {2u, 5u, 10u, 15u})
+    for (unsigned slot = 0; slot < FILES_PER_CORE; ++slot) {
+      const unsigned number = (core % NUM_CORES) * FILES_PER_CORE + slot;
+      if (std::find(slots.begin(), slots.end(), number) != slots.end()) continue;
+      slots.push_back(number);
+      if (slot != 0) guests.push_back(number);
+    }
+  for (unsigned slot : slots) wired.enable(slot);
+  bench.drain();
+  bench.apb_write(cfg::MOD_PRESCALE, 1);
+
+  // fixed-file sources to the guest files, and one steered source to host slots where the
+  // set has two cores
+  const bool steering = NUM_CORES > 2;
+  std::vector<unsigned> edge_sources, level_sources;
+  wired.core_set(NUM_CORE_SETS - 1, {2 % NUM_CORES, 10 % NUM_CORES});
+  for (unsigned source = 0; source < std::min(16u, NUM_WIRED); ++source) {
+    const unsigned file = guests[source % guests.size()];
+    const unsigned identity = 1 + (source * 53) % 900;
+    const bool level = source % 2 == 0;
+    const uint32_t entry = steering && source == 3 ? Route::steered(NUM_CORE_SETS - 1, 0, identity, level)
+                                       : Route::fixed(file, identity, level);
+    wired.route(source, entry);
+    (level ? level_sources : edge_sources).push_back(source);
+  }
+  bench.step(8);
+
+  struct Ledger {
+    uint64_t last_set = 0;
+    uint64_t last_claim = 0;
+  };
+  std::map<std::pair<unsigned, unsigned>, Ledger> ledger;
+  MeshMaster mesh(bench);
+  mesh.enabled = true;
+  mesh.rate_pct = 25;
+  mesh.pick_file = [&] { return slots[bench.rng() % slots.size()]; };
+  mesh.pick_identity = [&](unsigned file) {
+    const uint32_t identity = uint32_t(1001 + bench.rng() % 23);
+    ledger[{file, identity}].last_set = bench.cycle;
+    return identity;
+  };
+  WiredCores cores(bench, wired.model, wired.devices);
+  cores.slots = slots;
+  cores.per_mille = 150;
+  cores.keep_high_pct = 40;
+  cores.on_claim = [&](unsigned, uint32_t result, uint64_t cycle) {
+    if (result & 0x3FF) ledger[{(result >> 16) & 0x1FF, result & 0x3FF}].last_claim = cycle;
+  };
+  wired.devices.edge_sources = edge_sources;
+  wired.devices.edge_per_mille = 5;
+  wired.devices.min_spacing = 64;
+  // The model picks the steered core from the inputs at the trigger's edge, while the block may
+  // take them up to the message's entry into its queue, so members of the steered set stay awake.
+  wired.wake.sleep_per_mille = 3;
+  wired.wake.may_sleep = [steering](unsigned core) { return !steering || (core != 2 && core != 10); };
+  wired.wake.wake_latency = 30;
+  wired.qchannel.hold_cycles = 60;
+  bench.agents = {&wired.devices, &wired.wake, &wired.qchannel, &mesh, &cores};
+
+  unsigned swaps = 0, requests = 0, injections = 0, idle_writes = 0;
+  size_t seen = 0;
+  const uint64_t end = bench.cycle + 30000;
+  uint64_t next_swap = bench.cycle + 200, next_request = bench.cycle + 300;
+  uint64_t next_inject = bench.cycle + 150, next_idle = bench.cycle + 700;
+  while (bench.cycle < end) {
+    if (bench.rng() % 300 == 0)
+      wired.devices.set(level_sources[bench.rng() % level_sources.size()], true);
+    if (bench.cycle >= next_swap && bench.apb.idle()) {
+      const unsigned first = guests[bench.rng() % guests.size()];
+      const unsigned second = guests[bench.rng() % guests.size()];
+      bench.apb_post(true, cfg::SWAP, first | (second << 16));
+      if (bench.rng() % 2) {
+        const unsigned file = slots[bench.rng() % slots.size()];
+        const unsigned timer = bench.rng() % 2 ? unsigned(1 + bench.rng() % 40) : 0;
+        bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file),
+                       moderation_word(unsigned(bench.rng() % 600), unsigned(bench.rng() % 6), timer));
+      }
+      bench.apb_post(false, cfg::STATUS);
+      next_swap = bench.cycle + 150 + bench.rng() % 300;
+      ++swaps;
+    }
+    if (bench.cycle >= next_inject && bench.apb.idle() && injections < 50) {
+      const unsigned file = slots[bench.rng() % slots.size()];
+      bench.apb_post(true, cfg::INJECT, inject_word(bank_of(file), unsigned(bench.rng() % 150)));
+      next_inject = bench.cycle + 300 + bench.rng() % 400;
+      ++injections;
+    }
+    if (bench.cycle >= next_idle && bench.apb.idle()) {
+      static const uint32_t limits[] = {1, 3, 32};
+      bench.apb_post(true, cfg::BANK_IDLE, limits[bench.rng() % 3]);
+      next_idle = bench.cycle + 1000 + bench.rng() % 1000;
+      ++idle_writes;
+    }
+    if (bench.cycle >= next_request && !wired.qchannel.busy()) {
+      mesh.enabled = bench.rng() % 3 != 0;
+      wired.qchannel.request();
+      next_request = bench.cycle + 200 + bench.rng() % 500;
+      ++requests;
+    }
+    bench.step();
+    for (; seen < wired.scoring.messages.size(); ++seen) {
+      const WiredMessage &message = wired.scoring.messages[seen];
+      if (!message.dropped) ledger[{message.file, message.identity}].last_set = message.cycle;
+    }
+  }
+
+  // the level inputs fall only once claims and completions have ended
+  mesh.enabled = false;
+  wired.devices.edge_per_mille = 0;
+  wired.wake.sleep_per_mille = 0;
+  bench.run_until([&] { return !wired.qchannel.busy(); }, 4000, "Q-Channel request not finished");
+  wired.wake.set_all(true);
+  cores.per_mille = 0;
+  bench.drain(50000);
+  for (unsigned source : level_sources) wired.devices.set(source, false);
+  bench.step(wired::FALL_BEFORE_COMPLETE + 4);
+
+  bench.drain(50000);
+  for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, cfg::STATUS);
+  for (unsigned slot : slots) bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * slot), 0);
+  for (uint16_t addr : {cfg::ERR_CE_COUNT, cfg::ERR_UE_COUNT, cfg::ERR_LOC, cfg::INJECT})
+    bench.apb_post(false, addr);
+  bench.drain(50000);
+  bench.step(800);
+  bench.agents = {&wired.devices, &wired.wake, &wired.qchannel};
+  std::set<std::pair<unsigned, unsigned>> left;
+  for (unsigned slot : slots)
+    for (unsigned n = 0; n < 2048; ++n) {
+      const uint32_t result = claim_now(bench, slot);
+      if (!(result & 0x3FF)) break;
+      left.insert({(result >> 16) & 0x1FF, result & 0x3FF});
+    }
+  unsigned lost = 0;
+  for (auto &entry : ledger) {
+    if (entry.second.last_set <= entry.second.last_claim || left.count(entry.first)) continue;
+    ++lost;
+    bench.check(false, "identity %u of file %u set and never claimed", entry.first.second,
+                entry.first.first);
+  }
+  bench.note("%u swap writes, %u Q-Channel requests (%llu accepted), %u injections, %u BANK_IDLE "
+             "writes among %zu slots, %llu claims, %llu completions, %zu wired messages, %llu "
+             "wake handshakes, %u lost", swaps, requests,
+             (unsigned long long)wired.qchannel.accepted, injections, idle_writes, slots.size(),
+             (unsigned long long)cores.claims, (unsigned long long)cores.completes,
+             wired.scoring.messages.size(), (unsigned long long)wired.wake.acknowledged, lost);
 }
 
 }  // namespace bc
