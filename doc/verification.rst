@@ -408,6 +408,18 @@ model takes a ``COMPLETE`` once its address and last data beat have been
 accepted, so the next message of a level source still high may be ordered
 from then on, before the master accepts the response.
 
+The block may take the steering inputs of any cycle from the trigger's edge
+until 4 cycles before the message enters its bank queue, which the testbench
+cannot see. A test whose cores sleep and wake under steered traffic can set a
+steering window of some cycles. In each cycle of that window after a steered
+message is raised, and before it is taken as ordered, the pick that the inputs
+of that cycle give from each pointer the set may have held before the message
+is added as a target, as a pointer for later messages and as a file whose
+``COMPLETE`` ends a level message. Without it, a waking member of the set made
+``everything_random`` flag a message that the block had steered to that
+member 4 cycles after the trigger's edge, which the interface specification
+allows.
+
 The power checker runs in every test. It takes ``i_qreqn``, ``i_wake_ack``
 and ``i_core_awake`` as the clock edge samples them and derives from them the
 views that the block acts on, each the value sampled two edges earlier, which
@@ -1188,13 +1200,12 @@ R channels of both ports are held off at random.
        cores falling asleep and woken by the power controller, a Q-Channel
        request every 200 to 700 cycles, up to 50 single-bit errors injected
        into the banks of the files, and ``BANK_IDLE`` changed among 1, 3 and
-       32. The scoreboard, the power checker and a ledger of every set check
-       the run. The two cores of the steered set never sleep, because the
-       wired model takes the pick from the inputs at the trigger's edge,
-       while the block may take ``i_core_awake`` up to 6 cycles before the
-       message enters its queue. With a member waking in that time, a run
-       flagged a message that the block had rightly steered to it. At the mid
-       size the traffic leaves almost no request to be accepted
+       32. The scoreboard, the power checker and a ledger of every
+       doorbell and fixed-file message check the run. The cores of the
+       steered set sleep and wake like the others, so the test sets the
+       steering window of the scoreboard (below) to 48 cycles, and reports
+       how many picks it added. At the mid size the traffic leaves almost no
+       request to be accepted
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step

@@ -240,6 +240,23 @@ std::vector<unsigned> WiredModel::possible_picks(unsigned set) const {
   return cores;
 }
 
+std::vector<unsigned> WiredModel::picks_from(unsigned set,
+                                             const std::vector<unsigned>& starts) const {
+  std::vector<unsigned> cores;
+  for (unsigned start : starts) {
+    int core = pick_from(set, start);
+    if (core >= 0 && std::find(cores.begin(), cores.end(), unsigned(core)) == cores.end())
+      cores.push_back(unsigned(core));
+  }
+  return cores;
+}
+
+void WiredModel::allow_target(unsigned source, unsigned file, unsigned identity) {
+  Source& state = sources_.at(source);
+  if (!state.outstanding || state.dropped || state.matches(file, identity)) return;
+  state.others.push_back({file, identity});
+}
+
 void WiredModel::allow_pointer(unsigned set, unsigned core) {
   std::vector<unsigned>& list = pointers_.at(set);
   if (std::find(list.begin(), list.end(), core) == list.end()) list.push_back(core);
@@ -281,7 +298,12 @@ void WiredModel::raise(unsigned source, uint64_t cycle) {
   message.cycle = cycle;
   if (route.steer) {
     message.core_set = route.core_set;
+    message.starts = pointers_.at(route.core_set);
+    if (std::find(message.starts.begin(), message.starts.end(), pointer_.at(route.core_set)) ==
+        message.starts.end())
+      message.starts.insert(message.starts.begin(), pointer_.at(route.core_set));
     std::vector<unsigned> cores = possible_picks(route.core_set);
+    message.cores = cores;
     int core = pick(route.core_set);
     if (core < 0) {
       message.dropped = true;

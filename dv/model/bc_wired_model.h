@@ -69,6 +69,9 @@ struct WiredMessage {
   uint64_t cycle = 0;
   std::vector<std::pair<unsigned, unsigned>> others;
   bool optional = false;
+  // a steered message: the pointers its set may have held before the pick, and the picks
+  std::vector<unsigned> starts;
+  std::vector<unsigned> cores;
 };
 
 // an accepted ROUTE write, which messages still on their way may take
@@ -154,6 +157,11 @@ class WiredModel {
   // steered entry leaves its pick as a possible pointer (allow_pointer).
   std::vector<unsigned> possible_picks(unsigned set) const;
   void allow_pointer(unsigned set, unsigned core);
+
+  // The picks of the steering inputs as they stand now, from each of the given pointers, and
+  // a file that the outstanding message of a level source may also have reached.
+  std::vector<unsigned> picks_from(unsigned set, const std::vector<unsigned>& starts) const;
+  void allow_target(unsigned source, unsigned file, unsigned identity);
 
  private:
   struct Source {

@@ -167,6 +167,25 @@ void WiredScoring::set_written(const SetChange &change) {
   }
 }
 
+void WiredScoring::steering_inputs(uint64_t cycle) {
+  const unsigned per_core = model_.geometry().files_per_core;
+  for (Open &open : open_) {
+    if (!open.steered || open.uid == 0 || open.raised > cycle || open.due <= cycle ||
+        cycle > open.raised + steering_window)
+      continue;
+    for (unsigned core : model_.picks_from(open.core_set, open.starts)) {
+      if (std::find(open.cores.begin(), open.cores.end(), core) != open.cores.end()) continue;
+      open.cores.push_back(core);
+      ++late_picks;
+      model_.allow_pointer(open.core_set, core);
+      const unsigned slot = core * per_core + open.slot;
+      const unsigned file = model_.slot_file ? model_.slot_file(slot) : slot;
+      model_.allow_target(open.source, file, open.identity);
+      add_target(open, file, open.identity, cycle);
+    }
+  }
+}
+
 // messages raised up to the cycle of the write may take either entry
 void WiredScoring::route_written(const RouteChange &change) {
   for (Open &open : open_) {
@@ -281,6 +300,8 @@ void WiredScoring::cycle(uint64_t cycle) {
     open.core_set = message.core_set;
     open.slot = model_.route(message.source).slot;
     open.identity = message.identity;
+    open.starts = message.starts;
+    open.cores = message.cores;
     open_.push_back(open);
     if (message.dropped) continue;
     for (const auto &other : message.others)
@@ -295,6 +316,7 @@ void WiredScoring::cycle(uint64_t cycle) {
     set_written(model_.set_changes.front());
     model_.set_changes.pop_front();
   }
+  if (steering_window != 0) steering_inputs(cycle);
   offer_alone(cycle);
   for (auto it = open_.begin(); it != open_.end();) {
     if (it->due <= cycle && it->later_due != 0 && !init_bounded()) {

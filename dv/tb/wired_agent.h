@@ -103,6 +103,12 @@ class WiredScoring {
   unsigned settle_after = 40;
   std::deque<WiredMessage> messages;
 
+  // A steered message may take the steering inputs of any cycle until it enters its bank
+  // queue. With a window set, each change of them in that many cycles after the message was
+  // raised adds the new pick as a target. Tests that keep the inputs steady leave it at 0.
+  unsigned steering_window = 0;
+  uint64_t late_picks = 0;
+
  private:
   // uid is 0 for a message that the model dropped and no later write has picked
   struct Open {
@@ -119,10 +125,13 @@ class WiredScoring {
     bool drop_uncertain = false;
     // the usual settling time of a message given the bound of initialization
     uint64_t later_due = 0;
+    std::vector<unsigned> starts;
+    std::vector<unsigned> cores;
   };
   void add_target(Open &open, unsigned file, unsigned identity, uint64_t cycle);
   void route_written(const RouteChange &change);
   void set_written(const SetChange &change);
+  void steering_inputs(uint64_t cycle);
   uint64_t init_due(const WiredMessage &message);
   bool init_bounded() const;
   void offer_alone(uint64_t cycle);

@@ -1205,10 +1205,10 @@ BC_TEST(everything_random, 6000000) {
   wired.devices.edge_sources = edge_sources;
   wired.devices.edge_per_mille = 5;
   wired.devices.min_spacing = 64;
-  // The model picks the steered core from the inputs at the trigger's edge, while the block may
-  // take them up to the message's entry into its queue, so members of the steered set stay awake.
   wired.wake.sleep_per_mille = 3;
-  wired.wake.may_sleep = [steering](unsigned core) { return !steering || (core != 2 && core != 10); };
+  // 12 cycles through the gateway and 13 operations ahead in the queue, with room for a wait
+  // at the bank router
+  wired.scoring.steering_window = 48;
   wired.wake.wake_latency = 30;
   wired.qchannel.hold_cycles = 60;
   bench.agents = {&wired.devices, &wired.wake, &wired.qchannel, &mesh, &cores};
@@ -1256,7 +1256,10 @@ BC_TEST(everything_random, 6000000) {
     bench.step();
     for (; seen < wired.scoring.messages.size(); ++seen) {
       const WiredMessage &message = wired.scoring.messages[seen];
-      if (!message.dropped) ledger[{message.file, message.identity}].last_set = message.cycle;
+      // a steered message may land in any core that its pick can reach, which only the
+      // scoreboard follows
+      if (!message.dropped && !message.steered)
+        ledger[{message.file, message.identity}].last_set = message.cycle;
     }
   }
 
@@ -1295,10 +1298,12 @@ BC_TEST(everything_random, 6000000) {
   }
   bench.note("%u swap writes, %u Q-Channel requests (%llu accepted), %u injections, %u BANK_IDLE "
              "writes among %zu slots, %llu claims, %llu completions, %zu wired messages, %llu "
-             "wake handshakes, %u lost", swaps, requests,
+             "wake handshakes, %llu picks from steering inputs after the trigger, %u lost",
+             swaps, requests,
              (unsigned long long)wired.qchannel.accepted, injections, idle_writes, slots.size(),
              (unsigned long long)cores.claims, (unsigned long long)cores.completes,
-             wired.scoring.messages.size(), (unsigned long long)wired.wake.acknowledged, lost);
+             wired.scoring.messages.size(), (unsigned long long)wired.wake.acknowledged,
+             (unsigned long long)wired.scoring.late_picks, lost);
 }
 
 }  // namespace bc
