@@ -1206,6 +1206,18 @@ R channels of both ports are held off at random.
        steering window of the scoreboard (below) to 48 cycles, and reports
        how many picks it added. At the mid size the traffic leaves almost no
        request to be accepted
+   * - ``steer_wake_race``
+     - a steered edge to a set of cores 2 and 10, with ``i_core_awake`` of
+       one member changed 4 cycles before to 18 cycles after the edge that
+       samples the trigger: core 10 woken with both asleep, core 2 put to
+       sleep with both awake, and core 2 woken with core 10 awake. A message
+       with one member awake first sets the pointer where the old and the
+       new inputs give different picks. The message must land in exactly one
+       member, the pick of the new inputs for a change 3 or more cycles
+       before the edge and the pick of the old inputs for a change 16 or more
+       cycles after it. The design takes the new inputs up to 4 cycles after
+       the edge. The test runs at the mid and full sizes, which have both
+       cores
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step

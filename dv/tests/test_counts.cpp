@@ -1306,4 +1306,124 @@ BC_TEST(everything_random, 6000000) {
              (unsigned long long)wired.scoring.late_picks, lost);
 }
 
+// a member of a steered set wakes or falls asleep around the trigger's edge of a message
+BC_TEST(steer_wake_race, 1500000) {
+  WiredBench wired(bench);
+  wired.start();
+  const unsigned set = NUM_CORE_SETS - 1, source = 9, identity = 77;
+  const unsigned members[] = {2, 10};
+  const unsigned slot_of[] = {2 * FILES_PER_CORE + 1, 10 * FILES_PER_CORE + 1};
+  wired.core_set(set, {members[0], members[1]});
+  for (unsigned slot : slot_of) wired.enable(slot);
+  bench.drain();
+  bench.check(wired.route(source, Route::steered(set, 1, identity)), "ROUTE[%u] refused", source);
+  wired.scoring.steering_window = 48;
+  wired.wake.wake_latency = 10;
+  bench.step(8);
+
+  // the rule of the interface specification with no core waking
+  unsigned pointer = NUM_CORES - 1;
+  const auto rule = [&](bool awake_first, bool awake_second) {
+    const bool awake[] = {awake_first, awake_second};
+    int first_member = -1;
+    for (unsigned step = 1; step <= NUM_CORES; ++step) {
+      const unsigned core = (pointer + step) % NUM_CORES;
+      for (unsigned index = 0; index < 2; ++index) {
+        if (members[index] != core) continue;
+        if (awake[index]) return int(index);
+        if (first_member < 0) first_member = int(index);
+      }
+    }
+    for (unsigned index = 0; index < 2; ++index)
+      if (members[index] == pointer) return int(index);
+    return first_member;
+  };
+
+  // kind 0 wakes the second member with both asleep, kind 1 puts the first to sleep with both
+  // awake, and kind 2 wakes the first with the second awake
+  const bool before[3][2] = {{false, false}, {true, true}, {false, true}};
+  const bool after[3][2] = {{false, true}, {false, true}, {true, true}};
+  unsigned rounds = 0, late = 0;
+  std::string outcomes;
+  for (unsigned kind = 0; kind < 3; ++kind) {
+    outcomes += kind ? " " : "";
+    for (int offset = -4; offset <= 18; ++offset) {
+      // a first message with one member awake leaves the pointer where the two rules differ
+      const unsigned lead = kind == 0 ? 0 : 1;
+      wired.wake.wake(members[lead]);
+      wired.wake.sleep(members[1 - lead]);
+      bench.step(30);
+      wired.devices.pulse(source, 2);
+      bench.step(80);
+      const uint32_t primed = claim_now(bench, slot_of[lead]);
+      bench.check(primed == claim_value(bench.sb.file_in_slot(slot_of[lead]), identity),
+                  "kind %u offset %d: first message not in core %u", kind, offset, members[lead]);
+      pointer = members[lead];
+      bench.step(20);
+
+      for (unsigned index = 0; index < 2; ++index) {
+        if (before[kind][index])
+          wired.wake.wake(members[index]);
+        else
+          wired.wake.sleep(members[index]);
+      }
+      bench.step(30);
+      const int old_pick = rule(before[kind][0], before[kind][1]);
+      const int new_pick = rule(after[kind][0], after[kind][1]);
+      const unsigned changed = before[kind][0] != after[kind][0] ? 0 : 1;
+
+      const uint64_t edge = bench.cycle + 10;
+      const uint64_t change = uint64_t(int64_t(edge) + offset);
+      while (bench.cycle <= std::max(edge, change)) {
+        if (bench.cycle == edge) wired.devices.pulse(source, 2);
+        if (bench.cycle == change) {
+          if (after[kind][changed])
+            wired.wake.wake(members[changed]);
+          else
+            wired.wake.sleep(members[changed]);
+        }
+        bench.step();
+      }
+      bench.step(80);
+
+      // the message lands in exactly one member
+      int landed = -1;
+      unsigned count = 0;
+      for (unsigned index = 0; index < 2; ++index) {
+        const unsigned file = bench.sb.file_in_slot(slot_of[index]);
+        const uint32_t seen = claim_now(bench, slot_of[index]);
+        if (seen == claim_value(file, identity)) {
+          landed = int(index);
+          ++count;
+        } else {
+          bench.check(seen == 0, "kind %u offset %d: slot %u claimed 0x%08x", kind, offset,
+                      slot_of[index], seen);
+        }
+      }
+      bench.check(count == 1, "kind %u offset %d: message landed in %u members", kind, offset,
+                  count);
+      if (offset <= -3)
+        bench.check(landed == new_pick, "kind %u offset %d: picked core %d, the new inputs give %d",
+                    kind, offset, landed >= 0 ? int(members[landed]) : -1, int(members[new_pick]));
+      if (offset >= 16)
+        bench.check(landed == old_pick, "kind %u offset %d: picked core %d, the old inputs give %d",
+                    kind, offset, landed >= 0 ? int(members[landed]) : -1, int(members[old_pick]));
+      late += offset >= 0 && landed == new_pick && new_pick != old_pick;
+      outcomes += landed == old_pick && landed == new_pick ? '=' : landed == new_pick ? 'n' : landed == old_pick ? 'o' : '?';
+      if (landed >= 0) pointer = members[landed];
+
+      // both awake again and every wake handshake closed
+      wired.wake.wake(members[0]);
+      wired.wake.wake(members[1]);
+      bench.run_until([&] { return !bench.wake_req(members[0]) && !bench.wake_req(members[1]); }, 400,
+                      "wake requests still open");
+      bench.drain();
+      ++rounds;
+    }
+  }
+  bench.note("%u steered edges around a change of a member's i_core_awake, each after a message "
+             "that sets the pointer, offsets -4 to 18: %s (n new pick, o old pick, = both the "
+             "same), %u new picks at offsets from 0 up", rounds, outcomes.c_str(), late);
+}
+
 }  // namespace bc
