@@ -1218,6 +1218,13 @@ R channels of both ports are held off at random.
        cycles after it. The design takes the new inputs up to 4 cycles after
        the edge. The test runs at the mid and full sizes, which have both
        cores
+   * - ``bank_idle_edges``
+     - ``BANK_IDLE`` 255, 128, 2 and 1, each with one doorbell to a quiet
+       bank and ``BANK_STATUS`` polled after it. The bank must not stop
+       before ``BANK_IDLE`` cycles after the doorbell's response, must stop
+       within 40 more, and must stay stopped. Then ``BANK_IDLE`` 0 must leave
+       the stopped bank stopped, the next doorbell must restart it, and it
+       must keep running for 800 cycles
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step

@@ -1426,4 +1426,57 @@ BC_TEST(steer_wake_race, 1500000) {
              "same), %u new picks at offsets from 0 up", rounds, outcomes.c_str(), late);
 }
 
+// BANK_IDLE at its largest and smallest values, and 0 written to a stopped bank
+BC_TEST(bank_idle_edges, 400000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned file = fold(13);
+  const unsigned bank = bank_of(file);
+  const uint32_t bit = 1u << bank;
+  unsigned rounds = 0;
+
+  for (uint32_t limit : {255u, 128u, 2u, 1u}) {
+    bench.apb_write(cfg::BANK_IDLE, limit);
+    bench.step(300);
+    TxnPtr set = bench.doorbell(file, 100 + rounds);
+    bench.wait(set);
+    uint64_t stopped = 0;
+    while (bench.cycle < set->resp_cycle + limit + 60) {
+      ApbPtr read = bench.apb_post(false, cfg::BANK_STATUS);
+      bench.wait(read);
+      if (read->rdata & bit) {
+        if (!stopped) stopped = read->done_cycle;
+      } else {
+        bench.check(!stopped, "BANK_IDLE %u: bank %u running again at cycle %llu with no operation",
+                    limit, bank, (unsigned long long)read->done_cycle);
+      }
+      bench.check(!(read->rdata & bit) || read->done_cycle >= set->resp_cycle + limit,
+                  "BANK_IDLE %u: bank %u stopped at cycle %llu, doorbell answered at %llu", limit,
+                  bank, (unsigned long long)read->done_cycle, (unsigned long long)set->resp_cycle);
+      bench.step(limit > 8 ? 6 : 0);
+    }
+    bench.check(stopped != 0 && stopped <= set->resp_cycle + limit + 40,
+                "BANK_IDLE %u: bank %u stopped at cycle %llu, doorbell answered at %llu", limit, bank,
+                (unsigned long long)stopped, (unsigned long long)set->resp_cycle);
+    ++rounds;
+  }
+
+  // 0 leaves a stopped bank stopped, and the next operation restarts it for good
+  bench.apb_write(cfg::BANK_IDLE, 0);
+  bench.step(100);
+  bench.check(bench.apb_read(cfg::BANK_STATUS) & bit, "BANK_IDLE 0 restarted bank %u", bank);
+  bench.wait(bench.doorbell(file, 200));
+  bench.step(20);
+  for (unsigned n = 0; n < 40; ++n) {
+    bench.check(!(bench.apb_read(cfg::BANK_STATUS) & bit), "bank %u stopped with BANK_IDLE 0", bank);
+    bench.step(20);
+  }
+  bench.apb_write(cfg::BANK_IDLE, cfg::BANK_IDLE_RESET);
+  bench.step(100);
+  bench.check(bench.apb_read(cfg::BANK_STATUS) & bit, "bank %u running 100 cycles after BANK_IDLE 32",
+              bank);
+  bench.note("bank %u stopped after BANK_IDLE 255, 128, 2 and 1 idle cycles, and kept running "
+             "under 0", bank);
+}
+
 }  // namespace bc
