@@ -1225,6 +1225,11 @@ R channels of both ports are held off at random.
        within 40 more, and must stay stopped. Then ``BANK_IDLE`` 0 must leave
        the stopped bank stopped, the next doorbell must restart it, and it
        must keep running for 800 cycles
+   * - ``complete_extra_bits``
+     - a level source still high, claimed and completed four times with bits
+       31:25 and 15:10 of the ``COMPLETE`` data set. Those bits are ignored on
+       write, so each completion must raise the next message, and a
+       completion after the input fell must raise none
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step

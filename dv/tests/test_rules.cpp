@@ -1479,4 +1479,37 @@ BC_TEST(bank_idle_edges, 400000) {
              "under 0", bank);
 }
 
+// COMPLETE with the bits outside its two fields set, which are ignored on write
+BC_TEST(complete_extra_bits, 300000) {
+  WiredBench wired(bench);
+  wired.start();
+  const unsigned file = fold(5), source = 1, identity = 55;
+  wired.enable(file);
+  bench.drain();
+  wired.route(source, Route::fixed(file, identity, true));
+  bench.step(8);
+  wired.devices.set(source, true);
+  wired.settle(60);
+  uint32_t result = wired.claim(file);
+
+  const uint32_t extras[] = {0x80000000u, 0xFE000000u, 0x0000FC00u, 0xFE00FC00u};
+  unsigned rounds = 0;
+  for (uint32_t extra : extras) {
+    wired.complete(file, result | extra);
+    bench.check(wait_line(bench, file, true, 80), "COMPLETE 0x%08x raised no new message",
+                result | extra);
+    wired.settle(10);
+    result = wired.claim(file);
+    bench.check(result == claim_value(file, identity), "claim after COMPLETE with 0x%08x: 0x%08x",
+                extra, result);
+    ++rounds;
+  }
+  wired.devices.set(source, false);
+  bench.step(wired::FALL_BEFORE_COMPLETE + 2);
+  wired.complete(file, result);
+  bench.step(100);
+  bench.check(!bench.irq(file), "message after the input fell");
+  bench.note("%u completions with bits outside the file and identity fields", rounds);
+}
+
 }  // namespace bc
