@@ -1230,6 +1230,12 @@ R channels of both ports are held off at random.
        31:25 and 15:10 of the ``COMPLETE`` data set. Those bits are ignored on
        write, so each completion must raise the next message, and a
        completion after the input fell must raise none
+   * - ``stopped_bank_bounds``
+     - ``BANK_IDLE`` 1 and 24 rounds in which a doorbell and then a
+       ``CLAIM`` each find the bank of their file stopped. The line must rise
+       within 16 cycles of the doorbell's handshakes and the claim must
+       answer within 10 cycles of its address, restart included. It has not
+       been run at full size
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step

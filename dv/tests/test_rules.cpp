@@ -1512,4 +1512,47 @@ BC_TEST(complete_extra_bits, 300000) {
   bench.note("%u completions with bits outside the file and identity fields", rounds);
 }
 
+// claims and doorbells that find their bank's clock stopped
+BC_TEST(stopped_bank_bounds, 400000) {
+  start(bench, 100);
+  tight(bench);
+  const unsigned slot = fold(22);
+  const uint32_t bit = 1u << bank_of(slot);
+  enable_slots(bench, {slot});
+  bench.apb_write(cfg::BANK_IDLE, 1);
+  unsigned worst_claim = 0, worst_line = 0, rounds = 0;
+
+  for (unsigned round = 0; round < 24; ++round) {
+    const auto stopped = [&] {
+      for (unsigned polls = 0; polls < 50; ++polls)
+        if (bench.apb_read(cfg::BANK_STATUS) & bit) return true;
+      return false;
+    };
+
+    // a doorbell to an idle file raises the line within 16 cycles of its handshakes
+    bench.check(stopped(), "round %u: bank of slot %u never stopped", round, slot);
+    const unsigned identity = 64 * (round % WORDS) + 1 + round;
+    TxnPtr set = bench.doorbell(slot, identity);
+    bench.run_until([&] { return set->done && bench.irq(slot); }, 200, "line after a doorbell");
+    const unsigned line = unsigned(bench.cycle - accepted_at(set));
+    worst_line = std::max(worst_line, line);
+    bench.check(line <= 16, "round %u: line %u cycles after the doorbell", round, line);
+
+    // a claim that empties the file answers within 10 cycles
+    bench.check(stopped(), "round %u: bank of slot %u never stopped after the doorbell", round, slot);
+    TxnPtr claim = bench.rg_read(slot, reg::CLAIM);
+    bench.wait(claim);
+    const unsigned latency = unsigned(claim->first_resp_cycle - claim->addr_cycle);
+    worst_claim = std::max(worst_claim, latency);
+    bench.check(uint32_t(claim->rdata.at(0)) == claim_value(slot, identity),
+                "round %u: CLAIM returned 0x%08x", round, uint32_t(claim->rdata.at(0)));
+    bench.check(latency <= 10, "round %u: CLAIM answered %u cycles after its address", round,
+                latency);
+    ++rounds;
+  }
+  bench.apb_write(cfg::BANK_IDLE, cfg::BANK_IDLE_RESET);
+  bench.note("%u doorbells and claims that found their bank stopped: line within %u cycles, "
+             "claims within %u", rounds, worst_line, worst_claim);
+}
+
 }  // namespace bc
