@@ -1087,8 +1087,9 @@ R channels of both ports are held off at random.
        a claim that leaves an identity. No such operation opens a new window,
        so the line must stay high for 200 cycles
    * - ``sram_counts``
-     - ``SRAM_READS`` and ``SRAM_WRITES`` after each of 17 single operations
-       on one bank with no enabled identity, checked against the forwarding
+     - ``SRAM_READS`` and ``SRAM_WRITES`` after each of 17 steps of one to
+       five operations on one bank, most of them on a file with no enabled
+       identity, checked against the forwarding
        rule of the interface specification: a doorbell to a new row, a set
        that is already pending, ``SET_PEND`` and ``CLEAR_PEND`` in the window,
        a read of a row pushed out by four others, ``RESTORE`` of 0, ``TAKE``
