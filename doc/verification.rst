@@ -1235,8 +1235,7 @@ R channels of both ports are held off at random.
      - ``BANK_IDLE`` 1 and 24 rounds in which a doorbell and then a
        ``CLAIM`` each find the bank of their file stopped. The line must rise
        within 16 cycles of the doorbell's handshakes and the claim must
-       answer within 10 cycles of its address, restart included. It has not
-       been run at full size
+       answer within 10 cycles of its address, restart included
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step
