@@ -703,7 +703,9 @@ Memory errors
 Every SRAM row holds one pending word and one enable word, each with its own
 (72,64) SECDED code. A row is read from the SRAM by every operation and
 rescan that finds it neither in the bank pipeline nor among the last four
-distinct rows of the bank that passed the write stage. Only such a read can
+distinct rows of the bank that passed the write stage. Every operation and
+rescan on a row passes the write stage with it, also one that leaves the
+row unchanged and so does not write it. Only such a read can
 detect an error. A rescan reads the lowest word of a file whose best
 identity has to be found again, for example after a claim empties a word.
 
@@ -940,7 +942,9 @@ fields cannot exceed these limits, so only an enabled entry with identity 0
 is refused.
 
 ``LEVEL`` and ``INVERT`` may be changed only by a write that finds the source
-disabled. An edge that the source sees in the 4 cycles after the transfer of
+disabled. A write that changes them while the source is enabled is not
+refused and is taken whole, but the messages of that source are then
+unspecified until a later write finds it disabled. An edge that the source sees in the 4 cycles after the transfer of
 the write that enables it may or may not raise a message. An edge source that
 is enabled while its trigger is already high raises no message until the next
 rising edge.
