@@ -10,7 +10,10 @@ mode prove
 level_once: depth 6
 
 [engines]
-level_once: smtbmc yices
+# Yices and Bitwuzla fail while they write the trace of a failed induction
+# step, and the error ends the run before pdr gives the trace of a real fault.
+# Boolector writes it and leaves pdr running.
+level_once: smtbmc boolector
 abc pdr
 
 [script]
