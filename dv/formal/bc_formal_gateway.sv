@@ -28,7 +28,8 @@ module bc_formal_gateway
     input logic [FILE_W-1:0] complete_file,
     input logic [  ID_W-1:0] complete_id,
 
-    input logic [SOURCE_W-1:0] watch_source
+    input logic [SOURCE_W-1:0] watch_source,
+    input logic                pick_message
 );
 
   // reset in the first cycle and in any later one
@@ -64,14 +65,17 @@ module bc_formal_gateway
   end
 
   // gateway and steering
-  logic       steer_valid;
-  wired_msg_t steer_msg;
-  logic       steer_ready;
-  logic       steered_valid;
-  wired_msg_t steered_msg;
-  logic       steered_ready;
-  logic       req_valid;
-  bank_req_t  req;
+  logic                    steer_valid;
+  wired_msg_t              steer_msg;
+  logic                    steer_ready;
+  logic                    steered_valid;
+  wired_msg_t              steered_msg;
+  logic                    steered_ready;
+  logic                    req_valid;
+  bank_req_t               req;
+  logic                    gateway_idle;
+  logic                    steering_idle;
+  logic       [SLOT_W-1:0] lookup_slot;
 
   bc_gateway #(
       .NUM_CORES     (NUM_CORES),
@@ -95,7 +99,7 @@ module bc_formal_gateway
       .i_steered_valid (steered_valid),
       .i_steered_msg   (steered_msg),
       .o_steered_ready (steered_ready),
-      .o_lookup_slot   (),
+      .o_lookup_slot   (lookup_slot),
       .i_lookup_file   (lookup_file),
       .o_req_valid     (req_valid),
       .o_req           (req),
@@ -104,7 +108,7 @@ module bc_formal_gateway
       .i_complete_file (complete_file),
       .i_complete_id   (complete_id),
       .o_drop          (),
-      .o_idle          (),
+      .o_idle          (gateway_idle),
       .o_active        ()
   );
 
@@ -127,7 +131,7 @@ module bc_formal_gateway
       .i_ready      (steered_ready),
       .i_core_awake (core_awake),
       .i_core_waking(core_waking),
-      .o_idle       ()
+      .o_idle       (steering_idle)
   );
 
   bc_gateway_checker #(
@@ -169,6 +173,35 @@ module bc_formal_gateway
       .complete_file   (complete_file),
       .complete_id     (complete_id),
       .i_free_source   (watch_source)
+  );
+
+  bc_wired_path #(
+      .NUM_CORES     (NUM_CORES),
+      .FILES_PER_CORE(FILES_PER_CORE),
+      .NUM_BANKS     (NUM_BANKS),
+      .NUM_WIRED     (NUM_WIRED)
+  ) u_path (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_wired      (wired),
+      .route        (u_gateway.route),
+      .write_source (u_gateway.write_source),
+      .held         (u_gateway.held),
+      .request      (u_gateway.request),
+      .grant_valid  (u_gateway.grant_valid),
+      .grant_index  (u_gateway.grant_index),
+      .gateway_idle (gateway_idle),
+      .steering_idle(steering_idle),
+      .msg_push     (u_gateway.msg_push),
+      .msg_new      (u_gateway.msg_new),
+      .steered_take (u_gateway.steered_take),
+      .steered_msg  (steered_msg),
+      .lookup_slot  (lookup_slot),
+      .req_valid    (req_valid),
+      .req_ready    (req_ready),
+      .req          (req),
+      .i_free_source(watch_source),
+      .i_free_pick  (pick_message)
   );
 
   // lemmas
@@ -246,7 +279,50 @@ module bc_formal_gateway
       == u_gateway.outstanding_file_r[watch_source]
       && u_checker.sent_id_r == u_gateway.route[watch_source].id))))));
 
+  // Messages between the route stage and the bank request stage are, oldest
+  // first, those of the output, candidate and entry stages of steering and then those
+  // of the queue. The path checker's count covers them all, and the followed
+  // message sits at its place with the fields it took at the route stage.
+  logic [3:0] place       [MSG_DEPTH+4];
+  logic       path_lemma;
+
+  logic [1:0] queue_offset[  MSG_DEPTH];
+  logic [3:0] queue_first;
+
   always_comb begin
+    place[0] = '0;
+    place[3] = '0;
+    place[2] = {3'b000, u_steering.out_valid_r};
+    place[1] = place[2] + {3'b000, u_steering.cand_valid_r};
+    queue_first = place[1] + {3'b000, u_steering.in_valid_r};
+    for (int i = 0; i < MSG_DEPTH; i++) begin
+      queue_offset[i] = 2'(i) - u_gateway.u_msg_fifo.read_ptr_r;
+      place[4+i] = queue_first + {2'b00, queue_offset[i]};
+    end
+  end
+
+  always_comb begin
+    path_lemma = queue_lemma && u_path.path_r == 4'(u_steering.out_valid_r)
+        + 4'(u_steering.cand_valid_r) + 4'(u_steering.in_valid_r)
+        + 4'(u_gateway.u_msg_fifo.count_r)
+        && (!u_path.follow_r || u_path.ahead_r < u_path.path_r);
+    for (int i = 1; i < MSG_DEPTH + 4; i++) begin
+      if (u_path.follow_r && stage_valid[i] && place[i] == u_path.ahead_r
+          && (stage_msg[i].source != u_path.picked_r.source
+              || stage_msg[i].level != u_path.picked_r.level
+              || stage_msg[i].steer != u_path.picked_r.steer
+              || stage_msg[i].id != u_path.picked_r.id
+              || stage_msg[i].file != u_path.picked_r.file
+              || stage_msg[i].core_set != u_path.picked_r.core_set
+              || stage_msg[i].slot_in_core != u_path.picked_r.slot_in_core))
+        path_lemma = 1'b0;
+    end
+  end
+
+  always_comb begin
+`ifdef PROOF_PATH
+    if (rst_n) path_lemma_check : assert (path_lemma);
+`endif
 `ifdef PROOF_LEVEL_ONCE
     if (rst_n) level_lemma_check : assert (level_lemma);
 `endif
@@ -256,6 +332,6 @@ module bc_formal_gateway
   end
 
   logic unused;
-  assign unused = ^{req_valid, req, level_lemma};
+  assign unused = ^{req_valid, req, level_lemma, path_lemma};
 
 endmodule

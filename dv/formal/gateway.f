@@ -12,4 +12,5 @@ bc_gateway.sv
 bc_steering.sv
 bc_arbiter_wait.sv
 bc_gateway_checker.sv
+bc_wired_path.sv
 bc_formal_gateway.sv

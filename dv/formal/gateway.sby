@@ -4,16 +4,19 @@ edge_kept
 edge_caught
 level_once
 route_whole
+path
 
 [options]
 mode prove
 level_once: depth 6
+path: depth 2
 
 [engines]
 # Yices and Bitwuzla fail while they write the trace of a failed induction
 # step, and the error ends the run before pdr gives the trace of a real fault.
 # Boolector writes it and leaves pdr running.
 level_once: smtbmc boolector
+path: smtbmc boolector
 abc pdr
 
 [script]
@@ -22,6 +25,7 @@ edge_kept: read_slang -D PROOF_EDGE_KEPT -F gateway.f
 edge_caught: read_slang -D PROOF_EDGE_CAUGHT -F gateway.f
 level_once: read_slang -D PROOF_LEVEL_ONCE -F gateway.f
 route_whole: read_slang -D PROOF_ROUTE_WHOLE -F gateway.f
+path: read_slang -D PROOF_PATH -F gateway.f
 prep -flatten -top bc_formal_gateway
 memory_map
 techmap
@@ -41,4 +45,5 @@ gateway.f
 ../../rtl/bc_steering.sv
 ../bind/bc_arbiter_wait.sv
 ../bind/bc_gateway_checker.sv
+../bind/bc_wired_path.sv
 bc_formal_gateway.sv
