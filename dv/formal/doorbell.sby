@@ -9,7 +9,7 @@ mode prove
 depth 3
 
 [engines]
-smtbmc yices
+smtbmc boolector
 abc pdr
 
 [script]
