@@ -89,11 +89,14 @@ module bc_wired_path
 
   // latency of a fixed-file edge message
   // The count starts at a rise of the trigger that finds the gateway and
-  // steering empty and the source holding no edge, and is dropped when
-  // another source requests, the bank queue holds back or the entry is
-  // written.
+  // steering empty in its own cycle and the one before, and the source
+  // holding no edge. It is dropped when another source requests, the bank
+  // queue holds back or the entry is written. The quiet cycle before the rise
+  // keeps out a cell rearmed in the cycle of the rise, which the proof's
+  // cell model, with the clear and the edge in one step, may miss.
   logic               trigger_last_r;
   logic               held_last_r;
+  logic               quiet_last_r;
   logic               rise;
   logic               start;
   logic               spoiled;
@@ -104,7 +107,8 @@ module bc_wired_path
 
   assign rise = trigger && !trigger_last_r;
   assign start = watch_known && rise && settle_r == '0 && !write_source[watch] && entry.enable
-      && !entry.level && !entry.steer && gateway_idle && steering_idle && !held_last_r
+      && !entry.level && !entry.steer && gateway_idle && steering_idle && quiet_last_r
+      && !held_last_r
       && !others_request && !(req_valid && !req_ready);
   assign spoiled = others_request || (req_valid && !req_ready) || write_source[watch];
 
@@ -112,11 +116,13 @@ module bc_wired_path
     if (!i_rst_n) begin
       trigger_last_r <= 1'b1;
       held_last_r    <= 1'b1;
+      quiet_last_r   <= 1'b0;
       timing_r       <= 1'b0;
       count_r        <= '0;
     end else begin
       trigger_last_r <= trigger;
       held_last_r    <= held[watch];
+      quiet_last_r   <= gateway_idle && steering_idle;
       if (start) begin
         timing_r <= 1'b1;
         count_r  <= COUNT_W'(1);

@@ -319,9 +319,21 @@ module bc_formal_gateway
     end
   end
 
+  // the watched entry keeps to the rules of the route table
+  route_t entry;
+  logic   route_lemma;
+
+  assign entry = u_gateway.route[watch_source];
+  assign route_lemma = (!entry.enable || (entry.id != '0 && 32'(entry.id) < NUM_IDS))
+      && (entry.steer ? 32'(entry.core_set) < NUM_CORE_SETS && 32'(entry.slot) < FILES_PER_CORE
+                      : 32'(entry.file) < NUM_CORES * FILES_PER_CORE);
+
   always_comb begin
 `ifdef PROOF_PATH
     if (rst_n) path_lemma_check : assert (path_lemma);
+`endif
+`ifdef PROOF_LATENCY
+    if (rst_n) queue_lemma_check : assert (queue_lemma && route_lemma);
 `endif
 `ifdef PROOF_LEVEL_ONCE
     if (rst_n) level_lemma_check : assert (level_lemma);
@@ -332,6 +344,6 @@ module bc_formal_gateway
   end
 
   logic unused;
-  assign unused = ^{req_valid, req, level_lemma, path_lemma};
+  assign unused = ^{req_valid, req, level_lemma, path_lemma, route_lemma};
 
 endmodule

@@ -4,6 +4,7 @@ edge_kept
 edge_caught
 level_once
 route_whole
+latency
 path
 
 [options]
@@ -25,6 +26,7 @@ edge_kept: read_slang -D PROOF_EDGE_KEPT -F gateway.f
 edge_caught: read_slang -D PROOF_EDGE_CAUGHT -F gateway.f
 level_once: read_slang -D PROOF_LEVEL_ONCE -F gateway.f
 route_whole: read_slang -D PROOF_ROUTE_WHOLE -F gateway.f
+latency: read_slang -D PROOF_LATENCY -F gateway.f
 path: read_slang -D PROOF_PATH -F gateway.f
 prep -flatten -top bc_formal_gateway
 memory_map
