@@ -2158,10 +2158,10 @@ harness of the proofs on both banks builds them as it did then.
    * - ``doorbell.set``
      - ``bc_formal_doorbell``
      - doorbell port rules
-     - smtbmc (Yices) k-induction with lemmas, ``abc pdr`` beside it
+     - smtbmc (Boolector) k-induction with lemmas, ``abc pdr`` beside it
      - k = 3, unbounded
      - proved
-     - 104 s
+     - 104 s with Yices
    * - ``doorbell.response``
      - ``bc_formal_doorbell``
      - doorbell port rules
@@ -2266,6 +2266,41 @@ the doorbell tasks in 5 to 231 s and the register tasks in 2,031 to 2,120 s.
 At that load the register tasks need far more than the 600 s of
 ``make formal``, and a run of the earlier harnesses under the same load timed
 out at 600 s as well.
+
+The doorbell proofs run k-induction with Boolector, which took less CPU time
+than Yices. The figures below are the process time that SymbiYosys reports,
+the CPU time of the solver that gives the verdict and of the front end. PDR
+runs beside it for the same wall-clock time and is stopped, so its time is
+not counted. The Yices figures come from ``make formal`` of the doorbell and
+register tasks at load averages of 8 to 40, and the Boolector figures from
+``make formal FORMAL_PROOFS="doorbell.set doorbell.response
+doorbell.after_set doorbell.read"`` at load averages of 35 to 75. Rows F20 to
+F23 were caught again with Boolector.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - Yices
+     - Boolector
+   * - ``doorbell.set``
+     - not measured
+     - 34 s
+   * - ``doorbell.response``
+     - 51 s
+     - 36 s
+   * - ``doorbell.after_set``
+     - 42 s
+     - 33 s
+   * - ``doorbell.read``
+     - not measured
+     - 1 s
+
+``register.operation`` took 435 s of CPU time with Bitwuzla in one run of
+``dv/formal/run.sh`` at load averages of 40 to 75. Its induction step was
+still open after 218 s of Yices and after about 330 s of Boolector, and both
+runs were stopped, so the register tasks keep Bitwuzla. No cheaper engine or
+abstraction was found for them or for ``row_source``.
 
 Port proofs
 ~~~~~~~~~~~
@@ -2376,7 +2411,16 @@ the same gateway, with all 256 sources. In a proof the harness
 instantiates the gateway checker on the same signals and the arbiter
 checker stays bound. The gateway checker follows one watched source: in a
 proof a free constant source, in a test the source of the first grant after
-reset, whose route entry it then copies from the table.
+reset, whose route entry it then copies from the table. The latency and
+path properties are held in ``bc_wired_path``, which is bound into
+``bc_top`` at the same sizes as the gateway checker and watches the same
+source. It follows one message at a time through the message queue and
+steering, in a proof a freely picked one and in a test each in turn. With it
+bound, ``wired_route_map``, ``wired_mixed_random``, ``wired_last_entries``,
+``wired_swap_level``, ``reset_wired_state``, ``wired_init_visible``,
+``wired_moderated``, ``swap_wired_random_1`` and ``swap_wired_random_2``
+passed at reduced size with ``make -C dv run T=<name>@reduced``. The other
+sizes, the other tests and coverage were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -2419,6 +2463,23 @@ reset, whose route entry it then copies from the table.
        ``FILE`` or ``CORE_SET`` and ``SLOT``, and only while it is enabled.
        Each bank request is one set of its message's identity in the bank
        and local file of the fixed or looked-up file.
+   * - ``gateway.latency``
+     - A rise of the trigger of an enabled fixed-file edge source enters the
+       bank queue within 12 cycles of the clock edge that samples it, as one
+       set of the entry's identity in the entry's file. The gateway and
+       steering must be empty (``o_idle`` of both units) in the cycle of the
+       rise and the one before, the source must hold no edge and its
+       ``ROUTE`` register must have been unwritten for 4 cycles. The count is
+       dropped when another source requests the arbiter, when the bank queue
+       holds a request back or when the source's ``ROUTE`` register is
+       written.
+   * - ``gateway.path``
+     - Every message leaves steering in the order in which it left the route
+       stage, with the source, kind, ``STEER``, ``IDENTITY`` and ``FILE`` or
+       ``CORE_SET`` and ``SLOT`` that it took there. A steered message that
+       is not dropped looks up slot ``core * FILES_PER_CORE + SLOT`` of the
+       core that steering picked. With ``route_whole`` this carries the route
+       entry through the message queue and steering to the bank request.
 
 ``level_once`` and ``edge_caught`` are proved together with lemmas that the
 harness asserts in the same run. ``edge_caught`` takes the count of
@@ -2430,8 +2491,26 @@ the message queue and steering number exactly its on-the-way flag, and that
 an alive message belongs to an enabled level source with no edge request
 waiting and is on its way or outstanding with the file and identity that
 the gateway will match. PDR gave no verdict for ``level_once`` in several
-minutes, so it runs k-induction, as the port proofs do. Its base case of 6
-cycles is kept for the deliberate test bugs.
+minutes, so it runs k-induction with Boolector, and PDR runs beside it to
+give the trace of a real fault. With Yices, and with Bitwuzla, a failed
+induction step ended in a solver error while its trace was written, and the
+error ended the run before PDR had its trace, which is how F55 and F56 were
+missed.
+
+``gateway.path`` is proved by k-induction at k = 2 with one lemma. The path
+checker's count equals the messages in the queue and the three steering
+stages, and the followed message sits at its place in that order, with the
+fields it took at the route stage. ``gateway.latency`` is proved by PDR with
+two lemmas, that the message queue agrees with its credits and that the
+watched route entry keeps to the rules of Route table. k-induction at
+k = 15 failed its induction step even with them.
+
+The quiet cycle before the rise in ``gateway.latency`` is needed by the
+proof's model of the capture cell. A cell that is armed again in the cycle of
+a rise has its clear and its clock edge in one step, and the model then
+misses the edge. Whether the cell catches an edge that close to the end of
+its clear depends on timing that the proof does not model, so such a rise is
+not covered by the latency proof.
 
 .. list-table::
    :header-rows: 1
@@ -2456,13 +2535,21 @@ tests write random entries. The level check of the watched source stops for
 good after such a write, as an edge then waiting can be granted as a level
 message. The edge checks restart after it like after any write.
 
-Every task is unbounded, and every one but ``level_once`` runs ``abc pdr``
-alone. The figures below are those
+Every task is unbounded. ``level_once`` and ``path`` run k-induction with
+Boolector and PDR beside it, and the others run ``abc pdr`` alone. The figures below are those
 of ``make formal FORMAL_PROOFS="arbiter.wait_bound gateway.wait_bound
 gateway.edge_kept gateway.edge_caught gateway.level_once
 gateway.route_whole"`` on 8 cores that other jobs shared, at a load average
 near 21, while tests ran beside it. The whole target took 55 s and ended
-with 6 passed, 0 failed.
+with 6 passed, 0 failed. The rows marked second run come from
+``make formal FORMAL_PROOFS="gateway.latency gateway.path
+gateway.level_once"`` at load averages of 35 to 75, after the level proof
+moved to Boolector and the two new tasks were added. It took 111 s and ended
+with 3 passed, 0 failed. The process times that SymbiYosys reported were
+50 s for ``latency``, 5 s for ``path`` and 6 s for ``level_once``. The
+other four gateway tasks passed again on the same harness with
+``make formal FORMAL_PROOFS="gateway.wait_bound gateway.edge_kept
+gateway.edge_caught gateway.route_whole"``, in 11 to 14 s each.
 
 .. list-table::
    :header-rows: 1
@@ -2505,10 +2592,10 @@ with 6 passed, 0 failed.
    * - ``gateway.level_once``
      - ``bc_formal_gateway``
      - all of the table above
-     - smtbmc (Yices) k-induction with lemmas, ``abc pdr`` beside it
+     - smtbmc (Boolector) k-induction with lemmas, ``abc pdr`` beside it
      - base case 6 cycles, induction at k = 6 (the lemmas hold at k = 1), unbounded
      - proved
-     - 33 s
+     - 46 s, in the second run
    * - ``gateway.route_whole``
      - ``bc_formal_gateway``
      - all of the table above
@@ -2516,17 +2603,29 @@ with 6 passed, 0 failed.
      - unbounded
      - proved
      - 31 s
+   * - ``gateway.path``
+     - ``bc_formal_gateway``
+     - all of the table above
+     - smtbmc (Boolector) k-induction with a lemma, ``abc pdr`` beside it
+     - k = 2, unbounded
+     - proved
+     - 40 s, in the second run
+   * - ``gateway.latency``
+     - ``bc_formal_gateway``
+     - all of the table above
+     - ``abc pdr``, with two lemmas
+     - unbounded
+     - proved
+     - 111 s, in the second run
 
 The proof leaves these out:
 
-* The route stage reads an entry in one cycle, so a mix of two entries is
-  ruled out there and at the bank request, but a message is not followed
-  through the message queue and steering, whose handshake assertions cover
-  that path. That a message whose trigger changes after a write uses the
-  new entry is not checked.
-* The latency bounds of Latency, ``o_idle`` and ``o_active``, and the core
-  that steering picks are not proved. ``bc_steering`` asserts its pick
-  rules in every test.
+* That a message whose trigger changes after a write uses the new entry is
+  not checked.
+* The latency bound is proved for fixed-file edge messages alone. The
+  bounds of level and steered messages and of the lines, ``o_idle`` and
+  ``o_active``, and the core that steering picks are not proved.
+  ``bc_steering`` asserts its pick rules in every test.
 * ``edge_caught`` needs the source to hold nothing at the first of the two
   edges. With a message of its own waiting behind back-pressure, the take
   that follows its grant clears the cell for 3 cycles, and an edge in those
@@ -2576,11 +2675,16 @@ from ``bc_formal_axi_hold``, rows F20 to F26 were run again with
 ``dv/formal/bug.sh`` beside other jobs, and every one was caught with a
 counterexample trace, in 3 to 540 s. Rows F50 to F59 were run with
 ``make formal-bugs FORMAL_BUGS="F50 F51 F52 F53 F54 F55 F56 F57 F58 F59"``,
-five side by side at a load average near 30. F55, F56 and F60 were run
-again with ``make formal-bugs FORMAL_BUGS="F55 F56 F60"`` once the level
-proof had its last lemmas, and their results are those of that run. Run
-alone on an earlier version of the harness, whose level proof ran PDR only,
-F55 was caught in 52 s and F56 in 174 s.
+five side by side at a load average near 30. Once the level proof ran its
+induction with Boolector, F55, F56, F60, F62 and F63 were run with
+``make formal-bugs FORMAL_BUGS="F55 F56 F60 F62 F63"``, and F61 alone with
+``make formal-bugs FORMAL_BUGS="F61"``, at load averages of 35 to 75, and
+their results are those of these runs. Run alone on an earlier version of
+the harness, whose level proof ran PDR only, F55 was caught in 52 s and F56
+in 174 s. Rows F20 to F23 were run again with
+``make formal-bugs FORMAL_BUGS="F20 F21 F22 F23"`` once the doorbell proofs
+ran Boolector, and every one was caught with a counterexample trace, in 399 to
+422 s at the same load.
 
 .. list-table::
    :header-rows: 1
@@ -2708,11 +2812,11 @@ F55 was caught in 52 s and F56 in 174 s.
    * - F55
      - ``gateway.level_once``
      - ``bc_gateway``: a level source raises a message while one is outstanding
-     - missed, no verdict in 13 s. The base case of 6 cycles passes and the induction step fails without a trace, which ends the run before PDR finds the trace of about 24 cycles
+     - caught, with a counterexample trace from PDR, in 243 s. With Yices it was missed in 13 s: the failed induction step ended the run before PDR found the trace of about 24 cycles
    * - F56
      - ``gateway.level_once``
      - ``bc_gateway``: a completion of another file ends the outstanding message
-     - missed, no verdict in 13 s, for the same reason (a trace of about 28 cycles)
+     - caught, with a counterexample trace from PDR, in 290 s. With Yices it was missed in 13 s, for the same reason
    * - F57
      - ``gateway.route_whole``
      - ``bc_gateway``: a message takes the route entry of the source granted in its route cycle
@@ -2728,7 +2832,19 @@ F55 was caught in 52 s and F56 in 174 s.
    * - F60
      - ``gateway.level_once``
      - ``bc_gateway``: a level source raises a message while its trigger is low
-     - caught, with a counterexample trace of the base case, in 12 s
+     - caught, with a counterexample trace of the base case, in 220 s
+   * - F61
+     - ``gateway.latency``
+     - ``bc_gateway``: a caught edge is taken only once its trigger has fallen again
+     - caught, with a counterexample trace, in 72 s
+   * - F62
+     - ``gateway.path``
+     - ``bc_steering``: the entry stage takes a new message while it is stalled
+     - caught, with a counterexample trace, in 288 s
+   * - F63
+     - ``gateway.path``
+     - ``bc_steering``: the output stage takes a new message while it is stalled
+     - caught, with a counterexample trace, in 219 s
 
 Results
 -------
