@@ -2299,8 +2299,16 @@ F23 were caught again with Boolector.
 ``register.operation`` took 435 s of CPU time with Bitwuzla in one run of
 ``dv/formal/run.sh`` at load averages of 40 to 75. Its induction step was
 still open after 218 s of Yices and after about 330 s of Boolector, and both
-runs were stopped, so the register tasks keep Bitwuzla. No cheaper engine or
-abstraction was found for them or for ``row_source``.
+runs were stopped, so the register tasks keep Bitwuzla. At k = 1 it passed in
+355 s of CPU time, but its base case of one cycle then missed F24, F25 and
+F26, which PDR had not found after about 200 s, while the base case of two
+cycles catches them, so the register tasks keep k = 2. ``row_source_bank1``
+took 83 s of CPU time with its engine in one run of ``dv/formal/run.sh``.
+With one more round of ABC rewriting before signal correspondence
+(``dc2; scorr; dc2; pdr``), and with signal correspondence and rewriting done
+twice (``scorr; dc2; scorr; dc2; pdr``), it was still open after 127 s and
+129 s, and both runs were stopped. No cheaper engine or abstraction was found
+for the register tasks or for ``row_source``.
 
 Port proofs
 ~~~~~~~~~~~
