@@ -2692,7 +2692,11 @@ the harness, whose level proof ran PDR only, F55 was caught in 52 s and F56
 in 174 s. Rows F20 to F23 were run again with
 ``make formal-bugs FORMAL_BUGS="F20 F21 F22 F23"`` once the doorbell proofs
 ran Boolector, and every one was caught with a counterexample trace, in 399 to
-422 s at the same load.
+422 s at the same load. Once the gateway harness held the path checker, rows
+F51 to F54 and F57 to F59 were run again with
+``make formal-bugs FORMAL_BUGS="F51 F52 F53 F54 F57 F58 F59"`` at a load
+average near 25, and every one was caught with a counterexample trace, in 15
+to 50 s.
 
 .. list-table::
    :header-rows: 1
