@@ -2428,7 +2428,11 @@ bound, ``wired_route_map``, ``wired_mixed_random``, ``wired_last_entries``,
 ``wired_swap_level``, ``reset_wired_state``, ``wired_init_visible``,
 ``wired_moderated``, ``swap_wired_random_1`` and ``swap_wired_random_2``
 passed at reduced size with ``make -C dv run T=<name>@reduced``. The other
-sizes, the other tests and coverage were not run again.
+sizes, the other tests and coverage were not run again. On a copy of the
+design with F61, the latency assertion fired in ``wired_mixed_random`` and
+``swap_wired_random_1`` at reduced size. On a copy with F63,
+``wired_mixed_random``, ``wired_route_map`` and ``swap_wired_random_1``
+passed, so the path assertion is shown to work by the proof alone.
 
 .. list-table::
    :header-rows: 1
