@@ -226,7 +226,9 @@ outcome is the first word of ``build/mutants/<id>/result``:
    * - ``different``
      - the proof found an output that differs, so the row needs a test
    * - ``unproved``
-     - the proof gave no answer within its budget or could not run
+     - the proof gave no answer within its budget or could not run, and
+       names ``FLOW_HOME`` when neither it nor ``PLATFORM_DIR`` or
+       ``EQUIV_LIBS`` is set
 
 A cycle watchdog of a testbench that fires is a failing check, so it kills.
 The first failing check already fails a test, so a run is stopped there.

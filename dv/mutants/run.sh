@@ -35,8 +35,7 @@ fi
 # The copy holds the testbench too, so the mutant and its test stay as they
 # were when the run started while the sources are edited.
 copy() {
-  rm -rf "$dir"
-  mkdir -p "$dir"
+  rm -rf "$dir" && mkdir -p "$dir"
   cp -r "$root/rtl" "$root/dv" "$root/tools" "$dir/"
 }
 
@@ -72,18 +71,18 @@ apply() {
 # instantiates, is mapped at its default parameters onto the cells of the slow
 # corner and compared with its unchanged copy at its ports.
 prove() {
-  local target=$dir/$unit module sources=() name status start=$SECONDS
+  local target=$dir/$unit module sources=() name status took start=$SECONDS
   module=$(basename "$unit" .sv)
   for name in $(sed -n 's/.*\<import \([a-z_0-9]*\)::.*/\1/p' "$target" | sort -u) \
     $(grep -oE '^ *bc_[a-z_0-9]+ +(#|[a-z_0-9]+ *\()' "$target" | grep -oE 'bc_[a-z_0-9]+' | sort -u); do
     [ "$name" != "$module" ] && [ -f "$dir/rtl/$name.sv" ] && sources+=("$dir/rtl/$name.sv")
   done
-  local platform=${PLATFORM_DIR:-${FLOW_HOME:-}/platforms/asap7}
+  local platform=${PLATFORM_DIR:-${FLOW_HOME:+$FLOW_HOME/platforms/asap7}}
+  [ -n "${EQUIV_LIBS:-$platform}" ] || finish "unproved: FLOW_HOME is not set"
   EQUIV_LIBS=${EQUIV_LIBS:-$(echo "$platform"/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE,SEQ}_RVT_SS_nldm_2*.lib*)} \
     "$dir/tools/equiv_unit.sh" "$dir/equiv" "$module" "$dir/unchanged/$(basename "$unit")" \
     "$target" "${sources[@]}" > "$dir/equiv.log" 2>&1
-  status=$?
-  local took="$((SECONDS - start)) s, see $dir/equiv.log"
+  status=$? took="$((SECONDS - start)) s, see $dir/equiv.log"
   case $status in
     0) finish "equivalent: $module equals its unchanged copy from reset ($took)" ;;
     1) finish "different: $module differs from its unchanged copy ($took)" ;;
