@@ -28,7 +28,10 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
 start=$(date +%s)
-(cd "$root/dv/formal" && ulimit -t "$limit" &&
+# The kernel sends SIGXCPU at the soft limit and SIGKILL at the hard one, so
+# a kill for any other reason, such as lack of memory, can be told apart. The
+# hard limit is a little higher for an engine that ignores SIGXCPU.
+(cd "$root/dv/formal" && ulimit -c 0 && ulimit -S -t "$limit" && ulimit -H -t $((limit + 5)) &&
   timeout "$wall_limit" sby -f -d "$out/run" "$harness.sby" "$task") \
   > "$out/sby.log" 2>&1
 status=$?
@@ -39,12 +42,16 @@ verdict=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' sby.log | tail -1)
 engine=$(sed -n 's/.*summary: engine_[0-9]* (\(.*\)) returned .*/\1/p' sby.log | head -1)
 # deepest step that the bmc3 engine finished without a counterexample
 step=$(sed -n 's/.*engine_0: \([0-9]*\) + : Var.*/\1/p' sby.log | tail -1)
-# a solver that reaches the CPU limit is killed by a signal, which sby shows as
-# a negative return code
-if grep -q 'finished (returncode=-\(9\|24\))' sby.log; then
-  echo "FAIL $proof stopped at $limit s of CPU time after ${seconds} s${step:+, no counterexample up to step $step}" > result
-elif [ $status -eq 124 ]; then
+signal=$(sed -n 's/.*finished (returncode=-\([0-9]*\)).*/\1/p' sby.log | head -1)
+# CPU time of every process of the run, which sby gives in its summary
+cpu=$(sed -n 's/.*Elapsed process time .*(\([0-9]*\)).*/\1/p' sby.log | tail -1)
+if [ $status -eq 124 ]; then
   echo "FAIL $proof timed out after $wall_limit s${step:+, no counterexample up to step $step}" > result
+elif [ "$signal" = 24 ] || { [ "$signal" = 9 ] && [ "${cpu:-0}" -gt "$limit" ]; }; then
+  echo "FAIL $proof stopped at $limit s of CPU time after ${seconds} s${step:+, no counterexample up to step $step}" > result
+elif [ -n "$signal" ]; then
+  echo "FAIL $proof killed by signal $signal after ${cpu:-unknown} s of CPU time, short of the $limit s" \
+    "limit (lack of memory or a kill from outside)" > result
 elif [ "$verdict" = PASS ] && [ $status -eq 0 ]; then
   echo "PASS $proof ${seconds} s (${engine:-engine unknown})" > result
 elif [ "$verdict" = FAIL ]; then
