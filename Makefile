@@ -52,6 +52,15 @@ TESTS = $(shell $(MAKE) -s --no-print-directory -C $(DV) list)
 TEST_SIZES = $(shell $(MAKE) -s --no-print-directory -C $(DV) list-sizes)
 # the size of a run name, full unless it ends in @<size>
 size_of = $(if $(findstring @,$(1)),$(lastword $(subst @, ,$(1))),full)
+# Runs start longest first, so that none is left to run alone at the end. The
+# order is random_long, the other random tests, then every other test, each
+# group at full size before mid and reduced and otherwise in list order.
+LONG_RUNS ?= random_long random
+longest_first = $(shell printf '%s\n' $(1) | awk -v long='$(LONG_RUNS)' \
+	'BEGIN { groups = split(long, word, " ") } \
+	{ name = $$0; size = /@mid$$/ ? 1 : /@reduced$$/ ? 2 : 0; sub(/@.*/, "", name); \
+	  group = groups; for (i = groups; i > 0; i--) if (index(name, word[i])) group = i - 1; \
+	  print group, size, NR, $$0 }' | sort -k1,1n -k2,2n -k3,3n | cut -d' ' -f4)
 
 # settings of this makefile do not reach dv/
 MAKEOVERRIDES =
@@ -105,7 +114,7 @@ test:
 	[ $$failed -eq 0 ]
 
 .SECONDEXPANSION:
-test-results: $$(patsubst %,$(TEST_DIR)/%.result,$$(TESTS))
+test-results: $$(patsubst %,$(TEST_DIR)/%.result,$$(call longest_first,$$(TESTS)))
 
 # The harness of each size is built once, before any test of that size runs.
 # The full-size build runs alone, because the simulator builds a much slower
@@ -186,9 +195,11 @@ mutants:
 	[ $$failed -eq 0 ]
 
 # coverage
-# One Verilator build with line, branch and cover points runs every test of the
-# list that uses the harness. Each test, each of the two figures and the cover
-# point table is one check.
+# Verilator builds with line, branch and cover points run every test of the
+# list that uses the harness, each at the smaller of mid and full that the list
+# names for it. Mid keeps every unit and all eight banks, so the two builds
+# have the same points and their data are merged into one report. Each test,
+# each of the two figures and the cover point table is one check.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_WAIVERS := dv/coverage_waivers.tsv
 # every cp_ label of these files is a cover point that must be hit or excluded
@@ -196,22 +207,26 @@ COVER_SOURCES = $(sort $(wildcard rtl/*.sv dv/bind/*.sv))
 COVER_EXCLUSIONS := dv/cover_exclusions.tsv
 COVERAGE_MIN ?= 90
 COVERAGE_JOBS ?= $(JOBS)
-COVERAGE_TESTS = $(shell $(MAKE) -s --no-print-directory -C $(DV) list-harness)
+COVERAGE_TESTS = $(shell { $(MAKE) -s --no-print-directory -C $(DV) list; echo; \
+	$(MAKE) -s --no-print-directory -C $(DV) list-harness; } | \
+	awk '!NF { harness = 1; next } !harness { run[$$0] = 1; next } { print run[$$0 "@mid"] ? $$0 "@mid" : $$0 }')
 COVERAGE_DV = $(MAKE) --no-print-directory -C $(DV) COVERAGE=1 BUILD_DIR=$(abspath $(BUILD))/dv \
 	COVERAGE_RUNS=$(abspath $(COVERAGE_DIR))/runs
 
+# Verilator names the page of each point after the module and its parameters
+# (bc_apb_cfg__pi2), which differ between the sizes, so the parameters are cut
+# off before the merge for the points of both builds to meet.
 coverage:
 	@[ -n "$(strip $(COVERAGE_TESTS))" ] || { echo "the test list is empty"; exit 1; }
 	@rm -rf $(COVERAGE_DIR)
 	@mkdir -p $(COVERAGE_DIR)
-	@start=$$(date +%s); \
-	$(COVERAGE_DV) JOBS=$(JOBS) build > $(COVERAGE_DIR)/build.log 2>&1 || \
-	  { tail -20 $(COVERAGE_DIR)/build.log; echo "0 passed, $$(( $(words $(COVERAGE_TESTS)) + 3 )) failed"; exit 1; }; \
-	echo "build $$(( $$(date +%s) - start )) s"
-	@$(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) BUILD=$(BUILD) DV=$(DV) \
+	@echo "$(words $(filter-out %@mid,$(COVERAGE_TESTS))) tests at full size," \
+	  "$(words $(filter %@mid,$(COVERAGE_TESTS))) at mid size"
+	@-$(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) BUILD=$(BUILD) DV=$(DV) \
 	  TEST_TIMEOUT=$(TEST_TIMEOUT) coverage-results
 	@data=$$(find $(COVERAGE_DIR)/runs -name 'coverage_*.dat' 2> /dev/null | sort); \
-	[ -n "$$data" ] && verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$data && \
+	[ -n "$$data" ] && sed -i 's/\(\x01page\x02[^\x01]*\)__[^\x01]*/\1/' $$data && \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$data && \
 	python3 dv/coverage_report.py $(COVERAGE_DIR)/merged.dat $(COVERAGE_WAIVERS) \
 	  $(COVERAGE_DIR)/rtl.dat $(COVERAGE_DIR)/files.txt && \
 	verilator_coverage --report summary $(COVERAGE_DIR)/rtl.dat > $(COVERAGE_DIR)/summary.txt && \
@@ -222,11 +237,15 @@ coverage:
 	  $(COVER_EXCLUSIONS) \
 	  $(COVERAGE_DIR)/covers.txt $(COVER_SOURCES) && touch $(COVERAGE_DIR)/covers.pass; \
 	cat $(COVERAGE_DIR)/covers.txt 2> /dev/null || echo "no cover point table"
-	@echo "slowest tests:"; sort -k3 -rn $(COVERAGE_DIR)/*.result | head -5 | awk '{ print "  " $$2, $$3 " s" }'
+	@echo "slowest tests:"; cat $(COVERAGE_DIR)/*.result 2> /dev/null | sort -k3 -rn | head -5 | \
+	  awk '{ print "  " $$2, $$3 " s" }' || true
 	@passed=0; failed=0; \
 	for name in $(COVERAGE_TESTS); do \
 	  if grep -qs '^PASS ' $(COVERAGE_DIR)/$$name.result; then passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); echo "FAIL $$name (log in $(COVERAGE_DIR)/$$name.log)"; fi; \
+	  elif [ -f $(COVERAGE_DIR)/$$name.result ]; then failed=$$((failed + 1)); \
+	    echo "FAIL $$name (log in $(COVERAGE_DIR)/$$name.log)"; \
+	  else failed=$$((failed + 1)); size=$${name#*@}; [ "$$size" != "$$name" ] || size=full; \
+	    echo "FAIL $$name (did not run, see $(COVERAGE_DIR)/$$size.build.log)"; fi; \
 	done; \
 	for kind in line branch; do \
 	  if awk -v kind=$$kind '$$1 == kind { sub(/.*\(/, ""); sub(/\).*/, ""); split($$0, count, "/"); \
@@ -241,13 +260,23 @@ coverage:
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-coverage-results: $$(patsubst %,$(COVERAGE_DIR)/%.result,$$(COVERAGE_TESTS))
+coverage-results: $$(patsubst %,$(COVERAGE_DIR)/%.result,$$(call longest_first,$$(COVERAGE_TESTS)))
 
-$(COVERAGE_DIR)/%.result: FORCE
+# Both builds start at once, and the tests of one size start as soon as its
+# build is done.
+coverage-build-%:
+	@start=$$(date +%s); \
+	$(COVERAGE_DV) SIZE=$* JOBS=$(JOBS) build > $(COVERAGE_DIR)/$*.build.log 2>&1 || \
+	  { tail -20 $(COVERAGE_DIR)/$*.build.log; echo "the coverage build at $* size failed"; exit 1; }; \
+	echo "coverage build at $* size $$(( $$(date +%s) - start )) s"
+
+$(COVERAGE_DIR)/%.result: coverage-build-$$(call size_of,$$*) FORCE
 	@start=$$(date +%s); \
 	timeout $(TEST_TIMEOUT) $(COVERAGE_DV) run T=$* > $(COVERAGE_DIR)/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 124 ]; then echo "stopped after $(TEST_TIMEOUT) s" >> $(COVERAGE_DIR)/$*.log; fi; \
+	if [ $$status -eq 0 ] && ! ls $(COVERAGE_DIR)/runs/$(firstword $(subst @, ,$*))/coverage_*.dat > /dev/null 2>&1; \
+	then status=1; echo "no coverage data" >> $(COVERAGE_DIR)/$*.log; fi; \
 	if [ $$status -eq 0 ]; then result=PASS; else result=FAIL; fi; \
 	echo "$$result $* $$(( $$(date +%s) - start ))" | tee $@
 

@@ -125,7 +125,11 @@ and the reduced size is the top of the layout. ``make test`` builds the
 full-size harness first and alone, because the team simulator builds a much
 slower form when its build step passes its limit of CPU time (see Tools), and
 then the two smaller harnesses side by side. It prints the form of each
-harness, and the CI log repeats those lines.
+harness, and the CI log repeats those lines. The runs start longest first,
+so that no long run is left to the end: ``random_long``, then the other
+tests whose name contains ``random``, then the rest, each group at full size
+before mid and reduced and otherwise in list order (``LONG_RUNS`` in the top
+``Makefile``). The order of ``dv/tests/tests.list`` is not changed.
 
 Tests written for the full size name some files and slots above those of the
 smaller sizes. Where the number is only a choice, ``fold()`` maps it to that
@@ -1555,15 +1559,28 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
 Coverage
 --------
 
-Line and branch coverage is measured by ``make coverage``. The target builds
-the harness once with Verilator's line and branch points (``COVERAGE=1``)
-and runs every test of the list that uses the harness from that build, up to
-``COVERAGE_JOBS`` at a time. ``model_selftest`` and ``unit_bank`` do not run
-the harness and are left out. Each run writes its data file in a folder of
-its own, and the files are merged with ``verilator_coverage``. A point is
-covered when any test reaches it. Points are counted as Verilator reports
-them, so the instances of one generate loop share their points, while
-instances with different parameters (the eight banks) have their own.
+Line and branch coverage is measured by ``make coverage``. The target
+builds the harness with Verilator's line and branch points (``COVERAGE=1``)
+at two sizes, full and mid, and runs every test of the list that uses the
+harness, up to ``COVERAGE_JOBS`` at a time. A test runs at mid size when
+``dv/tests/tests.list`` names mid among its sizes, and at full size
+otherwise. ``model_selftest`` and ``unit_bank`` do not run the harness and
+are left out. With the list as it is, 101 tests run at mid size and 33 at
+full size. The two builds start together, and the tests of a size start as
+soon as its build ends, longest first (see Sizes).
+
+Line and branch points belong to source lines, and the mid size keeps every
+unit and all eight banks, so both builds have the same points in the RTL.
+Each run writes its data file in a folder of its own, and the files of both
+sizes are merged with ``verilator_coverage`` into one report. Verilator
+names the page of a point after the module and its parameter values (for
+example ``bc_apb_cfg__pi2``), which differ between the sizes, so the target
+cuts the parameter part off before the merge. Only the SRAM macro models,
+whose instances differ between the sizes, then keep points of their own at
+each size, and their file is waived. A point is covered when any test
+reaches it. Points are counted as Verilator reports them, so the instances
+of one generate loop share their points, while instances with different
+parameters (the eight banks) have their own.
 
 Before the figures are taken, the points listed in
 ``dv/coverage_waivers.tsv`` are dropped. A row names a file pattern, a text
@@ -1583,9 +1600,13 @@ with ``N passed, N failed``. The tables are kept in
 sources with every uncovered point marked are written to
 ``$(BUILD)/coverage/annotated``.
 
-The figures were measured by ``make coverage`` in the last run of ``.ci/run``,
-which printed ``95 passed, 0 failed``. Files without a branch point have a
-dash.
+The figures below were measured by ``make coverage`` with the tests at
+the sizes above. It printed ``135 passed, 2 failed``. The two failures,
+``perf_throughput`` and ``perf_storm``, are full-size tests that ran past
+the 600 s wall-clock limit of a test (``TEST_TIMEOUT``) at load averages of
+25 to 53. They took 103 s and 68 s in the last CI run. Their data are
+missing from these figures. Files without a branch point
+have a dash.
 
 .. list-table::
    :header-rows: 1
@@ -1596,24 +1617,30 @@ dash.
    * - ``bc_apb_cfg.sv``
      - 39 of 39
      - 67 of 68
+   * - ``bc_bank_issue.sv``
+     - 168 of 168
+     - 192 of 192
+   * - ``bc_bank_rmw.sv``
+     - 23 of 23
+     - 28 of 28
    * - ``bc_bank_router.sv``
      - 14 of 14
      - 14 of 14
-   * - ``bc_bank_window.sv``
-     - 13 of 13
+   * - ``bc_bank_sram.sv``
+     - 12 of 12
      - 14 of 14
-   * - ``bc_bitmap_bank.sv``
-     - 448 of 448
-     - 560 of 560
+   * - ``bc_bank_window.sv``
+     - 12 of 12
+     - 14 of 14
    * - ``bc_coalescer.sv``
      - 19 of 19
-     - 33 of 34
+     - 34 of 34
    * - ``bc_deliver.sv``
-     - 48 of 48
-     - 96 of 96
+     - 64 of 64
+     - 144 of 144
    * - ``bc_doorbell_port.sv``
      - 23 of 23
-     - 40 of 40
+     - 44 of 44
    * - ``bc_ecc_dec.sv``
      - 6 of 6
      - \-
@@ -1643,10 +1670,10 @@ dash.
      - 60 of 60
    * - ``bc_reg_port.sv``
      - 45 of 45
-     - 52 of 52
+     - 54 of 54
    * - ``bc_reg_read_buffer.sv``
-     - 13 of 13
-     - 16 of 16
+     - 12 of 12
+     - 18 of 18
    * - ``bc_remap.sv``
      - 36 of 36
      - 40 of 40
@@ -1657,11 +1684,11 @@ dash.
      - 5 of 5
      - 2 of 2
    * - ``bc_steering.sv``
-     - 27 of 27
-     - 38 of 38
+     - 28 of 28
+     - 42 of 42
    * - ``bc_sync.sv``
-     - 2 of 2
-     - 2 of 2
+     - 8 of 8
+     - 8 of 8
    * - ``bc_top.sv``
      - 4 of 4
      - \-
@@ -1672,33 +1699,62 @@ dash.
      - 5 of 5
      - 8 of 8
    * - total
-     - 972 of 972 (100 %)
-     - 1,381 of 1,384 (99.8 %)
+     - 748 of 748 (100 %)
+     - 1,122 of 1,124 (99.8 %)
 
-The waivers dropped 87 points: the assertion sections, the macro models, the
-default arms of the Q-Channel and swap state decodes, three branches of the
-file placement functions that are taken only at reduced sizes, and one test
-of the ECC report that is always true at the top level. The two ``cover property``
-statements of ``bc_remap`` were hit 35 and 6,559 times.
+The figures equal those of the last CI run, in which every test ran at
+full size: 748 of 748 lines, 1,122 of 1,124 branches and all 38 cover
+points hit. Running tests at mid size lost no line, branch or cover point.
+The mid-size tests alone hit all 748 lines, 1,121 branches and 36 cover
+points. The saturation of the set count in ``bc_coalescer`` and
+``cp_queue_sets_max`` are hit only by ``queue_merge_limit``, and
+``cp_swap_sets_every_bank`` only by ``swap_queued_init``, both of which are
+listed at full size only, as they were hit only by these tests in the last
+CI run as well.
 
-Three branches are not reached:
+The waivers dropped 410 points: the assertion sections, the macro models,
+the default arms of the Q-Channel and swap state decodes, three branches of
+the file placement functions that are taken only at reduced sizes, and one
+test of the ECC report that is always true at the top level. Of these, 14
+points of the SRAM macro models exist at one size only. The two ``cover
+property`` statements of ``bc_remap`` were hit 77 and 10,604 times.
+
+Two branches are not reached:
 
 * ``saturate_add`` in ``bc_apb_cfg`` never saturates, because the 32-bit
   error counters would need 2\ :sup:`32` events. A testbench of the
   configuration port at a small ``COUNT_W`` would reach it.
-* A coalescer entry never merges more than 15 sets, so the saturation of
-  its set count in ``bc_coalescer`` is not taken. ``queue_merge_limit``,
-  which was added after that run, merges 20 sets into one entry and took the
-  branch 5 times in a run from the coverage build.
 * ``bc_gateway`` never discards a level message at its route stage. This
   needs an APB write that disables a level source's route entry in the cycle
   after the arbiter grants that source.
 
-In that run the whole target took 371 s on 8 cores, of which the Verilator
-build took 167 s, and the 93 runs, eight at a time, the rest. The longest
-runs were ``random_long`` (179 s) and ``mod_random_1``,
-``wired_mixed_random``, ``mod_random_2`` and ``mod_prescale_raise`` (51 s to
-55 s each).
+The target was run twice, from an empty build folder and again with both
+builds in place, on 8 cores shared with other work at load averages of 16
+to 83. The measured CPU time is the user and system time of ``make
+coverage`` and everything it started.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - wall time
+     - CPU time
+     - load average
+   * - both builds and 134 tests
+     - 2,168 s
+     - 2,718 s
+     - 16 to 83
+   * - 134 tests, builds in place
+     - 970 s
+     - 1,023 s
+     - 25 to 53
+
+On that machine the full-size build took 1,523 s and the mid-size build
+343 s. The CPU time of one run of ``random_1`` from the coverage build was
+130 s at full size and 10 s at mid size. In the last CI run, with every test
+at full size, the target took 947 s, of which 314 s were the build, and
+the tests summed 4,619 s, ``random_long`` the longest at 410 s. At mid
+size ``random_long`` took 197 s at the loads above.
 
 Gate level
 ----------
