@@ -2122,8 +2122,9 @@ with PASS. A failure, a limit reached or an ending without a verdict fails
 it. A failure names its counterexample trace, and a bounded check that
 reaches its limit names the deepest step it finished. The limit is set as
 a soft limit, with a hard limit 5 s higher for an engine that ignores the
-soft one. An engine stopped by SIGXCPU, or by SIGKILL after more CPU time
-than the limit, counts as having reached the limit. Any other kill, such
+soft one. An engine stopped by SIGXCPU, or by SIGKILL once the task's
+processes have used more CPU time than the limit, counts as having reached
+the limit. Any other kill, such
 as one for lack of memory, is reported with its signal and the CPU time
 used. ``make formal-list``
 prints the tasks, and CI counts each one as a check of its own, so a proof
