@@ -263,10 +263,14 @@ coverage:
 coverage-results: $$(patsubst %,$(COVERAGE_DIR)/%.result,$$(call longest_first,$$(COVERAGE_TESTS)))
 
 # Both builds start at once, and the tests of one size start as soon as its
-# build is done.
+# build is done. Each build gets half the compiler jobs, because in CI they
+# run beside the tests and the proofs, and a compiler job of the full-size
+# model takes up to about 0.8 GB.
+COVERAGE_BUILD_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+
 coverage-build-%:
 	@start=$$(date +%s); \
-	$(COVERAGE_DV) SIZE=$* JOBS=$(JOBS) build > $(COVERAGE_DIR)/$*.build.log 2>&1 || \
+	$(COVERAGE_DV) SIZE=$* JOBS=$(COVERAGE_BUILD_JOBS) build > $(COVERAGE_DIR)/$*.build.log 2>&1 || \
 	  { tail -20 $(COVERAGE_DIR)/$*.build.log; echo "the coverage build at $* size failed"; exit 1; }; \
 	echo "coverage build at $* size $$(( $$(date +%s) - start )) s"
 

@@ -1566,8 +1566,10 @@ harness, up to ``COVERAGE_JOBS`` at a time. A test runs at mid size when
 ``dv/tests/tests.list`` names mid among its sizes, and at full size
 otherwise. ``model_selftest`` and ``unit_bank`` do not run the harness and
 are left out. With the list as it is, 101 tests run at mid size and 33 at
-full size. The two builds start together, and the tests of a size start as
-soon as its build ends, longest first (see Sizes).
+full size. The two builds start together, with half of ``JOBS`` compiler
+jobs each (``COVERAGE_BUILD_JOBS``) to bound their memory beside the other
+CI steps, and the tests of a size start as soon as its build ends, longest
+first (see Sizes).
 
 Line and branch points belong to source lines, and the mid size keeps every
 unit and all eight banks, so both builds have the same points in the RTL.
