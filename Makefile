@@ -264,8 +264,8 @@ coverage-results: $$(patsubst %,$(COVERAGE_DIR)/%.result,$$(call longest_first,$
 
 # Both builds start at once, and the tests of one size start as soon as its
 # build is done. Each build gets half the compiler jobs, because in CI they
-# run beside the tests and the proofs, and a compiler job of the full-size
-# model takes up to about 0.8 GB.
+# run beside the tests and the proofs, and compiler jobs of the full-size
+# model were seen at about 0.8 GB each.
 COVERAGE_BUILD_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 coverage-build-%:
