@@ -1603,11 +1603,13 @@ sources with every uncovered point marked are written to
 ``$(BUILD)/coverage/annotated``.
 
 The figures below were measured by ``make coverage`` with the tests at
-the sizes above. It printed ``135 passed, 2 failed``. The two failures,
-``perf_throughput`` and ``perf_storm``, are full-size tests that ran past
-the 600 s wall-clock limit of a test (``TEST_TIMEOUT``) at load averages of
-25 to 53. They took 103 s and 68 s in the last CI run. Their data are
-missing from these figures. Files without a branch point
+the sizes above, in the third of the runs listed further down. It printed
+``136 passed, 1 failed``. The failure is ``perf_throughput``, a full-size
+test that ran past the 600 s wall-clock limit of a test (``TEST_TIMEOUT``)
+at load averages of 17 to 34, where it took 103 s in the last CI run. Its
+data are missing from these figures. Run alone afterwards from the same
+build, it passed in 168 s. The second run also stopped ``perf_storm`` at
+that limit and gave the same figures. Files without a branch point
 have a dash.
 
 .. list-table::
@@ -1730,9 +1732,9 @@ Two branches are not reached:
   needs an APB write that disables a level source's route entry in the cycle
   after the arbiter grants that source.
 
-The target was run twice, from an empty build folder and again with both
-builds in place, on 8 cores shared with other work at load averages of 16
-to 83. The measured CPU time is the user and system time of ``make
+The target was run three times, first from an empty build folder and then
+twice with both builds in place, on 8 cores shared with other work at load
+averages of 16 to 83. The measured CPU time is the user and system time of ``make
 coverage`` and everything it started.
 
 .. list-table::
@@ -1750,10 +1752,15 @@ coverage`` and everything it started.
      - 970 s
      - 1,023 s
      - 25 to 53
+   * - 134 tests, builds in place
+     - 824 s
+     - 1,218 s
+     - 17 to 34
 
 On that machine the full-size build took 1,523 s and the mid-size build
-343 s. The CPU time of one run of ``random_1`` from the coverage build was
-130 s at full size and 10 s at mid size. In the last CI run, with every test
+343 s. From the coverage builds, one run of ``random_1`` took 130 s of CPU
+time at full size and 10 s at mid size, and one of ``mod_random_1`` 108 s
+and 6 s. In the last CI run, with every test
 at full size, the target took 947 s, of which 314 s were the build, and
 the tests summed 4,619 s, ``random_long`` the longest at 410 s. At mid
 size ``random_long`` took 197 s at the loads above.
