@@ -1606,7 +1606,7 @@ The figures below were measured by ``make coverage`` with the tests at
 the sizes above, in the third of the runs listed further down. It printed
 ``136 passed, 1 failed``. The failure is ``perf_throughput``, a full-size
 test that ran past the 600 s wall-clock limit of a test (``TEST_TIMEOUT``)
-at load averages of 17 to 34, where it took 103 s in the last CI run. Its
+at load averages of 17 to 34. It took 103 s in the last CI run, and its
 data are missing from these figures. Run alone afterwards from the same
 build, it passed in 168 s. The second run also stopped ``perf_storm`` at
 that limit and gave the same figures. Files without a branch point
