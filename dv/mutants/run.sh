@@ -134,8 +134,7 @@ built() {
 # own build check
 # Every source of the project that the simulator read must be a file of this
 # copy with the inode that it has now, the mutated unit among them, and every
-# name of a harness must lie in its own folder. The simulator keeps no work
-# outside its build folder, so the harness shares no result with another.
+# name of a harness must lie in its own folder.
 own_build() {
   local binary files from=$dir
   [ "$test" = unit_bank ] && from=$dir/dv/unit/bank
