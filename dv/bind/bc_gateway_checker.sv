@@ -12,9 +12,12 @@ module bc_gateway_checker
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic     [NUM_WIRED-1:0] i_wired,
-    input logic                     i_cfg_valid,
-    input cfg_req_t                 i_cfg_req,
+    input logic     [ NUM_WIRED-1:0] i_wired,
+    input logic                      i_cfg_valid,
+    input cfg_req_t                  i_cfg_req,
+    input logic                      cfg_done,
+    input logic     [APB_DATA_W-1:0] cfg_rdata,
+    input logic                      cfg_error,
 
     input route_t                 route       [NUM_WIRED],
     input logic   [NUM_WIRED-1:0] write_source,
@@ -56,11 +59,24 @@ module bc_gateway_checker
   localparam int EDGE_GAP = 8;
   localparam int GAP_W = $clog2(EDGE_GAP + 1);
 
+  // ROUTE register fields
+  localparam int FIELD_ENABLE = 0;
+  localparam int FIELD_LEVEL = 1;
+  localparam int FIELD_INVERT = 2;
+  localparam int FIELD_STEER = 3;
+  localparam int FIELD_IDENTITY = 4;
+  localparam int FIELD_TARGET = 16;
+  localparam int FIELD_SLOT = 20;
+  localparam int IDENTITY_BITS = 10;
+  localparam int FILE_BITS = 9;
+  localparam int CORE_SET_BITS = 4;
+  localparam int SLOT_BITS = 2;
+  localparam logic [31:0] FIXED_BITS = 32'h01ff_3fff;
+  localparam logic [31:0] STEERED_BITS = 32'h003f_3fff;
+
   // watched source
   // A proof watches a free constant source. A test watches the source of the
   // first grant after reset, and takes its route entry from the table then.
-  logic                watch_known_r;
-  logic [SOURCE_W-1:0] watch_r;
   logic                watch_known;
   logic [SOURCE_W-1:0] watch;
   logic                watch_start;
@@ -69,46 +85,83 @@ module bc_gateway_checker
   assign watch_known = 1'b1;
   assign watch       = i_free_source;
   assign watch_start = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    watch_known_r <= 1'b1;
-    watch_r       <= i_free_source;
-  end
 `else
+  logic                watch_known_r;
+  logic [SOURCE_W-1:0] watch_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       watch_known_r <= 1'b0;
       watch_r       <= '0;
-    end else if (!watch_known_r && grant_valid) begin
+    end else if (watch_start) begin
       watch_known_r <= 1'b1;
       watch_r       <= grant_index[SOURCE_W-1:0];
     end
   end
 
   assign watch_known = watch_known_r;
-  assign watch       = watch_r;
+  assign watch       = watch_known_r ? watch_r : grant_index[SOURCE_W-1:0];
   assign watch_start = !watch_known_r && grant_valid;
 `endif
 
-  route_t entry;
-  logic   watch_write;
-  logic   trigger;
+  route_t        entry;
+  logic   [31:0] entry_word;
+  logic          watch_write;
+  logic          trigger;
 
   assign entry       = route[watch];
   assign watch_write = watch_known && write_source[watch];
   assign trigger     = i_wired[watch] ^ entry.invert;
 
-  // cycles since the last route write
-  logic [$clog2(SETTLE+1)-1:0] settle_r;
-  logic                        settled;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) settle_r <= '0;
-    else if (watch_write || !watch_known) settle_r <= SETTLE;
-    else if (settle_r != '0) settle_r <= settle_r - 1'b1;
+  always_comb begin
+    entry_word = '0;
+    entry_word[FIELD_ENABLE] = entry.enable;
+    entry_word[FIELD_LEVEL] = entry.level;
+    entry_word[FIELD_INVERT] = entry.invert;
+    entry_word[FIELD_STEER] = entry.steer;
+    entry_word[FIELD_IDENTITY+:IDENTITY_BITS] = IDENTITY_BITS'(entry.id);
+    if (entry.steer) begin
+      entry_word[FIELD_TARGET+:CORE_SET_BITS] = CORE_SET_BITS'(entry.core_set);
+      entry_word[FIELD_SLOT+:SLOT_BITS] = SLOT_BITS'(entry.slot);
+    end else begin
+      entry_word[FIELD_TARGET+:FILE_BITS] = FILE_BITS'(entry.file);
+    end
   end
 
-  assign settled = watch_known && settle_r == '0;
+  // open configuration request
+  logic                         open_r;
+  cfg_req_t                     open_req_r;
+  logic                         open_watch;
+  logic     [             31:0] data;
+  logic     [IDENTITY_BITS-1:0] identity;
+  logic     [    FILE_BITS-1:0] target_file;
+  logic     [CORE_SET_BITS-1:0] core_set;
+  logic     [    SLOT_BITS-1:0] slot;
+  logic     [             31:0] write_word;
+  logic                         refused;
+  logic                         accepted;
+
+  assign data = 32'(open_req_r.wdata);
+  assign identity = data[FIELD_IDENTITY+:IDENTITY_BITS];
+  assign target_file = data[FIELD_TARGET+:FILE_BITS];
+  assign core_set = data[FIELD_TARGET+:CORE_SET_BITS];
+  assign slot = data[FIELD_SLOT+:SLOT_BITS];
+  assign write_word = data & (data[FIELD_STEER] ? STEERED_BITS : FIXED_BITS);
+  assign refused = (data[FIELD_ENABLE] && (identity == '0 || 32'(identity) >= NUM_IDS))
+      || (data[FIELD_STEER] ? (32'(core_set) >= NUM_CORE_SETS || 32'(slot) >= FILES_PER_CORE)
+                            : 32'(target_file) >= NUM_FILES);
+  assign open_watch = open_req_r.addr[2+:SOURCE_W] == watch;
+  assign accepted = cfg_done && open_r && open_req_r.write && !refused;
+
+  // A write that switches an enabled source between edge and level breaks a
+  // rule of the route table. A waiting edge may then be granted as a level
+  // message and be taken for the outstanding one, so the level check stops
+  // for good.
+  logic mode_moved_r;
+  logic mode_moved;
+
+  assign mode_moved = mode_moved_r || (watch_known && accepted && open_watch && entry.enable
+      && write_word[FIELD_ENABLE] && write_word[FIELD_LEVEL] != entry.level);
 
   // edges owed
   // Each rise of the capture cell is one edge, held in the cell until it is
@@ -124,20 +177,6 @@ module bc_gateway_checker
   assign edge_grant = grant[watch] && edge_mode[watch];
   assign holding    = 2'(held[watch]) + 2'(edge_request[watch]);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_last_r <= 1'b0;
-      owed_r      <= '0;
-    end else begin
-      held_last_r <= held[watch];
-      if (!settled || watch_write) begin
-        owed_r <= 2'(held[watch] && !take[watch]) + 2'(edge_request_nxt[watch]);
-      end else begin
-        owed_r <= owed_r + 2'(catch) - 2'(edge_grant);
-      end
-    end
-  end
-
   // rises of the trigger and waits of other sources
   logic             trigger_last_r;
   logic             rise;
@@ -148,22 +187,6 @@ module bc_gateway_checker
 
   assign rise = trigger && !trigger_last_r;
   assign others_waiting = (request & ~(NUM_WIRED'(1) << watch)) != '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      trigger_last_r <= 1'b1;
-      rise_idle_r    <= 1'b0;
-      rise_gap_r     <= '0;
-      others_gap_r   <= '0;
-    end else begin
-      trigger_last_r <= trigger;
-      if (rise) rise_idle_r <= settled && owed_r == '0;
-      if (rise) rise_gap_r <= GAP_W'(1);
-      else if (32'(rise_gap_r) < EDGE_GAP) rise_gap_r <= rise_gap_r + 1'b1;
-      if (others_waiting) others_gap_r <= '0;
-      else if (32'(others_gap_r) < EDGE_GAP) others_gap_r <= others_gap_r + 1'b1;
-    end
-  end
 
   // level messages
   // A level message lives from its grant until a completion names the file
@@ -186,12 +209,87 @@ module bc_gateway_checker
   assign complete_hit = sent_r && complete_valid && complete_file == sent_file_r
       && complete_id == sent_id_r;
 
+  // cycles since the last route write
+  logic [$clog2(SETTLE+1)-1:0] settle_r;
+  logic                        settled;
+
+  assign settled = watch_known && settle_r == '0;
+
+  // route entries from the accepted writes
+  // A test keeps every entry, so that a read of any source is checked and the
+  // watched entry starts from the writes rather than from the table. A proof
+  // keeps the entry of its watched source alone, from reset.
+  logic [31:0] shadow_r;
+  logic        open_known;
+  logic [31:0] open_word;
+  logic [31:0] start_word;
+
+`ifdef FORMAL
+  assign open_known = open_watch;
+  assign open_word  = shadow_r;
+  assign start_word = '0;
+`else
+  logic [NUM_WIRED-1:0] kept_r;
+  logic [         31:0] kept_word_r [NUM_WIRED];
+  logic [ SOURCE_W-1:0] open_source;
+
+  assign open_source = open_req_r.addr[2+:SOURCE_W];
+  assign open_known  = 1'b1;
+  assign open_word   = kept_r[open_source] ? kept_word_r[open_source] : '0;
+  assign start_word  = kept_r[watch] ? kept_word_r[watch] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) kept_r <= '0;
+    else if (accepted) kept_r[open_source] <= 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accepted) kept_word_r[open_source] <= write_word;
+  end
+`endif
+
+  // checker state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      level_view_r <= '0;
-      live_r       <= 1'b0;
-      sent_r       <= 1'b0;
+      open_r         <= 1'b0;
+      shadow_r       <= '0;
+      mode_moved_r   <= 1'b0;
+      settle_r       <= '0;
+      held_last_r    <= 1'b0;
+      owed_r         <= '0;
+      trigger_last_r <= 1'b1;
+      rise_idle_r    <= 1'b0;
+      rise_gap_r     <= '0;
+      others_gap_r   <= '0;
+      level_view_r   <= '0;
+      live_r         <= 1'b0;
+      sent_r         <= 1'b0;
     end else begin
+      if (i_cfg_valid) open_r <= 1'b1;
+      else if (cfg_done) open_r <= 1'b0;
+
+      if (accepted && open_watch) shadow_r <= write_word;
+      else if (watch_start) shadow_r <= start_word;
+
+      mode_moved_r <= mode_moved;
+
+      if (watch_write || !watch_known) settle_r <= SETTLE;
+      else if (settle_r != '0) settle_r <= settle_r - 1'b1;
+
+      held_last_r <= held[watch];
+      if (!settled || watch_write) begin
+        owed_r <= 2'(held[watch] && !take[watch]) + 2'(edge_request_nxt[watch]);
+      end else begin
+        owed_r <= owed_r + 2'(catch) - 2'(edge_grant);
+      end
+
+      trigger_last_r <= trigger;
+      if (rise) rise_idle_r <= settled && owed_r == '0;
+      if (rise) rise_gap_r <= GAP_W'(1);
+      else if (32'(rise_gap_r) < EDGE_GAP) rise_gap_r <= rise_gap_r + 1'b1;
+      if (others_waiting) others_gap_r <= '0;
+      else if (32'(others_gap_r) < EDGE_GAP) others_gap_r <= others_gap_r + 1'b1;
+
       level_view_r <= {level_view_r[0], i_wired[watch]};
       if (watch_write || complete_hit || watch_start) begin
         live_r <= 1'b0;
@@ -205,68 +303,11 @@ module bc_gateway_checker
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_cfg_valid) open_req_r <= i_cfg_req;
     if (level_sent) begin
       sent_file_r <= sent_file;
       sent_id_r   <= steered_msg.id;
     end
-  end
-
-  // route entry from the accepted writes
-  logic     cfg_valid_r;
-  cfg_req_t cfg_req_r;
-  route_t   written;
-  logic     refused;
-  route_t   shadow_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) cfg_valid_r <= 1'b0;
-    else cfg_valid_r <= i_cfg_valid;
-    if (i_cfg_valid) cfg_req_r <= i_cfg_req;
-  end
-
-  always_comb begin
-    written        = '0;
-    written.enable = cfg_req_r.wdata[ROUTE_ENABLE_BIT];
-    written.level  = cfg_req_r.wdata[ROUTE_LEVEL_BIT];
-    written.invert = cfg_req_r.wdata[ROUTE_INVERT_BIT];
-    written.steer  = cfg_req_r.wdata[ROUTE_STEER_BIT];
-    written.id     = cfg_req_r.wdata[ROUTE_ID_LSB+:ID_W];
-    if (written.steer) begin
-      written.core_set = cfg_req_r.wdata[ROUTE_SET_LSB+:CORE_SET_W];
-      written.slot     = cfg_req_r.wdata[ROUTE_SLOT_LSB+:SLOT_IN_CORE_W];
-    end else begin
-      written.file = cfg_req_r.wdata[ROUTE_FILE_LSB+:FILE_W];
-    end
-    refused = (written.enable && (written.id == '0 || 32'(written.id) >= NUM_IDS))
-        || (written.steer ? 32'(written.core_set) >= NUM_CORE_SETS
-                            || 32'(written.slot) >= FILES_PER_CORE
-                          : 32'(written.file) >= NUM_FILES);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      shadow_r <= '0;
-    end else if (watch_start) begin
-      shadow_r <= route[grant_index[SOURCE_W-1:0]];
-    end else if (cfg_valid_r && cfg_req_r.write && !refused
-                 && cfg_req_r.addr[2+:SOURCE_W] == watch) begin
-      shadow_r <= written;
-    end
-  end
-
-  // A write that switches an enabled source between edge and level breaks a
-  // rule of the route table. A waiting edge may then be granted as a level
-  // message and be taken for the outstanding one, so the level check stops
-  // for good.
-  logic mode_moved_r;
-  logic mode_moved;
-
-  assign mode_moved = mode_moved_r || (watch_write && entry.enable && written.enable
-      && written.level != entry.level);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) mode_moved_r <= 1'b0;
-    else mode_moved_r <= mode_moved;
   end
 
   // bank request of a steered message
@@ -291,6 +332,7 @@ module bc_gateway_checker
   logic edge_caught;
   logic level_once;
   logic route_whole;
+  logic route_answer;
   logic watch_message;
 
   // every caught edge is held or waiting until its grant, and a grant takes one
@@ -307,13 +349,23 @@ module bc_gateway_checker
 
   // the table holds the accepted writes, and a message carries the entry of
   // its source as a whole, with the file and identity of its bank request
+  logic message_ok;
+
   assign watch_message = msg_push && route_source[SOURCE_W-1:0] == watch;
-  assign route_whole = !watch_known || (entry == shadow_r && (!watch_message
-      || (shadow_r.enable && msg_new.steer == shadow_r.steer && msg_new.id == shadow_r.id
-      && (shadow_r.steer ? msg_new.core_set == shadow_r.core_set
-                           && msg_new.slot_in_core == shadow_r.slot
-                         : msg_new.file == shadow_r.file)))
-      && (!req_push || request_ok));
+  assign message_ok = shadow_r[FIELD_ENABLE] && msg_new.steer == shadow_r[FIELD_STEER]
+      && msg_new.id == ID_W'(shadow_r[FIELD_IDENTITY+:IDENTITY_BITS])
+      && (shadow_r[FIELD_STEER]
+          ? msg_new.core_set == CORE_SET_W'(shadow_r[FIELD_TARGET+:CORE_SET_BITS])
+            && msg_new.slot_in_core == SLOT_IN_CORE_W'(shadow_r[FIELD_SLOT+:SLOT_BITS])
+          : msg_new.file == FILE_W'(shadow_r[FIELD_TARGET+:FILE_BITS]));
+  assign route_whole = !watch_known || (entry_word == shadow_r
+      && (!watch_message || message_ok) && (!req_push || request_ok));
+
+  // a write is refused when it breaks a rule of the route table and only
+  // then, and a read returns the entry of the accepted writes
+  assign route_answer = !cfg_done || (open_r
+      && cfg_error == (open_req_r.write && refused)
+      && (open_req_r.write || !open_known || 32'(cfg_rdata) == open_word));
 
   // looked-up file of a steered message
   logic lookup_ok;
@@ -335,6 +387,7 @@ module bc_gateway_checker
 `endif
 `ifdef PROOF_ROUTE_WHOLE
       route_whole_check : assert (route_whole);
+      route_answer_check : assert (route_answer);
 `endif
     end
   end
@@ -358,10 +411,16 @@ module bc_gateway_checker
   route_whole_check :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) route_whole)
   else $error("wired source %0d: route entry or message differs from the accepted writes", watch);
+
+  route_answer_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) route_answer)
+  else $error("route window answer: error %0b, read data %h", cfg_error, cfg_rdata);
 `endif
 
+`ifndef FORMAL
   logic unused;
-  assign unused = ^{watch_r, watch_known_r};
+  assign unused = ^i_free_source;
+`endif
 
 endmodule
 
@@ -379,6 +438,9 @@ bind bc_gateway bc_gateway_checker #(
     .i_wired         (i_wired),
     .i_cfg_valid     (i_cfg_valid),
     .i_cfg_req       (i_cfg_req),
+    .cfg_done        (o_cfg_done),
+    .cfg_rdata       (o_cfg_rdata),
+    .cfg_error       (o_cfg_error),
     .route           (route),
     .write_source    (write_source),
     .edge_mode       (edge_mode),

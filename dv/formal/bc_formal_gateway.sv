@@ -76,6 +76,9 @@ module bc_formal_gateway
   logic                    gateway_idle;
   logic                    steering_idle;
   logic       [SLOT_W-1:0] lookup_slot;
+  logic                        cfg_done;
+  logic       [APB_DATA_W-1:0] cfg_rdata;
+  logic                        cfg_error;
 
   bc_gateway #(
       .NUM_CORES     (NUM_CORES),
@@ -90,9 +93,9 @@ module bc_formal_gateway
       .i_wired         (wired),
       .i_cfg_valid     (cfg_valid),
       .i_cfg_req       (cfg_req),
-      .o_cfg_done      (),
-      .o_cfg_rdata     (),
-      .o_cfg_error     (),
+      .o_cfg_done      (cfg_done),
+      .o_cfg_rdata     (cfg_rdata),
+      .o_cfg_error     (cfg_error),
       .o_steer_valid   (steer_valid),
       .o_steer_msg     (steer_msg),
       .i_steer_ready   (steer_ready),
@@ -147,6 +150,9 @@ module bc_formal_gateway
       .i_wired         (wired),
       .i_cfg_valid     (cfg_valid),
       .i_cfg_req       (cfg_req),
+      .cfg_done        (cfg_done),
+      .cfg_rdata       (cfg_rdata),
+      .cfg_error       (cfg_error),
       .route           (u_gateway.route),
       .write_source    (u_gateway.write_source),
       .edge_mode       (u_gateway.edge_mode),
