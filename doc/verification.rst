@@ -2490,8 +2490,15 @@ the same gateway, with all 256 sources. In a proof the harness
 instantiates the gateway checker on the same signals and the arbiter
 checker stays bound. The gateway checker follows one watched source: in a
 proof a free constant source, in a test the source of the first grant after
-reset, whose route entry it then copies from the table. The latency and
-path properties are held in ``bc_wired_path``, which is bound into
+reset.
+
+The gateway checker decodes each ``ROUTE`` write by the field table and the
+rules of Route table in the interface specification, not by the route
+table's own decode. A test keeps the entries of all sources from reset, so
+the watched entry starts from the accepted writes, and every read of the
+window is compared with them. A proof keeps the watched entry alone.
+
+The latency and path properties are held in ``bc_wired_path``, which is bound into
 ``bc_top`` at the same sizes as the gateway checker and watches the same
 source. It follows one message at a time through the message queue and
 steering, in a proof a freely picked one and in a test each in turn. With it
@@ -2545,7 +2552,10 @@ passed, so the path assertion is shown to work by the proof alone.
        for the source carries that entry's ``STEER``, ``IDENTITY`` and
        ``FILE`` or ``CORE_SET`` and ``SLOT``, and only while it is enabled.
        Each bank request is one set of its message's identity in the bank
-       and local file of the fixed or looked-up file.
+       and local file of the fixed or looked-up file. In the same task
+       (``route_answer``), a window answer carries an error for a write that
+       the rules refuse and for no other access, and a read of the watched
+       source returns the entry of the accepted writes.
    * - ``gateway.latency``
      - A rise of the trigger of an enabled fixed-file edge source enters the
        bank queue within 12 cycles of the clock edge that samples it, as one

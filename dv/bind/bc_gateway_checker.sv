@@ -224,19 +224,27 @@ module bc_gateway_checker
   logic [31:0] open_word;
   logic [31:0] start_word;
 
+  logic        message_checked;
+  logic [31:0] message_word;
+
 `ifdef FORMAL
-  assign open_known = open_watch;
-  assign open_word  = shadow_r;
-  assign start_word = '0;
+  assign open_known      = open_watch;
+  assign open_word       = shadow_r;
+  assign start_word      = '0;
+  assign message_checked = msg_push && route_source[SOURCE_W-1:0] == watch;
+  assign message_word    = shadow_r;
 `else
   logic [NUM_WIRED-1:0] kept_r;
   logic [         31:0] kept_word_r [NUM_WIRED];
   logic [ SOURCE_W-1:0] open_source;
 
   assign open_source = open_req_r.addr[2+:SOURCE_W];
-  assign open_known  = 1'b1;
-  assign open_word   = kept_r[open_source] ? kept_word_r[open_source] : '0;
-  assign start_word  = kept_r[watch] ? kept_word_r[watch] : '0;
+  assign open_known = 1'b1;
+  assign open_word = kept_r[open_source] ? kept_word_r[open_source] : '0;
+  assign start_word = kept_r[watch] ? kept_word_r[watch] : '0;
+  assign message_checked = msg_push;
+  assign message_word = kept_r[route_source[SOURCE_W-1:0]]
+      ? kept_word_r[route_source[SOURCE_W-1:0]] : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) kept_r <= '0;
@@ -333,7 +341,6 @@ module bc_gateway_checker
   logic level_once;
   logic route_whole;
   logic route_answer;
-  logic watch_message;
 
   // every caught edge is held or waiting until its grant, and a grant takes one
   assign edge_kept = !(settled && (owed_r + 2'(catch) != holding || (edge_grant && owed_r == '0)));
@@ -349,17 +356,18 @@ module bc_gateway_checker
 
   // the table holds the accepted writes, and a message carries the entry of
   // its source as a whole, with the file and identity of its bank request
+  // A test checks the message of every source, and a proof that of the
+  // watched one.
   logic message_ok;
 
-  assign watch_message = msg_push && route_source[SOURCE_W-1:0] == watch;
-  assign message_ok = shadow_r[FIELD_ENABLE] && msg_new.steer == shadow_r[FIELD_STEER]
-      && msg_new.id == ID_W'(shadow_r[FIELD_IDENTITY+:IDENTITY_BITS])
-      && (shadow_r[FIELD_STEER]
-          ? msg_new.core_set == CORE_SET_W'(shadow_r[FIELD_TARGET+:CORE_SET_BITS])
-            && msg_new.slot_in_core == SLOT_IN_CORE_W'(shadow_r[FIELD_SLOT+:SLOT_BITS])
-          : msg_new.file == FILE_W'(shadow_r[FIELD_TARGET+:FILE_BITS]));
-  assign route_whole = !watch_known || (entry_word == shadow_r
-      && (!watch_message || message_ok) && (!req_push || request_ok));
+  assign message_ok = message_word[FIELD_ENABLE] && msg_new.steer == message_word[FIELD_STEER]
+      && msg_new.id == ID_W'(message_word[FIELD_IDENTITY+:IDENTITY_BITS])
+      && (message_word[FIELD_STEER]
+          ? msg_new.core_set == CORE_SET_W'(message_word[FIELD_TARGET+:CORE_SET_BITS])
+            && msg_new.slot_in_core == SLOT_IN_CORE_W'(message_word[FIELD_SLOT+:SLOT_BITS])
+          : msg_new.file == FILE_W'(message_word[FIELD_TARGET+:FILE_BITS]));
+  assign route_whole = (!message_checked || message_ok)
+      && (!watch_known || (entry_word == shadow_r && (!req_push || request_ok)));
 
   // a write is refused when it breaks a rule of the route table and only
   // then, and a read returns the entry of the accepted writes
@@ -410,7 +418,12 @@ module bc_gateway_checker
 
   route_whole_check :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) route_whole)
-  else $error("wired source %0d: route entry or message differs from the accepted writes", watch);
+  else
+    $error(
+        "wired source %0d or message of source %0d differs from the accepted writes",
+        watch,
+        route_source
+    );
 
   route_answer_check :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) route_answer)
