@@ -75,8 +75,10 @@ module bc_gateway_checker
   localparam logic [31:0] STEERED_BITS = 32'h003f_3fff;
 
   // watched source
-  // A proof watches a free constant source. A test watches the source of the
-  // first grant after reset, and takes its route entry from the table then.
+  // A proof watches a free constant source, and a test the source of the
+  // first grant after reset.
+  logic                watch_known_r;
+  logic [SOURCE_W-1:0] watch_r;
   logic                watch_known;
   logic [SOURCE_W-1:0] watch;
   logic                watch_start;
@@ -86,19 +88,6 @@ module bc_gateway_checker
   assign watch       = i_free_source;
   assign watch_start = 1'b0;
 `else
-  logic                watch_known_r;
-  logic [SOURCE_W-1:0] watch_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      watch_known_r <= 1'b0;
-      watch_r       <= '0;
-    end else if (watch_start) begin
-      watch_known_r <= 1'b1;
-      watch_r       <= grant_index[SOURCE_W-1:0];
-    end
-  end
-
   assign watch_known = watch_known_r;
   assign watch       = watch_known_r ? watch_r : grant_index[SOURCE_W-1:0];
   assign watch_start = !watch_known_r && grant_valid;
@@ -219,13 +208,16 @@ module bc_gateway_checker
   // A test keeps every entry, so that a read of any source is checked and the
   // watched entry starts from the writes rather than from the table. A proof
   // keeps the entry of its watched source alone, from reset.
-  logic [31:0] shadow_r;
-  logic        open_known;
-  logic [31:0] open_word;
-  logic [31:0] start_word;
+  logic [NUM_WIRED-1:0] kept_r;
+  logic [         31:0] kept_word_r     [NUM_WIRED];
+  logic [ SOURCE_W-1:0] open_source;
+  logic [         31:0] shadow_r;
+  logic                 open_known;
+  logic [         31:0] open_word;
+  logic [         31:0] start_word;
 
-  logic        message_checked;
-  logic [31:0] message_word;
+  logic                 message_checked;
+  logic [         31:0] message_word;
 
 `ifdef FORMAL
   assign open_known      = open_watch;
@@ -234,31 +226,22 @@ module bc_gateway_checker
   assign message_checked = msg_push && route_source[SOURCE_W-1:0] == watch;
   assign message_word    = shadow_r;
 `else
-  logic [NUM_WIRED-1:0] kept_r;
-  logic [         31:0] kept_word_r [NUM_WIRED];
-  logic [ SOURCE_W-1:0] open_source;
-
-  assign open_source = open_req_r.addr[2+:SOURCE_W];
   assign open_known = 1'b1;
   assign open_word = kept_r[open_source] ? kept_word_r[open_source] : '0;
   assign start_word = kept_r[watch] ? kept_word_r[watch] : '0;
   assign message_checked = msg_push;
   assign message_word = kept_r[route_source[SOURCE_W-1:0]]
       ? kept_word_r[route_source[SOURCE_W-1:0]] : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) kept_r <= '0;
-    else if (accepted) kept_r[open_source] <= 1'b1;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (accepted) kept_word_r[open_source] <= write_word;
-  end
 `endif
+
+  assign open_source = open_req_r.addr[2+:SOURCE_W];
 
   // checker state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      watch_known_r  <= 1'b0;
+      watch_r        <= '0;
+      kept_r         <= '0;
       open_r         <= 1'b0;
       shadow_r       <= '0;
       mode_moved_r   <= 1'b0;
@@ -273,9 +256,15 @@ module bc_gateway_checker
       live_r         <= 1'b0;
       sent_r         <= 1'b0;
     end else begin
+      if (watch_start) begin
+        watch_known_r <= 1'b1;
+        watch_r       <= grant_index[SOURCE_W-1:0];
+      end
+
       if (i_cfg_valid) open_r <= 1'b1;
       else if (cfg_done) open_r <= 1'b0;
 
+      if (accepted) kept_r[open_source] <= 1'b1;
       if (accepted && open_watch) shadow_r <= write_word;
       else if (watch_start) shadow_r <= start_word;
 
@@ -312,6 +301,7 @@ module bc_gateway_checker
 
   always_ff @(posedge i_clk) begin
     if (i_cfg_valid) open_req_r <= i_cfg_req;
+    if (accepted) kept_word_r[open_source] <= write_word;
     if (level_sent) begin
       sent_file_r <= sent_file;
       sent_id_r   <= steered_msg.id;
