@@ -2988,6 +2988,17 @@ releases that the scoreboard times in that test (the 6 count releases and 4
 of the 6 timer releases), whose lines rose 33 to 46 cycles before their
 bounds. Without the bound of a message alone in the gateway it timed none.
 
+The gateway checker was run on two copies of the RTL, each with a
+deliberate test bug in the write path of the route table, with
+``make -C dv run T=<name>@mid``. In the first, a ``ROUTE`` write never sets
+``INVERT``. ``wired_route_map`` failed, and the window answer check fired on
+the read of ``ROUTE[30]`` at the clock edge of cycle 286, one cycle before
+the testbench flagged the same read. ``wired_mixed_random`` passed on that
+copy, because it enables no inverted source. In the second, a steered write
+never sets ``SLOT``. In ``wired_mixed_random`` the message check fired in
+cycle 780 on a message of source 7, while the scoreboard first reported a
+claim result in the wrong file in cycle 1,107.
+
 With the scoreboard and the swap line bounds as they are now, every line of
 ``make -C dv list`` except ``unit_bank`` passed with ``make -C dv run``: 108
 runs at full size, 74 at mid size and 56 at reduced size.
