@@ -2711,6 +2711,16 @@ gateway.edge_caught gateway.route_whole"``, in 11 to 14 s each.
      - proved
      - 111 s, in the second run
 
+After the gateway checker took its decode of ``ROUTE`` writes from the
+interface specification and gained the window answer check, the five
+gateway proofs were run again with ``make formal FORMAL_PROOFS="gateway.wait_bound
+gateway.edge_kept gateway.edge_caught gateway.level_once gateway.route_whole"``
+at a load average near 50. All five passed, in 111 s to 218 s each. The
+deliberate test bugs F57, F58 and F59 of ``gateway.route_whole`` were caught
+with counterexample traces by ``make formal-bugs FORMAL_BUGS="F57 F58 F59"``
+in 41 s to 74 s each. ``arbiter.wait_bound`` and the other deliberate test
+bugs were not run again.
+
 The proof leaves these out:
 
 * That a message whose trigger changes after a write uses the new entry is
