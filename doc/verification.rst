@@ -2481,12 +2481,8 @@ core set leaves undefined bits that the proof flow does not accept.
 
 The properties are held in ``bc_gateway_checker`` and ``bc_arbiter_wait``
 in ``dv/bind``, bound into ``bc_gateway`` and ``bc_wired_arbiter``, where
-each property is a concurrent assertion. The arbiter checker is bound in
-every test. The gateway checker is bound in every test at the mid and
-reduced sizes and in the coverage runs, but not in the full-size harness of
-the team simulator, because it took 6 s to 10 s of the CPU-time limit of that
-build's step (see the tool notes, section Build margin). The mid size has
-the same gateway, with all 256 sources. In a proof the harness
+each property is a concurrent assertion. Both checkers are bound in every
+test. In a proof the harness
 instantiates the gateway checker on the same signals and the arbiter
 checker stays bound. The gateway checker follows one watched source: in a
 proof a free constant source, in a test the source of the first grant after
@@ -2496,7 +2492,34 @@ The gateway checker decodes each ``ROUTE`` write by the field table and the
 rules of Route table in the interface specification, not by the route
 table's own decode. A test keeps the entries of all sources from reset, so
 the watched entry starts from the accepted writes, and every read of the
-window is compared with them. A proof keeps the watched entry alone.
+window and every message that leaves the route stage is compared with them.
+A proof keeps the watched entry alone.
+
+The gateway checker was left out of the full-size harness of the team
+simulator for a time, because it then took 6 s to 10 s of the CPU-time limit
+of that build's step (see the tool notes, section Build margin). It now
+keeps its state in two clocked processes. Full-size builds of the harness
+(``make -C dv build``), made with no other full-size build beside them,
+gave these CPU times of the build step, each in the simulator's fast form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - builds
+     - load average
+     - without the checker
+     - with the checker
+   * - one after the other, without first
+     - 18 to 27
+     - 87.2 s
+     - 84.0 s
+   * - far apart
+     - 12 to 52
+     - 75.8 s, 95.7 s
+     - 91.1 s
+
+The checker adds no cost that stands out from the spread caused by the
+load, so the full-size harness includes it again.
 
 The latency and path properties are held in ``bc_wired_path``, which is bound into
 ``bc_top`` at the same sizes as the gateway checker and watches the same

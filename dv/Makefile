@@ -68,13 +68,6 @@ TB_SOURCES := $(filter-out %_test.cpp,$(wildcard $(CURDIR)/tb/*.cpp $(CURDIR)/mo
 TB_HEADERS := $(wildcard $(CURDIR)/tb/*.h $(CURDIR)/model/*.h $(CURDIR)/tests/*.h)
 # checkers bound into the design, one file each
 BIND_SOURCES := $(sort $(wildcard $(CURDIR)/bind/*.sv))
-# The gateway checker took 6 s to 10 s of the team simulator's CPU-time limit
-# for the full-size build step, so that build leaves it and the wired path
-# checker out. The mid size has the same gateway with all 256 sources, and the
-# Verilator builds keep both.
-ifeq ($(SIM)-$(SIZE),team-full)
-BIND_SOURCES := $(filter-out %/bc_gateway_checker.sv %/bc_wired_path.sv,$(BIND_SOURCES))
-endif
 CXXFLAGS := -std=c++17 -I$(CURDIR)/tb -I$(CURDIR)/model -I$(CURDIR)/tests \
 	$(addprefix -DBC_,$(SIZE_PARAMS))
 
