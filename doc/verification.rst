@@ -2513,6 +2513,10 @@ gave these CPU times of the build step, each in the simulator's fast form.
      - 18 to 27
      - 87.2 s
      - 84.0 s
+   * - one after the other, with first
+     - 27 to 32
+     - 95.9 s
+     - 91.0 s
    * - far apart
      - 12 to 52
      - 75.8 s, 95.7 s
