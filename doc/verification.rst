@@ -2524,6 +2524,11 @@ gave these CPU times of the build step, each in the simulator's fast form.
 
 The checker adds no cost that stands out from the spread caused by the
 load, so the full-size harness includes it again.
+With the rewritten checker bound, every run of ``make -C dv list`` at full
+size passed with ``make -C dv run`` (134 runs, ``unit_bank`` and
+``model_selftest`` aside), as did the 33 wired, steering and random runs at
+mid size and the 10 wired runs at reduced size. Three wired runs at reduced
+size also passed with ``SIM=verilator``. Coverage was not run again.
 
 The latency and path properties are held in ``bc_wired_path``, which is bound into
 ``bc_top`` at the same sizes as the gateway checker and watches the same
