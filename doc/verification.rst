@@ -631,6 +631,15 @@ R channels of both ports are held off at random.
      - ``MODERATION`` written during an open window: a lower ``COUNT``, a
        lower ``TIMER`` after 400 ticks, both limits to 0, stricter limits on a
        released file, and ``MOD_PRESCALE`` changed from 1,000 to 0
+   * - ``mod_long_window_1`` to ``mod_long_window_3``
+     - a window opened with ``COUNT`` 15 and ``TIMER`` 0, held through 1 to
+       10 sets for more than 4,096 ticks at ``PRESCALE`` 0, 1 and 3, then
+       released by a ``TIMER`` write of 3,500 to 4,095 (below the ticks so
+       far but above their count modulo 4,096) or by a ``COUNT`` write equal
+       to the sets so far, after a ``COUNT`` one higher that must keep it
+       held. At ``PRESCALE`` 15 a ``TIMER`` above the ticks so far must
+       release within the timer bound counted from the opening. The test
+       runs at the mid and reduced sizes
    * - ``mod_random_1``, ``mod_random_2``
      - 24 files with random urgency, count and timer, rewritten every 300 to
        600 cycles, under doorbells and claims that follow the lines; at the

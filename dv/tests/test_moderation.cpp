@@ -1036,4 +1036,116 @@ BC_TEST(mod_bank_stream, 4000000) {
   }
 }
 
+// a window left open for thousands of ticks with TIMER 0, then released by a MODERATION write
+BC_TEST(mod_long_window, 6000000) {
+  start(bench, 100);
+  tight(bench);
+  Moderated test(bench);
+  const uint64_t files_per_bank = built_size().files_per_bank();
+  unsigned checked = 0;
+  uint64_t longest_open = 0;
+
+  // opens a held window with COUNT 15 and leaves it open for about ticks ticks
+  auto open_window = [&](unsigned file, uint32_t prescale, unsigned sets, uint64_t ticks) {
+    test.prepare(file);
+    test.moderate(file, 0, 15, 0);
+    uint64_t opened = 0;
+    for (unsigned n = 0; n < sets; ++n) {
+      const uint64_t accepted = test.ring(file, 300 + 7 * n);
+      if (n == 0) opened = accepted;
+      bench.drain();
+    }
+    bench.check(test.model.moderation_state(file).window && !test.model.line(file),
+                "model: file %u not held after %u of 15 sets", file, sets);
+    const uint64_t period = uint64_t{prescale} + 1;
+    const uint64_t until = opened + ticks * period;
+    bench.check(test.stays(file, false, until > bench.cycle ? until - bench.cycle : 0),
+                "file %u released during a window with TIMER 0, opened at %llu", file,
+                (unsigned long long)opened);
+    for (uint64_t n = (bench.cycle - opened) / period; n > 0; --n) test.model.tick();
+    longest_open = std::max(longest_open, bench.cycle - opened);
+    return opened;
+  };
+
+  auto finish = [&](unsigned file) {
+    test.empty(file);
+    bench.check(test.fall(file, 64) != 0, "file %u line stays high after its claims", file);
+    test.moderate(file, 0, 0, 0);
+  };
+
+  for (uint32_t prescale : {0u, 1u, 3u}) {
+    test.prescale(prescale);
+
+    // TIMER written below the ticks so far, past a 12-bit wrap of the count
+    for (unsigned round = 0; round < 2; ++round) {
+      const unsigned file = fold(unsigned(bench.rng() % NUM_FILES));
+      const uint64_t ticks = 4096 + 200 + bench.rng() % 600;
+      open_window(file, prescale, 1 + unsigned(bench.rng() % 10), ticks);
+      const unsigned timer = round == 0 ? 4095 : unsigned(3500 + bench.rng() % 500);
+      const uint64_t written = test.moderate_posted(file, 0, 15, timer);
+      bench.check(test.model.line(file), "model: TIMER %u over %llu ticks holds file %u", timer,
+                  (unsigned long long)ticks, file);
+      const uint64_t high = test.rise(file, 400);
+      const uint64_t limit = written + LINE_BOUND_CYCLES + files_per_bank;
+      bench.check(high != 0 && high <= limit,
+                  "PRESCALE %u: TIMER %u written at %llu after about %llu ticks, line high at "
+                  "%llu, allowed to %llu",
+                  prescale, timer, (unsigned long long)written, (unsigned long long)ticks,
+                  (unsigned long long)high, (unsigned long long)limit);
+      ++checked;
+      finish(file);
+    }
+
+    // COUNT written at and above the sets so far
+    {
+      const unsigned file = fold(unsigned(bench.rng() % NUM_FILES));
+      const unsigned sets = 2 + unsigned(bench.rng() % 9);
+      open_window(file, prescale, sets, 4096 + 300);
+      test.moderate(file, 0, sets + 1, 0);
+      bench.check(!test.model.line(file) && test.stays(file, false, 300),
+                  "PRESCALE %u: COUNT %u over %u sets released file %u", prescale, sets + 1,
+                  sets, file);
+      const uint64_t written = test.moderate_posted(file, 0, sets, 0);
+      bench.check(test.model.line(file), "model: COUNT %u over %u sets holds file %u", sets, sets,
+                  file);
+      const uint64_t high = test.rise(file, 200);
+      bench.check(high != 0 && high <= written + LINE_BOUND_CYCLES,
+                  "PRESCALE %u: COUNT %u written at %llu over %u sets, line high at %llu",
+                  prescale, sets, (unsigned long long)written, sets, (unsigned long long)high);
+      ++checked;
+      finish(file);
+    }
+  }
+
+  // TIMER written above the ticks so far, so the release counts from the opening
+  const uint32_t prescale = 15;
+  test.prescale(prescale);
+  for (unsigned round = 0; round < 2; ++round) {
+    const unsigned file = fold(unsigned(bench.rng() % NUM_FILES));
+    const uint64_t ticks = 150 + bench.rng() % 100;
+    const uint64_t opened = open_window(file, prescale, 3, ticks);
+    const unsigned timer = unsigned(ticks + 40 + bench.rng() % 60);
+    LineWatch line(bench, file);
+    const uint64_t written = test.moderate_posted(file, 0, 15, timer);
+    bench.check(!test.model.line(file), "model: TIMER %u releases file %u after %llu ticks", timer,
+                file, (unsigned long long)ticks);
+    const ReleaseBounds bounds = timer_release_bounds(opened, timer, prescale, built_size());
+    const uint64_t high_by =
+        std::max(bounds.high_by, written + LINE_BOUND_CYCLES + files_per_bank);
+    const uint64_t high = line.first(high_by - bench.cycle + 200);
+    bench.check(high > bounds.low_through && high != 0 && high <= high_by,
+                "TIMER %u written at %llu into a window opened at %llu, line high at %llu, "
+                "allowed %llu to %llu",
+                timer, (unsigned long long)written, (unsigned long long)opened,
+                (unsigned long long)high, (unsigned long long)(bounds.low_through + 1),
+                (unsigned long long)high_by);
+    ++checked;
+    finish(file);
+  }
+  test.prescale(0);
+  bench.note("%u releases by a MODERATION write into a window open with TIMER 0, the longest "
+             "open for %llu cycles",
+             checked, (unsigned long long)longest_open);
+}
+
 }  // namespace bc
