@@ -1218,8 +1218,14 @@ R channels of both ports are held off at random.
        doorbell and fixed-file message check the run. The cores of the
        steered set sleep and wake like the others, so the test sets the
        steering window of the scoreboard (below) to 48 cycles, and reports
-       how many picks it added. At the mid size the traffic leaves almost no
-       request to be accepted
+       how many picks it added. Every other request is made under load,
+       where it is nearly always denied. The others follow a quiet spell
+       of 200 cycles without doorbells, edges, level raises, sleeping cores
+       or configuration writes, in which the cores keep claiming and lower
+       every level they service, and then up to 100 cycles without claims
+       while the ports drain. Running timers, wake handshakes and open
+       transactions have ended by then, so most of these requests are
+       accepted
    * - ``steer_wake_race``
      - a steered edge to a set of cores 2 and 10, with ``i_core_awake`` of
        one member changed 4 cycles before to 18 cycles after the edge that

@@ -1213,15 +1213,53 @@ BC_TEST(everything_random, 6000000) {
   wired.qchannel.hold_cycles = 60;
   bench.agents = {&wired.devices, &wired.wake, &wired.qchannel, &mesh, &cores};
 
-  unsigned swaps = 0, requests = 0, injections = 0, idle_writes = 0;
+  unsigned swaps = 0, requests = 0, injections = 0, idle_writes = 0, quiet_requests = 0;
   size_t seen = 0;
   const uint64_t end = bench.cycle + 30000;
   uint64_t next_swap = bench.cycle + 200, next_request = bench.cycle + 300;
   uint64_t next_inject = bench.cycle + 150, next_idle = bench.cycle + 700;
+
+  // Every other request is made after a quiet spell, because traffic, running timers, wake
+  // handshakes and held levels deny almost every request made under load.
+  enum class Quiet { Off, Settling, Draining, Requested };
+  Quiet quiet = Quiet::Off;
+  uint64_t quiet_since = 0;
+  auto pause_stimulus = [&] {
+    mesh.enabled = false;
+    wired.devices.edge_per_mille = 0;
+    wired.wake.sleep_per_mille = 0;
+    cores.keep_high_pct = 0;
+  };
+  auto resume_stimulus = [&] {
+    mesh.enabled = true;
+    wired.devices.edge_per_mille = 5;
+    wired.wake.sleep_per_mille = 3;
+    cores.keep_high_pct = 40;
+    cores.per_mille = 150;
+  };
+  auto ports_idle = [&] { return bench.db.idle() && bench.rg.idle() && bench.apb.idle(); };
+
   while (bench.cycle < end) {
-    if (bench.rng() % 300 == 0)
+    // quiet spell
+    if (quiet == Quiet::Settling && bench.cycle >= quiet_since + 200) {
+      cores.per_mille = 0;
+      quiet = Quiet::Draining;
+      quiet_since = bench.cycle;
+    }
+    if (quiet == Quiet::Draining && (ports_idle() || bench.cycle >= quiet_since + 100)) {
+      wired.qchannel.request();
+      quiet = Quiet::Requested;
+    }
+    if (quiet == Quiet::Requested && !wired.qchannel.busy()) {
+      resume_stimulus();
+      quiet = Quiet::Off;
+      next_request = bench.cycle + 200 + bench.rng() % 500;
+    }
+    const bool loaded = quiet == Quiet::Off;
+
+    if (loaded && bench.rng() % 300 == 0)
       wired.devices.set(level_sources[bench.rng() % level_sources.size()], true);
-    if (bench.cycle >= next_swap && bench.apb.idle()) {
+    if (loaded && bench.cycle >= next_swap && bench.apb.idle()) {
       const unsigned first = guests[bench.rng() % guests.size()];
       const unsigned second = guests[bench.rng() % guests.size()];
       bench.apb_post(true, cfg::SWAP, first | (second << 16));
@@ -1235,23 +1273,30 @@ BC_TEST(everything_random, 6000000) {
       next_swap = bench.cycle + 150 + bench.rng() % 300;
       ++swaps;
     }
-    if (bench.cycle >= next_inject && bench.apb.idle() && injections < 50) {
+    if (loaded && bench.cycle >= next_inject && bench.apb.idle() && injections < 50) {
       const unsigned file = slots[bench.rng() % slots.size()];
       bench.apb_post(true, cfg::INJECT, inject_word(bank_of(file), unsigned(bench.rng() % 150)));
       next_inject = bench.cycle + 300 + bench.rng() % 400;
       ++injections;
     }
-    if (bench.cycle >= next_idle && bench.apb.idle()) {
+    if (loaded && bench.cycle >= next_idle && bench.apb.idle()) {
       static const uint32_t limits[] = {1, 3, 32};
       bench.apb_post(true, cfg::BANK_IDLE, limits[bench.rng() % 3]);
       next_idle = bench.cycle + 1000 + bench.rng() % 1000;
       ++idle_writes;
     }
-    if (bench.cycle >= next_request && !wired.qchannel.busy()) {
-      mesh.enabled = bench.rng() % 3 != 0;
-      wired.qchannel.request();
-      next_request = bench.cycle + 200 + bench.rng() % 500;
+    if (loaded && bench.cycle >= next_request && !wired.qchannel.busy()) {
       ++requests;
+      if (requests % 2 == 0) {
+        pause_stimulus();
+        quiet = Quiet::Settling;
+        quiet_since = bench.cycle;
+        ++quiet_requests;
+      } else {
+        mesh.enabled = bench.rng() % 3 != 0;
+        wired.qchannel.request();
+        next_request = bench.cycle + 200 + bench.rng() % 500;
+      }
     }
     bench.step();
     for (; seen < wired.scoring.messages.size(); ++seen) {
@@ -1264,6 +1309,7 @@ BC_TEST(everything_random, 6000000) {
   }
 
   // the level inputs fall only once claims and completions have ended
+  if (quiet != Quiet::Off) resume_stimulus();
   mesh.enabled = false;
   wired.devices.edge_per_mille = 0;
   wired.wake.sleep_per_mille = 0;
@@ -1296,10 +1342,11 @@ BC_TEST(everything_random, 6000000) {
     bench.check(false, "identity %u of file %u set and never claimed", entry.first.second,
                 entry.first.first);
   }
-  bench.note("%u swap writes, %u Q-Channel requests (%llu accepted), %u injections, %u BANK_IDLE "
+  bench.note("%u swap writes, %u Q-Channel requests (%u after a quiet spell, %llu accepted), %u "
+             "injections, %u BANK_IDLE "
              "writes among %zu slots, %llu claims, %llu completions, %zu wired messages, %llu "
              "wake handshakes, %llu picks from steering inputs after the trigger, %u lost",
-             swaps, requests,
+             swaps, requests, quiet_requests,
              (unsigned long long)wired.qchannel.accepted, injections, idle_writes, slots.size(),
              (unsigned long long)cores.claims, (unsigned long long)cores.completes,
              wired.scoring.messages.size(), (unsigned long long)wired.wake.acknowledged,
