@@ -637,7 +637,10 @@ R channels of both ports are held off at random.
        released by a ``TIMER`` write of 3,500 to 4,095 (below the ticks so
        far but above their count modulo 4,096) or by a ``COUNT`` write equal
        to the sets so far, after a ``COUNT`` one higher that must keep it
-       held. At ``PRESCALE`` 15 a ``TIMER`` above the ticks so far must
+       held. At ``PRESCALE`` 0 two more windows stay open for 9,192 to
+       11,191 and 17,384 to 19,383 ticks before a ``TIMER`` write of 4,095,
+       past one and two wraps of a 13-bit count. A copy of the design that
+       ignores the window's aged flag fails this test at reduced size. At ``PRESCALE`` 15 a ``TIMER`` above the ticks so far must
        release within the timer bound counted from the opening. The test
        runs at the mid and reduced sizes
    * - ``mod_random_1``, ``mod_random_2``

@@ -1077,11 +1077,15 @@ BC_TEST(mod_long_window, 6000000) {
     test.prescale(prescale);
 
     // TIMER written below the ticks so far, past a 12-bit wrap of the count
-    for (unsigned round = 0; round < 2; ++round) {
+    // At PRESCALE 0 two more windows stay open past one and two wraps of a
+    // 13-bit count, where a count that wrapped would hold fewer ticks than TIMER.
+    const unsigned rounds = prescale == 0 ? 4 : 2;
+    for (unsigned round = 0; round < rounds; ++round) {
       const unsigned file = fold(unsigned(bench.rng() % NUM_FILES));
-      const uint64_t ticks = 4096 + 200 + bench.rng() % 600;
+      const uint64_t ticks = round < 2 ? 4096 + 200 + bench.rng() % 600
+                                       : (round - 1) * 8192 + 1000 + bench.rng() % 2000;
       open_window(file, prescale, 1 + unsigned(bench.rng() % 10), ticks);
-      const unsigned timer = round == 0 ? 4095 : unsigned(3500 + bench.rng() % 500);
+      const unsigned timer = round == 1 ? unsigned(3500 + bench.rng() % 500) : 4095;
       const uint64_t written = test.moderate_posted(file, 0, 15, timer);
       bench.check(test.model.line(file), "model: TIMER %u over %llu ticks holds file %u", timer,
                   (unsigned long long)ticks, file);
