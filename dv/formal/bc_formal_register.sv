@@ -431,6 +431,12 @@ module bc_formal_register
       assert (dut.u_aw_fifo.count_r <= 2 && dut.u_w_fifo.count_r <= 2);
       assert (dut.u_aw_fifo.read_ptr_r + dut.u_aw_fifo.count_r[0] == dut.u_aw_fifo.write_ptr_r);
       assert (dut.u_w_fifo.read_ptr_r + dut.u_w_fifo.count_r[0] == dut.u_w_fifo.write_ptr_r);
+      if (dut.u_ar_fifo.count_r != '0)
+        assert (dut.u_ar_fifo.head_r == dut.u_ar_fifo.entry_r[dut.u_ar_fifo.read_ptr_r]);
+      if (dut.u_aw_fifo.count_r != '0)
+        assert (dut.u_aw_fifo.head_r == dut.u_aw_fifo.entry_r[dut.u_aw_fifo.read_ptr_r]);
+      if (dut.u_w_fifo.count_r != '0)
+        assert (dut.u_w_fifo.head_r == dut.u_w_fifo.entry_r[dut.u_w_fifo.read_ptr_r]);
       assert (dut.u_read_buffer.head_r + dut.u_read_buffer.count_r[TAG_W-1:0]
               == dut.u_read_buffer.tail_r);
       if (dut.hold_r) assert (dut.held_write_r ? dut.wr_push : dut.rd_push);
