@@ -2548,9 +2548,9 @@ size passed with ``make -C dv run`` (134 runs, ``unit_bank`` and
 mid size and the 10 wired runs at reduced size. Three wired runs at reduced
 size also passed with ``SIM=verilator``. Coverage was not run again.
 
-The latency and path properties are held in ``bc_wired_path``, which is bound into
-``bc_top`` at the same sizes as the gateway checker and watches the same
-source. It follows one message at a time through the message queue and
+The latency and path properties are held in ``bc_wired_path``, which is
+bound into ``bc_top`` at every size, as the gateway checker is, and watches
+the same source. It follows one message at a time through the message queue and
 steering, in a proof a freely picked one and in a test each in turn. With it
 bound, ``wired_route_map``, ``wired_mixed_random``, ``wired_last_entries``,
 ``wired_swap_level``, ``reset_wired_state``, ``wired_init_visible``,
