@@ -221,10 +221,11 @@ give the value seen are kept. The rules are applied as follows:
   either way, except that the register port's write channel keeps its order
   per file, beats in address order.
 * A double-bit error injected through ``INJECT`` may land on any row that an
-  operation of the chosen bank changes after it is armed, also one that was
-  queued up to 128 cycles before, and the states before and after the repair
-  are both kept until a read tells them apart. ``INJECT`` may read 0 only
-  after such an operation.
+  operation of the chosen bank changes after it is armed. This includes an
+  operation accepted before the arming while its late bound (below) has not
+  passed, because it may not have executed yet. The states before and after
+  the repair are both kept until a read tells them apart. ``INJECT`` may
+  read 0 only after such an operation.
 
 A line may rise only within 64 cycles of an allowed state in which its file
 was deliverable, and fall likewise. Each line must equal its file's state 64
@@ -266,14 +267,20 @@ ahead, unless its own bound came before the operation's first handshake or
 it is a read answered by then. Each counts with the most that the interface
 specification lets it add: 2 cycles, 5 more for a read, and for an
 operation that can empty a word (``CLEAR_PEND``, ``CLEAR_EN``, ``PENDING``
-and ``ENABLE`` writes, ``TAKE`` and ``CLAIM``) a chain of up to
-``WORDS_PER_FILE`` rescans of 7 cycles each. At most 13 operations can be
-ahead of one (8 in the queue, 3 executing and 2 taken first by the bank
-router), so only the 13 costliest of them count. The queue wait is therefore
-at most 26 cycles under steady doorbells to one bank, and at most 1,547
-cycles at full size when every operation ahead is a claim. An
-operation that has left the scoreboard's history of 1,024 cycles still
-counts while its bound lies ahead.
+and ``ENABLE`` writes, ``TAKE`` and ``CLAIM``) two rescans of 7 cycles each.
+One is the rescan that the operation causes itself. The other is the one
+more that a rescan of its file causes when it finds the emptied word, since
+a rescan only finds its word empty after an operation ahead or a double-bit
+error has emptied it. Once a double-bit injection into an enable word has
+been armed on a bank, every such operation of that bank counts a chain of
+up to ``WORDS_PER_FILE`` rescans instead, until the next reset, because each
+word that the error clears can add one. At most 13 operations can be ahead
+of one (8 in the queue, 3 executing and 2 taken first by the bank router),
+so only the 13 costliest of them count. The queue wait is therefore at most
+26 cycles under steady doorbells to one bank, and at most 273 cycles when
+every operation ahead is a claim (1,547 at full size in a bank with an
+enable word injection). An operation that has left the scoreboard's history
+of 1,024 cycles still counts while its bound lies ahead.
 
 A wired message counts as unfinished until it is taken as ordered, and from
 then on it is bounded like an operation that left its port in that cycle.

@@ -27,6 +27,7 @@ constexpr uint64_t BANK_SLACK = 3;
 constexpr uint64_t BANK_WAKE = 8;
 constexpr uint64_t BANK_HISTORY = 1024;
 constexpr size_t OPS_AHEAD = 13;
+constexpr uint64_t RESCANS_PER_EMPTY = 2;
 constexpr uint64_t BANK_STOP_MARGIN = 128;
 constexpr unsigned DOORBELL_OUTSTANDING = 32;
 constexpr unsigned REGISTER_OUTSTANDING = 8;
@@ -34,7 +35,6 @@ constexpr size_t MAX_CONFIGS = 4096;
 constexpr size_t MAX_NODES = 1u << 16;
 constexpr unsigned MAX_INJECTIONS = 64;
 constexpr uint64_t LANDING_WINDOW = 32;
-constexpr uint64_t QUEUED_WINDOW = 128;
 constexpr uint64_t INJECT_TIMEOUT = 64;
 constexpr uint64_t SWAP_LINE_SLACK = 2;
 constexpr uint64_t BANK_RETENTION = 1024;
@@ -213,6 +213,7 @@ struct InjectRecord {
   bool resolved = false;
   uint64_t stop_cycle = OPEN;
   uint64_t first_write = OPEN;
+  bool queued_write = false;
   std::set<unsigned> rows;
   std::map<unsigned, uint32_t> words;
   size_t ue_event = SIZE_MAX;
@@ -355,6 +356,8 @@ struct Scoreboard::Impl {
   // last cycle in which a file of the bank may have been marked without an
   // operation, by a moderation release or write or by a swap
   std::vector<uint64_t> bank_marked;
+  // an armed double-bit injection may have cleared enable words of the bank
+  std::vector<bool> bank_enable_errors;
   std::map<uint64_t, Choice> choices;
   std::unordered_set<uint64_t> choice_ops;
   uint64_t current_cycle = 0;
@@ -458,6 +461,7 @@ struct Scoreboard::Impl {
     bank_popped.assign(geometry.num_banks, 0);
     bank_lingering.assign(geometry.num_banks, {});
     bank_marked.assign(geometry.num_banks, 0);
+    bank_enable_errors.assign(geometry.num_banks, false);
     settled_memo.clear();
     choices.clear();
     choice_ops.clear();
@@ -851,10 +855,12 @@ struct Scoreboard::Impl {
   }
 
   // The most queue wait that an operation ahead can cause: 2 cycles, 5 more
-  // for a read held behind another operation of its file, and for one that
-  // can empty a word a chain of rescans, one for each word of the file at
-  // most, each 2 cycles and 5 more for a read that waits for it.
-  uint64_t wait_cost(const FileOp& op) const {
+  // for a read held behind another operation of its file, and 2 + 5 for each
+  // rescan of a read that waits for it. An operation that can empty a word
+  // accounts for two rescans, its own and one more from a rescan that finds
+  // its word already emptied. A double-bit error in an enable word can add a
+  // rescan for every word, so a bank that may hold one keeps the whole chain.
+  uint64_t wait_cost(unsigned bank, const FileOp& op) const {
     uint64_t cost = 2;
     if (op_is_read(op.kind)) cost += 5;
     switch (op.kind) {
@@ -863,9 +869,13 @@ struct Scoreboard::Impl {
       case OpKind::WritePend:
       case OpKind::WriteEn:
       case OpKind::Take:
-      case OpKind::Claim:
-        cost += geometry.words() * (2 + 5);
+      case OpKind::Claim: {
+        const uint64_t words = geometry.words();
+        const uint64_t rescans =
+            bank_enable_errors[bank] ? words : std::min<uint64_t>(RESCANS_PER_EMPTY, words);
+        cost += rescans * (2 + 5);
         break;
+      }
       default:
         break;
     }
@@ -886,7 +896,7 @@ struct Scoreboard::Impl {
       if (other.uid == entry.uid || other.start > anchor) continue;
       if (op_is_read(other.op.kind) && other.end <= entry.start) continue;
       if (other.start >= entry.start) {
-        costs.push_back(wait_cost(other.op));
+        costs.push_back(wait_cost(bank, other.op));
         continue;
       }
       bool other_final = true;
@@ -894,7 +904,7 @@ struct Scoreboard::Impl {
                                       : line_by(bank, other.uid, memo);
       if (!other.wired) other_final = other.bound != 0 || by == OPEN;
       if (by == OPEN || by > entry.start) {
-        costs.push_back(wait_cost(other.op));
+        costs.push_back(wait_cost(bank, other.op));
         continue;
       }
       final = final && other_final;
@@ -1989,10 +1999,18 @@ struct Scoreboard::Impl {
     InjectRecord record;
     record.injection = injection;
     record.arm_cycle = cycle;
+    if (injection.en_double() && !bank_enable_errors[injection.bank]) {
+      bank_enable_errors[injection.bank] = true;
+      for (const BankStart& start : bank_starts[injection.bank]) start.bound = 0;
+      settled_memo.clear();
+    }
 
-    // operations still queued in the bank when it is armed can take the flip
+    // An operation accepted before the arming can take the flip while it may
+    // not have executed yet, which its own line bound limits.
+    std::map<uint64_t, uint64_t> memo;
     for (const BankStart& start : bank_starts[injection.bank]) {
-      if (start.start + QUEUED_WINDOW < cycle) continue;
+      if (line_by(injection.bank, start.uid, memo) < cycle) continue;
+      if (touches_sram(start.op.kind)) record.queued_write = true;
       const FileState& state = files[start.file].configs.front().state;
       for (unsigned word = 0; word < geometry.words(); ++word) {
         const bool touched =
@@ -2096,8 +2114,7 @@ struct Scoreboard::Impl {
           if (!injections.empty()) {
             InjectRecord& record = injections.back();
             const unsigned bank = record.injection.bank;
-            // an operation queued before the arming may still be the write that takes the flip
-            const bool write_possible = bank_last_start[bank] + QUEUED_WINDOW >= record.arm_cycle;
+            const bool write_possible = bank_last_start[bank] >= record.arm_cycle || record.queued_write;
             check(write_possible, "memory error",
                   "INJECT disarmed at cycle %" PRIu64 " with no operation on bank %u since it was armed",
                   cycle, bank);
@@ -2616,7 +2633,7 @@ struct Scoreboard::Impl {
         bool final = true;
         const uint64_t by = front.wired ? settled_by(bank, front, memo, final)
                                         : line_by(bank, front.uid, memo);
-        if (by == OPEN || by > cycle) lingering.emplace(by, wait_cost(front.op));
+        if (by == OPEN || by > cycle) lingering.emplace(by, wait_cost(bank, front.op));
         settled_memo.erase(front.uid);
         bank_popped[bank] = std::max(bank_popped[bank], front.start + 1);
         starts.pop_front();

@@ -950,8 +950,8 @@ BC_TEST(mod_bank_stream, 4000000) {
   mesh.enabled = true;
   pends.enabled = true;
 
-  // Each ENABLE beat can empty a word, so the scoreboard counts a chain of
-  // rescans for it. The stream runs until those have left its bounds.
+  // Each ENABLE beat can empty a word, so the scoreboard counts rescans for
+  // it. The stream runs until those have left its bounds.
   bench.step(1600);
 
   const char *const kinds[] = {"count", "timer", "urgent"};
