@@ -675,6 +675,14 @@ R channels of both ports are held off at random.
        queue. Claims close each window, and the stream first runs 1,600
        cycles so that the scoreboard's bounds of the ``ENABLE`` writes before
        it have passed
+   * - ``mod_claim_stream``
+     - the releases of ``mod_bank_stream`` while claims to every other file of
+       the bank are started each cycle, up to two open per slot, and doorbells
+       to those files at a fifth of the cycles refill them. Each of those
+       files first gets one identity in every word, so that most claims empty
+       a word. The line must rise within the bound of Moderation counted from
+       the response of the set, plus 273 cycles for 13 claims ahead, each with
+       2 cycles, 5 more as a read and two rescans of 7 cycles
    * - ``swap_errors``
      - every refusal of ``SWAP`` (host slot first or second, same slot, a
        swap in progress) with ``PSLVERR``, bits outside the slot fields

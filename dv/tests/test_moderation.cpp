@@ -1152,4 +1152,128 @@ BC_TEST(mod_long_window, 6000000) {
              checked, (unsigned long long)longest_open);
 }
 
+// The same three releases while claims to the other files of the bank keep
+// its queue full. Each claim can take the last identity of its word, so the
+// queue wait allows each operation ahead 2 cycles, 5 more for a read and two
+// rescans of 7 cycles, 21 cycles for each of at most 13 claims.
+BC_TEST(mod_claim_stream, 4000000) {
+  start(bench, 100);
+  tight(bench);
+  Moderated test(bench);
+  const unsigned files_per_bank = NUM_FILES / NUM_BANKS;
+  const unsigned bank = unsigned(bench.rng() % NUM_BANKS);
+  const unsigned held = files_in_bank(bank, unsigned(bench.rng() % files_per_bank));
+  std::vector<unsigned> others;
+  std::vector<bool> claimed(NUM_FILES, false);
+  for (unsigned index = 0; index < files_per_bank; ++index) {
+    const unsigned file = files_in_bank(bank, index);
+    if (file == held) continue;
+    others.push_back(file);
+    claimed[file] = true;
+  }
+  enable_slots(bench, others);
+  test.prepare(held);
+  const unsigned prescale = 3;
+  test.prescale(prescale);
+
+  const uint64_t queue_wait = 13 * (2 + 5 + 2 * (2 + 5));
+  const uint64_t line_bound = LINE_BOUND_CYCLES + files_per_bank - 1;
+
+  // one identity in each word of every other file, so most claims empty a word
+  for (unsigned file : others)
+    for (unsigned word = 0; word < NUM_IDS / 64; ++word)
+      bench.doorbell(file, uint32_t(64 * word + 1 + bench.rng() % 63));
+  bench.drain();
+
+  MeshMaster mesh(bench);
+  mesh.rate_pct = 20;
+  mesh.backlog = 4;
+  mesh.pick_file = [&] { return others[bench.rng() % others.size()]; };
+  CoreClaimer claims(bench);
+  claims.per_mille = 1000;
+  claims.max_per_slot = 2;
+  claims.follow_lines = false;
+  claims.slot_filter = [&](unsigned slot) { return claimed[slot]; };
+  bench.agents = {&mesh, &claims};
+  mesh.enabled = true;
+  claims.enabled = true;
+  bench.step(400);
+
+  const char *const kinds[] = {"count", "timer", "urgent"};
+  double worst_margin[3] = {-1e9, -1e9, -1e9};
+  uint64_t latest[3] = {};
+  uint64_t longest_port_wait = 0;
+  unsigned rounds[3] = {};
+  for (unsigned round = 0; round < 24; ++round) {
+    const unsigned kind = round % 3;
+    const unsigned count = 2 + unsigned(bench.rng() % 5);
+    const unsigned timer = 2 + unsigned(bench.rng() % 12);
+    const unsigned urgency = 64 + unsigned(bench.rng() % 64);
+    if (kind == 0) test.moderate(held, 0, count, 0);
+    if (kind == 1) test.moderate(held, 0, 0, timer);
+    if (kind == 2) test.moderate(held, urgency, 15, 0);
+    bench.step(8);
+
+    const unsigned sets = kind == 0 ? count : 1;
+    LineWatch watch(bench, held);
+    TxnPtr last;
+    for (unsigned n = 0; n < sets; ++n) {
+      uint32_t identity = uint32_t(128 + 64 * n + bench.rng() % 64);
+      if (kind == 2) identity = uint32_t(1 + bench.rng() % (urgency - 1));
+      last = bench.doorbell(held, identity);
+      test.model.set(held, identity);
+      bench.run_until([&] { return last->addr_done && last->data_done; }, 500, "held set accepted");
+      if (n + 1 < sets) {
+        bench.check(watch.first(0) == 0, "round %u: file %u released after %u of %u sets", round,
+                    held, n + 1, count);
+        bench.step(unsigned(bench.rng() % 24));
+      }
+    }
+    const uint64_t accepted = std::max(last->addr_cycle, last->last_data_cycle);
+    bench.wait(last);
+    const uint64_t answered = last->resp_cycle;
+    longest_port_wait = std::max(longest_port_wait, answered - accepted);
+
+    uint64_t earliest = accepted + 1;
+    uint64_t due = answered + queue_wait + line_bound;
+    if (kind == 1) {
+      earliest = accepted + uint64_t(timer - 1) * (prescale + 1) + 2;
+      due = answered + queue_wait + LINE_BOUND_CYCLES - 1 + uint64_t(timer) * (prescale + 1) +
+            2 * files_per_bank;
+    }
+    if (kind == 2) earliest = 0;
+    const uint64_t high = watch.first(due + 200 - bench.cycle);
+    bench.check(high != 0 && high >= earliest && high <= due,
+                "round %u (%s release): o_irq[%u] rose at cycle %llu, allowed from %llu to %llu "
+                "(set accepted at %llu, answered at %llu)",
+                round, kinds[kind], held, (unsigned long long)high, (unsigned long long)earliest,
+                (unsigned long long)due, (unsigned long long)accepted,
+                (unsigned long long)answered);
+    if (high != 0) {
+      worst_margin[kind] = std::max(worst_margin[kind], double(high) - double(due));
+      latest[kind] = std::max(latest[kind], high - accepted);
+    }
+    ++rounds[kind];
+
+    test.empty(held);
+    bench.check(test.fall(held, 400) != 0, "round %u: line of file %u stays high", round, held);
+    bench.step(100);
+  }
+  mesh.enabled = false;
+  claims.enabled = false;
+  bench.drain();
+  bench.agents.clear();
+  test.moderate(held, 0, 0, 0);
+  bench.note("%llu claims and %llu doorbells to %zu files of bank %u, up to %llu cycles from a "
+             "held file's set to its response",
+             (unsigned long long)claims.claims, (unsigned long long)mesh.doorbells, others.size(),
+             bank, (unsigned long long)longest_port_wait);
+  for (unsigned kind = 0; kind < 3; ++kind) {
+    bench.note("%u %s releases, the line up to %llu cycles after the set, %.0f cycles from its bound",
+               rounds[kind], kinds[kind], (unsigned long long)latest[kind], worst_margin[kind]);
+    bench.measure(std::string(kinds[kind]) + " release past its bound behind claims",
+                  worst_margin[kind], 0, true);
+  }
+}
+
 }  // namespace bc
