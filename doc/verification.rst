@@ -300,7 +300,10 @@ is taken as alone when no other message was raised from its edge until 12
 cycles after it, and every earlier one had been taken as ordered by its
 edge. Its line is then bounded like that of an operation that left its port
 14 cycles after the edge: 12 cycles until it enters the queue and 2 for the
-restart of a stopped bank clock. A wait at the bank router for room counts
+restart of a stopped bank clock. A steered message whose core the wired
+model knows is taken as alone in the same way over 16 cycles, and bounded
+from 18 cycles after the edge, because its line bound in the specification
+is 4 cycles longer than that of a fixed-file message. A wait at the bank router for room counts
 as queue wait. A window opened by any other wired message, or a count
 release that needs one of its sets, is not checked late. A release that
 comes before the message has been taken as ordered, as an urgent one
@@ -711,6 +714,11 @@ R channels of both ports are held off at random.
        through the timer's lower bound counted from the edge, and must rise
        within the bound of Moderation counted from 14 cycles after the last
        edge, plus 26 cycles for 13 sets ahead
+   * - ``wired_moderated_steered``
+     - the rounds of ``wired_moderated`` with the source steered through a
+       core set whose only member is the core of the held file's slot. The
+       bound is counted from 18 cycles after the last edge, because the line
+       bound of a steered message is 4 cycles longer
    * - ``wired_init_visible``
      - four rounds of reset with three edges to files of one bank and one to
        another bank raised early in initialization (all four in one bank at

@@ -4,6 +4,10 @@
 
 namespace bc {
 
+namespace {
+constexpr uint64_t STEER_DELAY = wired::STEERED_LINE_BOUND - wired::FIXED_LINE_BOUND;
+}  // namespace
+
 WiredAgent::WiredAgent(Bench &bench, WiredModel &model)
     : bench_(bench),
       model_(model),
@@ -241,18 +245,20 @@ bool WiredScoring::init_bounded() const {
   return init_last_ + wired::QUEUE_BOUND + init_total_ <= release_ + ROWS_PER_BANK - 2;
 }
 
-// The interface bounds the way of a fixed-file message into its bank queue
-// only with no other wired message on its way: none raised from the time it
-// was raised until it must have been sent, and every earlier one settled.
-// Its line then runs from the cycle by which it must have reached the bank
+// The interface bounds the way of a wired message into its bank queue only
+// with no other wired message on its way: none raised from the time it was
+// raised until it must have been sent, and every earlier one settled. Its
+// line then runs from the cycle by which it must have reached the bank
 // router, 2 cycles later for the restart of a stopped bank clock, and the
-// wait there counts as queue wait.
+// wait there counts as queue wait. A steered message is given the 4 more
+// cycles by which its line bound exceeds that of a fixed-file message.
 void WiredScoring::offer_alone(uint64_t cycle) {
-  while (!raises_.empty() && raises_.front() + 2 * wired::QUEUE_BOUND < cycle) raises_.pop_front();
-  while (!alone_.empty() && alone_.front().raised + wired::QUEUE_BOUND < cycle) {
+  const uint64_t longest = wired::QUEUE_BOUND + STEER_DELAY;
+  while (!raises_.empty() && raises_.front() + 2 * longest < cycle) raises_.pop_front();
+  while (!alone_.empty() && alone_.front().sent_by < cycle) {
     const Alone alone = alone_.front();
     alone_.pop_front();
-    const uint64_t sent_by = alone.raised + wired::QUEUE_BOUND;
+    const uint64_t sent_by = alone.sent_by;
     unsigned raised_meanwhile = 0;
     for (uint64_t raised : raises_) raised_meanwhile += raised >= alone.raised && raised <= sent_by;
     if (raised_meanwhile > 1 || bench_.stopped_cycles != alone.stopped) continue;
@@ -290,9 +296,11 @@ void WiredScoring::cycle(uint64_t cycle) {
     bool earlier_open = false;
     for (const Open &open : open_) earlier_open = earlier_open || open.due > message.cycle;
     const bool after_init = release_seen_ && message.cycle > release_ + ROWS_PER_BANK + 16;
-    if (uid != 0 && after_init && !earlier_open && !message.steered && message.others.empty() &&
-        !message.optional)
-      alone_.push_back({message.file, uid, message.cycle, bench_.stopped_cycles});
+    if (uid != 0 && after_init && !earlier_open && message.others.empty() && !message.optional) {
+      const uint64_t sent_by =
+          message.cycle + wired::QUEUE_BOUND + (message.steered ? STEER_DELAY : 0);
+      alone_.push_back({message.file, uid, message.cycle, bench_.stopped_cycles, sent_by});
+    }
     raises_.push_back(message.cycle);
     Open open{due, message.file, uid, message.source, message.cycle, {}};
     open.later_due = queued < message.cycle + settle_after ? message.cycle + settle_after : 0;

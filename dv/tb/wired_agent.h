@@ -142,6 +142,7 @@ class WiredScoring {
     uint64_t uid;
     uint64_t raised;
     uint64_t stopped;
+    uint64_t sent_by;
   };
   Bench &bench_;
   WiredModel &model_;

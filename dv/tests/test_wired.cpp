@@ -913,13 +913,15 @@ BC_TEST(wired_mixed_random, 2000000) {
              (unsigned long long)cores.claims, (unsigned long long)cores.completes, lost);
 }
 
+namespace {
+
 // Edges alone in the gateway open the windows of a moderated file, which is
 // released by an urgent identity, by its timer and by a count of two edges,
 // while doorbells run to the other files of its bank. Each message has
-// reached the bank router 12 cycles after its edge, and the line must rise
-// within the bound of Moderation counted from 2 cycles later for a bank
-// restart, plus the queue wait of 13 sets ahead.
-BC_TEST(wired_moderated, 400000) {
+// reached the bank router 12 cycles after its edge, or 16 for a steered one,
+// and the line must rise within the bound of Moderation counted from 2 cycles
+// later for a bank restart, plus the queue wait of 13 sets ahead.
+void edge_releases(Bench &bench, bool steered) {
   WiredBench wired(bench);
   wired.start();
   const unsigned files_per_bank = NUM_FILES / NUM_BANKS;
@@ -934,6 +936,10 @@ BC_TEST(wired_moderated, 400000) {
   const unsigned prescale = 3;
   bench.check(bench.apb_write(uint16_t(cfg::MOD_PRESCALE), prescale), "MOD_PRESCALE refused");
   const unsigned source = 1;
+  const unsigned core_set = 0;
+  if (steered) wired.core_set(core_set, {held / FILES_PER_CORE});
+  const uint64_t to_router =
+      wired::QUEUE_BOUND + (steered ? wired::STEERED_LINE_BOUND - wired::FIXED_LINE_BOUND : 0);
 
   MeshMaster mesh(bench);
   mesh.rate_pct = 50;
@@ -965,7 +971,8 @@ BC_TEST(wired_moderated, 400000) {
     for (unsigned n = 0; n < edges; ++n) {
       uint32_t identity = uint32_t(128 + 64 * n + bench.rng() % 64);
       if (kind == 0) identity = uint32_t(1 + bench.rng() % (urgency - 1));
-      wired.route(source, Route::fixed(held, identity));
+      wired.route(source, steered ? Route::steered(core_set, held % FILES_PER_CORE, identity)
+                                  : Route::fixed(held, identity));
       bench.step(wired::ENABLE_WINDOW + 2);
       const size_t before = wired.scoring.messages.size();
       wired.devices.pulse(source, 2);
@@ -982,8 +989,7 @@ BC_TEST(wired_moderated, 400000) {
     bench.check(!high_early, "round %u: file %u released after one of two sets", round, held);
 
     uint64_t earliest = raised + 1;
-    uint64_t due = raised + wired::QUEUE_BOUND + 2 + queue_wait + LINE_BOUND_CYCLES - 1 +
-                   files_per_bank;
+    uint64_t due = raised + to_router + 2 + queue_wait + LINE_BOUND_CYCLES - 1 + files_per_bank;
     if (kind == 0) earliest = 0;
     if (kind == 1) {
       earliest = raised + uint64_t(timer - 1) * (prescale + 1) + 2;
@@ -1020,5 +1026,12 @@ BC_TEST(wired_moderated, 400000) {
                   0, true);
   }
 }
+
+}  // namespace
+
+BC_TEST(wired_moderated, 400000) { edge_releases(bench, false); }
+
+// the same through a core set whose only member is the core of the file's slot
+BC_TEST(wired_moderated_steered, 400000) { edge_releases(bench, true); }
 
 }  // namespace bc
