@@ -363,9 +363,10 @@ Bus-functional models
      - setup and access phases with random gaps. Checks that the registers
        below ``0x1000`` and the erroneous window addresses answer without wait
        states, and that the unit windows insert at most 8. Wait states are not
-       counted while ``o_qacceptn`` is low or within 12 cycles of a cycle with
-       ``i_qreqn`` low, because a Q-Channel request holds ``o_apb_pready`` low
-       until it is denied or has ended
+       counted from the third cycle after the edge that first samples
+       ``i_qreqn`` low until ``o_qdeny`` rises or, after an acceptance,
+       ``o_qacceptn`` rises, because a Q-Channel request holds
+       ``o_apb_pready`` low for that time
    * - wired devices
      - edge devices that pulse for whole cycles or for less than a cycle
        (between two clock edges), with rising edges at least 8 cycles apart
@@ -1056,6 +1057,13 @@ R channels of both ports are held off at random.
        R channel is held off. The last two must be denied. An accepted
        request must come after the APB transfer, and every transfer must
        complete once the request has ended
+   * - ``q_apb_hold``
+     - 42 Q-Channel requests, each met by a ``STATUS`` read whose setup phase
+       starts from 3 cycles before to 10 cycles after the edge that first
+       samples ``i_qreqn`` low. The APB master allows the read no wait state
+       outside the hold of the request, so a read that meets the hold must be
+       answered in the first cycle in which ``o_qdeny`` or, after an
+       acceptance, ``o_qacceptn`` is high. Both kinds of hold must be met
    * - ``q_reset_request``
      - six resets with ``i_qreqn`` held low, with the block quiescent, the
        request still open or the request denied by a held doorbell response

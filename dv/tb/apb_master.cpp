@@ -42,7 +42,10 @@ void ApbMaster::drive(uint64_t cycle) {
 void ApbMaster::sample(uint64_t cycle) {
   if (!cur_ || !access_) return;
   if (!*pins_.pready) {
-    if (waits_exempt) return;
+    if (waits_exempt) {
+      ++cur_->held;
+      return;
+    }
     ++cur_->waits;
     const bool window = cfg_may_wait(cur_->addr, built_size());
     if ((!window || cur_->waits > cfg::MAX_WAIT_STATES) && !late_reported_) {

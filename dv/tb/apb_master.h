@@ -22,6 +22,7 @@ struct ApbPins {
 struct ApbTxn {
   bool write = false;
   unsigned waits = 0;
+  unsigned held = 0;
   uint16_t addr = 0;
   uint32_t wdata = 0;
   uint8_t strb = 0xF;
@@ -52,7 +53,7 @@ class ApbMaster {
   bool idle() const { return queue_.empty() && !cur_; }
 
   int gap_pct = 0;
-  // set by the bench around a Q-Channel request, whose ready outputs stay low past the wait limit
+  // set by the bench while a Q-Channel request holds the ready outputs low
   bool waits_exempt = false;
   ApbObserver *observer = nullptr;
   std::vector<std::string> errors;

@@ -79,13 +79,7 @@ void Bench::step(unsigned cycles) {
     db.sample(cycle);
     rg.sample(cycle);
 
-    // From a Q-Channel request until its denial or exit every ready output is low, which can
-    // stretch an APB access past its own wait limit.
-    if (!top->i_qreqn) {
-      qreqn_low_cycle_ = cycle;
-      qreqn_seen_low_ = true;
-    }
-    apb.waits_exempt = !top->o_qacceptn || (qreqn_seen_low_ && cycle <= qreqn_low_cycle_ + 12);
+    apb.waits_exempt = q_channel_stall();
     apb.sample(cycle);
     for (Agent *agent : agents) agent->sample(cycle);
 
@@ -103,6 +97,34 @@ void Bench::step(unsigned cycles) {
     top->time_inc(1);
     ++cycle;
   }
+}
+
+// A Q-Channel request holds every ready output low from the third cycle after the edge that
+// first samples i_qreqn low until o_qdeny rises or, after an acceptance, o_qacceptn rises.
+bool Bench::q_channel_stall() {
+  if (reset_low_) {
+    q_request_cycle_ = NO_REQUEST;
+    q_accepted_ = false;
+    return false;
+  }
+  if (q_request_cycle_ == NO_REQUEST && !top->i_qreqn && top->o_qacceptn && !top->o_qdeny)
+    q_request_cycle_ = cycle;
+  if (q_request_cycle_ == NO_REQUEST) return false;
+
+  if (top->o_qdeny) {
+    q_request_cycle_ = NO_REQUEST;
+    return false;
+  }
+  if (!top->o_qacceptn) {
+    q_accepted_ = true;
+    return true;
+  }
+  if (q_accepted_) {
+    q_request_cycle_ = NO_REQUEST;
+    q_accepted_ = false;
+    return false;
+  }
+  return cycle >= q_request_cycle_ + Q_STALL_START;
 }
 
 void Bench::within_cycle(unsigned eighth, std::function<void()> change) {

@@ -158,6 +158,7 @@ class Bench : public AxiObserver, public ApbObserver {
   void stopped_step();
   void check_power(bool running);
   void changes_until(unsigned eighth);
+  bool q_channel_stall();
 
   std::multimap<unsigned, std::function<void()>> changes_;
 
@@ -166,8 +167,10 @@ class Bench : public AxiObserver, public ApbObserver {
   unsigned reset_cycles_seen_ = 0;
   uint64_t reset_release_cycle_ = 0;
   uint64_t init_done_cycle_ = 0;
-  uint64_t qreqn_low_cycle_ = 0;
-  bool qreqn_seen_low_ = false;
+  static constexpr uint64_t NO_REQUEST = UINT64_MAX;
+  static constexpr uint64_t Q_STALL_START = 3;
+  uint64_t q_request_cycle_ = NO_REQUEST;
+  bool q_accepted_ = false;
   std::vector<bool> sampled_wired_;
   std::vector<uint32_t> irq_words_;
   int failures_ = 0;

@@ -1038,6 +1038,54 @@ BC_TEST(long_bursts, 600000) {
   bench.note("%zu erroneous bursts of up to 256 beats, %u beats in all", issued.size(), beats);
 }
 
+// A STATUS read whose setup phase starts from 3 cycles before to 10 cycles
+// after the edge that first samples i_qreqn low. The APB master allows no wait
+// state outside the hold of a Q-Channel request, so a read that meets the hold
+// must be answered in the first cycle with o_qdeny high or o_qacceptn high again.
+BC_TEST(q_apb_hold, 400000) {
+  start(bench, 100);
+  tight(bench);
+  auto *top = bench.top;
+  unsigned held_denied = 0, held_exit = 0, accepted_count = 0;
+
+  for (unsigned round = 0; round < 42; ++round) {
+    const int offset = int(round % 14) - 3;
+    bench.drain();
+    bench.step(40);
+
+    ApbPtr apb;
+    if (offset < 0) {
+      apb = bench.apb_post(false, cfg::STATUS);
+      bench.step(unsigned(-offset));
+    }
+    top->i_qreqn = 0;
+    bench.step();
+    if (offset >= 0) {
+      bench.step(unsigned(offset));
+      apb = bench.apb_post(false, cfg::STATUS);
+    }
+    for (unsigned n = 0; n < 20 && top->o_qacceptn && !top->o_qdeny; ++n) bench.step();
+    const bool accepted = !top->o_qacceptn;
+    bench.check(accepted || top->o_qdeny, "round %u: request not answered", round);
+    accepted_count += accepted;
+
+    bench.step(6);
+    top->i_qreqn = 1;
+    bench.step();
+    for (unsigned n = 0; n < 20 && (!top->o_qacceptn || top->o_qdeny); ++n) bench.step();
+    bench.check(top->o_qacceptn && !top->o_qdeny, "round %u: request did not end", round);
+    bench.wait(apb);
+    bench.check((apb->rdata & 1) == 1, "round %u: STATUS read 0x%08x", round, apb->rdata);
+    if (apb->held > 0) ++(accepted ? held_exit : held_denied);
+  }
+  bench.check(held_denied > 0 && held_exit > 0,
+              "the hold met %u reads of denied requests and %u of accepted ones", held_denied,
+              held_exit);
+  bench.note("%u of 42 requests accepted, the hold met %u reads of denied requests and %u "
+             "waiting for the exit",
+             accepted_count, held_denied, held_exit);
+}
+
 // a Q-Channel request that meets an APB window access, late write data or a held read response
 BC_TEST(q_open_transfers, 600000) {
   start(bench, 100);
