@@ -3090,6 +3090,47 @@ never sets ``SLOT``. In ``wired_mixed_random`` the message check fired in
 cycle 780 on a message of source 7, while the scoreboard first reported a
 claim result in the wrong file in cycle 1,107.
 
+The tighter rescan allowance, the injection window, the steered message
+bound and the Q-Channel hold of the APB master were each shown to fire on a
+copy of the testbench with a deliberate test bug, all at mid size with the
+listed seeds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - test
+     - deliberate test bug
+     - result
+   * - queue wait behind claims
+     - ``mod_claim_stream``
+     - every moderation release due 240 cycles before its bound
+     - all 17 timed releases flagged. Their lines rose 190 to 237 cycles
+       before their bounds. With a chain of ``WORDS_PER_FILE`` rescans for
+       each claim ahead the bounds lay 1,540 to 1,549 cycles after the lines
+       rose, and the same copy flagged none
+   * - injection on an earlier operation
+     - ``random_ecc_kinds_1``
+     - the arming of ``INJECT`` taken 20 cycles late
+     - the injection armed at cycle 8,014 on bank 2 landed on an operation
+       on file 11 accepted at 8,010, whose bound was 8,028. The copy flagged the
+       read of that word at 8,234. With the former window of 128 cycles the
+       copy passed, also with the arming taken 60 cycles late
+   * - steered message alone in the gateway
+     - ``wired_moderated_steered``
+     - every moderation release due 55 cycles before its bound
+     - all 10 timed releases flagged, of 18. Their lines rose 43 to 54 cycles
+       before their bounds. Without the bound of a steered message the
+       scoreboard timed none
+   * - APB wait states near a Q-Channel request
+     - ``q_apb_hold``
+     - the hold taken to start in the fourth cycle after the edge that first
+       samples ``i_qreqn`` low
+     - 3 reads flagged with one wait state on ``STATUS`` (cycles 399, 1,189
+       and 1,979). A copy that counted the first cycle with ``o_qacceptn``
+       high again as a wait state passed, so the design ends the hold exactly
+       where the specification puts it
+
 With the scoreboard and the swap line bounds as they are now, every line of
 ``make -C dv list`` except ``unit_bank`` passed with ``make -C dv run``: 108
 runs at full size, 74 at mid size and 56 at reduced size.
