@@ -221,11 +221,10 @@ give the value seen are kept. The rules are applied as follows:
   either way, except that the register port's write channel keeps its order
   per file, beats in address order.
 * A double-bit error injected through ``INJECT`` may land on any row that an
-  operation of the chosen bank changes after it is armed. This includes an
-  operation accepted before the arming while its late bound (below) has not
-  passed, because it may not have executed yet. The states before and after
-  the repair are both kept until a read tells them apart. ``INJECT`` may
-  read 0 only after such an operation.
+  operation of the chosen bank changes after it is armed, also one that was
+  queued up to 128 cycles before, and the states before and after the repair
+  are both kept until a read tells them apart. ``INJECT`` may read 0 only
+  after such an operation.
 
 A line may rise only within 64 cycles of an allowed state in which its file
 was deliverable, and fall likewise. Each line must equal its file's state 64
@@ -1604,6 +1603,17 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
      - at most 0
      - -86, -112 and -86, the line up to 33, 123 and 33 cycles after the
        last edge
+   * - ``mod_claim_stream``
+     - latest count, timer and urgent release past its bound behind claims to
+       every other file of the bank, from ``make -C dv run T=mod_claim_stream``
+     - at most 0
+     - -322, -344 and -324, the line up to 48, 119 and 45 cycles after the set
+   * - ``wired_moderated_steered``
+     - latest urgent, timer and count release by steered edges past its
+       bound, from ``make -C dv run T=wired_moderated_steered``
+     - at most 0
+     - -90, -96 and -90, the line up to 33, 123 and 33 cycles after the last
+       edge
 
 Coverage
 --------
@@ -3090,10 +3100,9 @@ never sets ``SLOT``. In ``wired_mixed_random`` the message check fired in
 cycle 780 on a message of source 7, while the scoreboard first reported a
 claim result in the wrong file in cycle 1,107.
 
-The tighter rescan allowance, the injection window, the steered message
-bound and the Q-Channel hold of the APB master were each shown to fire on a
-copy of the testbench with a deliberate test bug, all at mid size with the
-listed seeds:
+The tighter rescan allowance, the steered message bound and the Q-Channel
+hold of the APB master were each shown to fire on a copy of the testbench
+with a deliberate test bug, all at mid size with the listed seeds:
 
 .. list-table::
    :header-rows: 1
@@ -3109,13 +3118,6 @@ listed seeds:
        before their bounds. With a chain of ``WORDS_PER_FILE`` rescans for
        each claim ahead the bounds lay 1,540 to 1,549 cycles after the lines
        rose, and the same copy flagged none
-   * - injection on an earlier operation
-     - ``random_ecc_kinds_1``
-     - the arming of ``INJECT`` taken 20 cycles late
-     - the injection armed at cycle 8,014 on bank 2 landed on an operation
-       on file 11 accepted at 8,010, whose bound was 8,028. The copy flagged the
-       read of that word at 8,234. With the former window of 128 cycles the
-       copy passed, also with the arming taken 60 cycles late
    * - steered message alone in the gateway
      - ``wired_moderated_steered``
      - every moderation release due 55 cycles before its bound

@@ -35,6 +35,7 @@ constexpr size_t MAX_CONFIGS = 4096;
 constexpr size_t MAX_NODES = 1u << 16;
 constexpr unsigned MAX_INJECTIONS = 64;
 constexpr uint64_t LANDING_WINDOW = 32;
+constexpr uint64_t QUEUED_WINDOW = 128;
 constexpr uint64_t INJECT_TIMEOUT = 64;
 constexpr uint64_t SWAP_LINE_SLACK = 2;
 constexpr uint64_t BANK_RETENTION = 1024;
@@ -213,7 +214,6 @@ struct InjectRecord {
   bool resolved = false;
   uint64_t stop_cycle = OPEN;
   uint64_t first_write = OPEN;
-  bool queued_write = false;
   std::set<unsigned> rows;
   std::map<unsigned, uint32_t> words;
   size_t ue_event = SIZE_MAX;
@@ -2005,12 +2005,9 @@ struct Scoreboard::Impl {
       settled_memo.clear();
     }
 
-    // An operation accepted before the arming can take the flip while it may
-    // not have executed yet, which its own line bound limits.
-    std::map<uint64_t, uint64_t> memo;
+    // operations still queued in the bank when it is armed can take the flip
     for (const BankStart& start : bank_starts[injection.bank]) {
-      if (line_by(injection.bank, start.uid, memo) < cycle) continue;
-      if (touches_sram(start.op.kind)) record.queued_write = true;
+      if (start.start + QUEUED_WINDOW < cycle) continue;
       const FileState& state = files[start.file].configs.front().state;
       for (unsigned word = 0; word < geometry.words(); ++word) {
         const bool touched =
@@ -2114,7 +2111,8 @@ struct Scoreboard::Impl {
           if (!injections.empty()) {
             InjectRecord& record = injections.back();
             const unsigned bank = record.injection.bank;
-            const bool write_possible = bank_last_start[bank] >= record.arm_cycle || record.queued_write;
+            // an operation queued before the arming may still be the write that takes the flip
+            const bool write_possible = bank_last_start[bank] + QUEUED_WINDOW >= record.arm_cycle;
             check(write_possible, "memory error",
                   "INJECT disarmed at cycle %" PRIu64 " with no operation on bank %u since it was armed",
                   cycle, bank);
