@@ -3133,6 +3133,19 @@ with a deliberate test bug, all at mid size with the listed seeds:
        high again as a wait state passed, so the design ends the hold exactly
        where the specification puts it
 
+After these changes every harness test of the list was run at each of its
+sizes with its listed seed and with seeds 1, 2 and 3, by starting the harness
+as ``make -C dv run`` does. A test was run again on the final testbench only
+where a later change touched what it exercises (the Q-Channel, power, wired
+and error injection tests and the new tests). All runs passed except
+``wired_mixed_random`` with seeds 1 and 3 at full size and seed 3 at mid size
+and ``random_long`` with seed 2 at mid size, where the scoreboard ran out of
+its allowed states of a file or of its 64 injections since reset. The two at
+mid size fail in the same way on the testbench before these changes, and the
+listed seeds pass. A window of each queued operation's own late bound for
+``INJECT`` was tried and dropped, because it took ``random_ecc_kinds_2`` at
+full size past the 4,096 allowed states of a file with its listed seed.
+
 With the scoreboard and the swap line bounds as they are now, every line of
 ``make -C dv list`` except ``unit_bank`` passed with ``make -C dv run``: 108
 runs at full size, 74 at mid size and 56 at reduced size.
