@@ -148,7 +148,7 @@ that each file carries the load of one hot file at full size. Without that,
 the operations racing on each of the four files of the reduced size gave the
 scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 124 tests run, and at reduced size 93. These tests run at full
+At mid size 153 tests run, and at reduced size 122. These tests run at full
 size only:
 
 .. list-table::
