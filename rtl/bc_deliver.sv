@@ -238,8 +238,9 @@ module bc_deliver #(
   assert property ((known & ~id_legal) == '0);
   assert property (unknown != '0 |=> ($past(unknown) & (level_r ^ $past(level_r))) == '0);
   assert property ((known & blocked) != '0 |=> ($past(known & blocked) & level_r) == '0);
-  assert property ((known & over_threshold) != '0
-                   |=> ($past(known & over_threshold) & level_r) == '0);
+  assert property ((known & over_threshold) != '0 |=> ($past(
+      known & over_threshold
+  ) & level_r) == '0);
   assert property (((level_r ^ $past(level_r)) & ~mark_r) == '0);
 
   // held and not urgent
@@ -271,9 +272,9 @@ module bc_deliver #(
   // count again.
   localparam int WAIT_W = $clog2(FILES_PER_BANK + 1);
 
-  logic [  FILES_PER_BANK-1:0] ready;
-  logic [  FILES_PER_BANK-1:0] overdue;
-  logic [          WAIT_W-1:0] waited_r[FILES_PER_BANK];
+  logic [FILES_PER_BANK-1:0] ready;
+  logic [FILES_PER_BANK-1:0] overdue;
+  logic [        WAIT_W-1:0] waited_r[FILES_PER_BANK];
 
   assign ready = mark_r & ~i_freeze;
 

@@ -321,8 +321,8 @@ module bc_moderation #(
   logic         [FILES_PER_BANK-1:0] expired;
   logic         [FILES_PER_BANK-1:0] due;
   logic         [FILES_PER_BANK-1:0] release_due;
-  mod_setting_t                      past_setting_r[FILES_PER_BANK];
-  logic         [       STAMP_W-1:0] elapsed       [FILES_PER_BANK];
+  mod_setting_t                      past_setting_r [FILES_PER_BANK];
+  logic         [       STAMP_W-1:0] elapsed        [FILES_PER_BANK];
 
   // settings of the cycle before, for a change of limits
   always_ff @(posedge i_clk) past_setting_r <= setting_r;
@@ -380,8 +380,8 @@ module bc_moderation #(
   localparam int DUE_BOUND = FILES_PER_BANK + 1;
   localparam int WAIT_W = $clog2(EXPIRED_BOUND + 2);
 
-  logic [         WAIT_W-1:0] expired_wait_r[FILES_PER_BANK];
-  logic [         WAIT_W-1:0] due_wait_r    [FILES_PER_BANK];
+  logic [        WAIT_W-1:0] expired_wait_r[FILES_PER_BANK];
+  logic [        WAIT_W-1:0] due_wait_r    [FILES_PER_BANK];
   logic [FILES_PER_BANK-1:0] settled;
   logic [FILES_PER_BANK-1:0] expired_late;
   logic [FILES_PER_BANK-1:0] due_late;

@@ -65,17 +65,17 @@ module bc_formal_gateway
   end
 
   // gateway and steering
-  logic                    steer_valid;
-  wired_msg_t              steer_msg;
-  logic                    steer_ready;
-  logic                    steered_valid;
-  wired_msg_t              steered_msg;
-  logic                    steered_ready;
-  logic                    req_valid;
-  bank_req_t               req;
-  logic                    gateway_idle;
-  logic                    steering_idle;
-  logic       [SLOT_W-1:0] lookup_slot;
+  logic                        steer_valid;
+  wired_msg_t                  steer_msg;
+  logic                        steer_ready;
+  logic                        steered_valid;
+  wired_msg_t                  steered_msg;
+  logic                        steered_ready;
+  logic                        req_valid;
+  bank_req_t                   req;
+  logic                        gateway_idle;
+  logic                        steering_idle;
+  logic       [    SLOT_W-1:0] lookup_slot;
   logic                        cfg_done;
   logic       [APB_DATA_W-1:0] cfg_rdata;
   logic                        cfg_error;
