@@ -54,9 +54,10 @@ TEST_SIZES = $(shell $(MAKE) -s --no-print-directory -C $(DV) list-sizes)
 size_of = $(if $(findstring @,$(1)),$(lastword $(subst @, ,$(1))),full)
 # Runs start longest first, so that none is left to run alone at the end. The
 # order is random_long, the other random tests, then every other test, each
-# group at full size before mid and reduced and otherwise in list order.
+# group at full size before mid and reduced and otherwise in list order. The
+# second argument names the groups by a part of their names.
 LONG_RUNS ?= random_long random
-longest_first = $(shell printf '%s\n' $(1) | awk -v long='$(LONG_RUNS)' \
+longest_first = $(shell printf '%s\n' $(1) | awk -v long='$(2)' \
 	'BEGIN { groups = split(long, word, " ") } \
 	{ name = $$0; size = /@mid$$/ ? 1 : /@reduced$$/ ? 2 : 0; sub(/@.*/, "", name); \
 	  group = groups; for (i = groups; i > 0; i--) if (index(name, word[i])) group = i - 1; \
@@ -114,7 +115,7 @@ test:
 	[ $$failed -eq 0 ]
 
 .SECONDEXPANSION:
-test-results: $$(patsubst %,$(TEST_DIR)/%.result,$$(call longest_first,$$(TESTS)))
+test-results: $$(patsubst %,$(TEST_DIR)/%.result,$$(call longest_first,$$(TESTS),$$(LONG_RUNS)))
 
 # The harness of each size is built once, before any test of that size runs.
 # The full-size build runs alone, because the simulator builds a much slower
@@ -260,7 +261,7 @@ coverage:
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-coverage-results: $$(patsubst %,$(COVERAGE_DIR)/%.result,$$(call longest_first,$$(COVERAGE_TESTS)))
+coverage-results: $$(patsubst %,$(COVERAGE_DIR)/%.result,$$(call longest_first,$$(COVERAGE_TESTS),$$(LONG_RUNS)))
 
 # Both builds start at once, and the tests of one size start as soon as its
 # build is done. Each build gets half the compiler jobs, because in CI they
@@ -296,6 +297,8 @@ FORMAL_PROOFS := $(foreach sby,$(FORMAL_HARNESSES),$(addprefix $(basename $(notd
 	$(shell sed -n '/^\[tasks\]/,/^\[/{/^[a-z0-9_]*$$/p}' $(sby))))
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_TIMEOUT ?= 600
+# the register port proofs and the bank tasks take the most time, so they start first
+LONG_PROOFS ?= register bc_bank
 export FORMAL_TIMEOUT
 
 formal:
@@ -316,7 +319,7 @@ formal:
 formal-list:
 	@printf '%s\n' $(FORMAL_PROOFS)
 
-formal-results: $(patsubst %,$(FORMAL_DIR)/%/result,$(FORMAL_PROOFS))
+formal-results: $(patsubst %,$(FORMAL_DIR)/%/result,$(call longest_first,$(FORMAL_PROOFS),$(LONG_PROOFS)))
 
 $(FORMAL_DIR)/%/result: FORCE
 	@nice -n 10 dv/formal/run.sh $* $(FORMAL_DIR)/$* > /dev/null 2>&1; \
