@@ -1624,7 +1624,7 @@ at two sizes, full and mid, and runs every test of the list that uses the
 harness, up to ``COVERAGE_JOBS`` at a time. A test runs at mid size when
 ``dv/tests/tests.list`` names mid among its sizes, and at full size
 otherwise. ``model_selftest`` and ``unit_bank`` do not run the harness and
-are left out. With the list as it is, 101 tests run at mid size and 33 at
+are left out. With the list as it is, 150 tests run at mid size and 10 at
 full size. The two builds start together, with half of ``JOBS`` compiler
 jobs each (``COVERAGE_BUILD_JOBS``) to bound their memory beside the other
 CI steps, and the tests of a size start as soon as its build ends, longest
@@ -1661,8 +1661,9 @@ with ``N passed, N failed``. The tables are kept in
 sources with every uncovered point marked are written to
 ``$(BUILD)/coverage/annotated``.
 
-The figures below were measured by ``make coverage`` with the tests at
-the sizes above, in the third of the runs listed further down. It printed
+The table below was measured by ``make coverage`` with 101 tests at mid
+size and 33 at full size, before the port queues had their head register,
+in the third of the runs listed further down. It printed
 ``136 passed, 1 failed``. The failure is ``perf_throughput``, a full-size
 test that ran past the 600 s wall-clock limit of a test (``TEST_TIMEOUT``)
 at load averages of 17 to 34. It took 103 s in the last CI run, and its
@@ -1823,6 +1824,15 @@ and 6 s. In the last CI run, with every test
 at full size, the target took 947 s, of which 314 s were the build, and
 the tests summed 4,619 s, ``random_long`` the longest at 410 s. At mid
 size ``random_long`` took 197 s at the loads above.
+
+In the CI run of the design as it is now, with the port queues' head
+register, the new tests and 150 tests at mid size, coverage passed all 163
+checks in 597 s beside the tests and the proofs, of which 231 s were the mid
+build and 558 s the full build. It gave 763 of 763 lines and 1,132 of 1,134
+branches, the same two branches missed, and all 38 cover points hit. Only
+``bc_reg_fifo.sv`` changed, from 20 lines and 60 branches to 35 and 70. The
+waivers dropped 577 points, more than before because the checker files of
+``dv/bind/`` grew.
 
 Gate level
 ----------
@@ -3155,13 +3165,15 @@ and 3 at each of their sizes. ``unit_bank``, coverage, the proofs and the
 mutants were not run again.
 
 Two runs of ``.ci/run`` on fresh clones of one commit of the design as it
-is now took 2,165 s and 2,046 s on 8 cores. In both, lint and
-elaboration passed, all 315 test runs passed with every harness in the
-simulator's fast form, coverage passed with 748 of 748 lines and 1,122 of
-1,124 branches, and 23 of the 29 proofs passed while the six bounded bank
-tasks stopped at their CPU limit as listed. The first run, made with an
-empty environment apart from ``PATH``, failed only the two mutant rows whose
-proof of equivalence needs ``FLOW_HOME``. The second passed: 345 checks passed, the six bank tasks were reported as known issues, and all 46 mutant rows passed.
+is now, in the machine's environment, passed in 1,647 s and 1,443 s on 8
+cores. In both, lint and elaboration passed, all 437 test runs passed with
+every harness in the simulator's fast form, coverage passed all 163 checks
+with 763 of 763 lines and 1,132 of 1,134 branches, 25 of the 31 proofs
+passed while the six bounded bank tasks stopped at their CPU limit as
+listed, and all 46 mutant rows passed. A run on the commit before, which
+started the proofs in list order eight at a time, passed in 1,667 s.
+Earlier runs of ``.ci/run`` with every coverage test at full size took
+2,165 s and 2,046 s, with 315 test runs.
 
 The sign-off runs below were made on the design as it is now. ``make synth``
 at full size gave 578,565 cells, 104,755 of them registers, with 45.8 ps of
