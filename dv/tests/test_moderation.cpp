@@ -918,6 +918,95 @@ BC_TEST(mod_prescale_edge, 4000000) {
              edges, slow + 1, fast, (unsigned long long)closest, kept);
 }
 
+// Count, timer and urgent releases of a held file, in 24 rounds, while other
+// traffic keeps its bank busy. Each release is due by the bound of
+// Moderation plus the set's wait in its port and queue_wait cycles.
+struct BusyBankReleases {
+  static constexpr const char *kinds[3] = {"count", "timer", "urgent"};
+  double worst_margin[3] = {-1e9, -1e9, -1e9};
+  uint64_t latest[3] = {};
+  uint64_t longest_port_wait = 0;
+  unsigned rounds[3] = {};
+
+  void run(Bench &bench, Moderated &test, unsigned held, unsigned prescale, uint64_t queue_wait,
+           unsigned fall_limit, bool check_model) {
+    const unsigned files_per_bank = NUM_FILES / NUM_BANKS;
+    const uint64_t line_bound = LINE_BOUND_CYCLES + files_per_bank - 1;
+    for (unsigned round = 0; round < 24; ++round) {
+      const unsigned kind = round % 3;
+      const unsigned count = 2 + unsigned(bench.rng() % 5);
+      const unsigned timer = 2 + unsigned(bench.rng() % 12);
+      const unsigned urgency = 64 + unsigned(bench.rng() % 64);
+      if (kind == 0) test.moderate(held, 0, count, 0);
+      if (kind == 1) test.moderate(held, 0, 0, timer);
+      if (kind == 2) test.moderate(held, urgency, 15, 0);
+      bench.step(8);
+
+      // sets to the held file, spread through the other traffic
+      const unsigned sets = kind == 0 ? count : 1;
+      LineWatch watch(bench, held);
+      TxnPtr last;
+      for (unsigned n = 0; n < sets; ++n) {
+        uint32_t identity = uint32_t(128 + 64 * n + bench.rng() % 64);
+        if (kind == 2) identity = uint32_t(1 + bench.rng() % (urgency - 1));
+        last = bench.doorbell(held, identity);
+        test.model.set(held, identity);
+        bench.run_until([&] { return last->addr_done && last->data_done; }, 500,
+                        "held set accepted");
+        if (n + 1 < sets) {
+          bench.check(watch.first(0) == 0, "round %u: file %u released after %u of %u sets", round,
+                      held, n + 1, count);
+          bench.step(unsigned(bench.rng() % 24));
+        }
+      }
+      const uint64_t accepted = std::max(last->addr_cycle, last->last_data_cycle);
+      bench.wait(last);
+      const uint64_t answered = last->resp_cycle;
+      longest_port_wait = std::max(longest_port_wait, answered - accepted);
+      if (check_model && kind != 1)
+        bench.check(test.model.line(held), "round %u: the model holds file %u", round, held);
+
+      // early and late side
+      uint64_t earliest = accepted + 1;
+      uint64_t due = answered + queue_wait + line_bound;
+      if (kind == 1) {
+        earliest = accepted + uint64_t(timer - 1) * (prescale + 1) + 2;
+        due = answered + queue_wait + LINE_BOUND_CYCLES - 1 + uint64_t(timer) * (prescale + 1) +
+              2 * files_per_bank;
+      }
+      if (kind == 2) earliest = 0;
+      const uint64_t high = watch.first(due + 200 - bench.cycle);
+      bench.check(high != 0 && high >= earliest && high <= due,
+                  "round %u (%s release): o_irq[%u] rose at cycle %llu, allowed from %llu to %llu "
+                  "(set accepted at %llu, answered at %llu)",
+                  round, kinds[kind], held, (unsigned long long)high, (unsigned long long)earliest,
+                  (unsigned long long)due, (unsigned long long)accepted,
+                  (unsigned long long)answered);
+      if (high != 0) {
+        worst_margin[kind] = std::max(worst_margin[kind], double(high) - double(due));
+        latest[kind] = std::max(latest[kind], high - accepted);
+      }
+      ++rounds[kind];
+
+      // claims close the window for the next round
+      test.empty(held);
+      bench.check(test.fall(held, fall_limit) != 0, "round %u: line of file %u stays high", round,
+                  held);
+      bench.step(100);
+    }
+  }
+
+  void report(Bench &bench, const char *behind) const {
+    for (unsigned kind = 0; kind < 3; ++kind) {
+      bench.note("%u %s releases, the line up to %llu cycles after the set, %.0f cycles from its "
+                 "bound",
+                 rounds[kind], kinds[kind], (unsigned long long)latest[kind], worst_margin[kind]);
+      bench.measure(std::string(kinds[kind]) + " release past its bound behind " + behind,
+                    worst_margin[kind], 0, true);
+    }
+  }
+};
+
 // A moderated file released by its count, its timer and an urgent identity
 // while doorbells and SET_PEND writes to every other file of its bank keep
 // the bank busy. The release is due by the bound of Moderation plus the
@@ -939,7 +1028,6 @@ BC_TEST(mod_bank_stream, 4000000) {
 
   // sets ahead of the held file's set, 2 cycles each
   const uint64_t queue_wait = 13 * 2;
-  const uint64_t line_bound = LINE_BOUND_CYCLES + files_per_bank - 1;
 
   MeshMaster mesh(bench);
   mesh.rate_pct = 100;
@@ -954,71 +1042,8 @@ BC_TEST(mod_bank_stream, 4000000) {
   // it. The stream runs until those have left its bounds.
   bench.step(1600);
 
-  const char *const kinds[] = {"count", "timer", "urgent"};
-  double worst_margin[3] = {-1e9, -1e9, -1e9};
-  uint64_t latest[3] = {};
-  uint64_t longest_port_wait = 0;
-  unsigned rounds[3] = {};
-  for (unsigned round = 0; round < 24; ++round) {
-    const unsigned kind = round % 3;
-    const unsigned count = 2 + unsigned(bench.rng() % 5);
-    const unsigned timer = 2 + unsigned(bench.rng() % 12);
-    const unsigned urgency = 64 + unsigned(bench.rng() % 64);
-    if (kind == 0) test.moderate(held, 0, count, 0);
-    if (kind == 1) test.moderate(held, 0, 0, timer);
-    if (kind == 2) test.moderate(held, urgency, 15, 0);
-    bench.step(8);
-
-    // sets to the held file, spread through the stream
-    const unsigned sets = kind == 0 ? count : 1;
-    LineWatch watch(bench, held);
-    TxnPtr last;
-    for (unsigned n = 0; n < sets; ++n) {
-      uint32_t identity = uint32_t(128 + 64 * n + bench.rng() % 64);
-      if (kind == 2) identity = uint32_t(1 + bench.rng() % (urgency - 1));
-      last = bench.doorbell(held, identity);
-      test.model.set(held, identity);
-      bench.run_until([&] { return last->addr_done && last->data_done; }, 500, "held set accepted");
-      if (n + 1 < sets) {
-        bench.check(watch.first(0) == 0, "round %u: file %u released after %u of %u sets", round,
-                    held, n + 1, count);
-        bench.step(unsigned(bench.rng() % 24));
-      }
-    }
-    const uint64_t accepted = std::max(last->addr_cycle, last->last_data_cycle);
-    bench.wait(last);
-    const uint64_t answered = last->resp_cycle;
-    longest_port_wait = std::max(longest_port_wait, answered - accepted);
-    if (kind != 1)
-      bench.check(test.model.line(held), "round %u: the model holds file %u", round, held);
-
-    // early and late side
-    uint64_t earliest = accepted + 1;
-    uint64_t due = answered + queue_wait + line_bound;
-    if (kind == 1) {
-      earliest = accepted + uint64_t(timer - 1) * (prescale + 1) + 2;
-      due = answered + queue_wait + LINE_BOUND_CYCLES - 1 + uint64_t(timer) * (prescale + 1) +
-            2 * files_per_bank;
-    }
-    if (kind == 2) earliest = 0;
-    const uint64_t high = watch.first(due + 200 - bench.cycle);
-    bench.check(high != 0 && high >= earliest && high <= due,
-                "round %u (%s release): o_irq[%u] rose at cycle %llu, allowed from %llu to %llu "
-                "(set accepted at %llu, answered at %llu)",
-                round, kinds[kind], held, (unsigned long long)high, (unsigned long long)earliest,
-                (unsigned long long)due, (unsigned long long)accepted,
-                (unsigned long long)answered);
-    if (high != 0) {
-      worst_margin[kind] = std::max(worst_margin[kind], double(high) - double(due));
-      latest[kind] = std::max(latest[kind], high - accepted);
-    }
-    ++rounds[kind];
-
-    // claims close the window for the next round
-    test.empty(held);
-    bench.check(test.fall(held, 200) != 0, "round %u: line of file %u stays high", round, held);
-    bench.step(100);
-  }
+  BusyBankReleases releases;
+  releases.run(bench, test, held, prescale, queue_wait, 200, true);
   mesh.enabled = false;
   pends.enabled = false;
   bench.drain();
@@ -1027,13 +1052,8 @@ BC_TEST(mod_bank_stream, 4000000) {
   bench.note("%llu doorbells and %llu SET_PEND writes to %zu files of bank %u, up to %llu cycles "
              "from a held file's set to its response",
              (unsigned long long)mesh.doorbells, (unsigned long long)pends.writes, others.size(),
-             bank, (unsigned long long)longest_port_wait);
-  for (unsigned kind = 0; kind < 3; ++kind) {
-    bench.note("%u %s releases, the line up to %llu cycles after the set, %.0f cycles from its bound",
-               rounds[kind], kinds[kind], (unsigned long long)latest[kind], worst_margin[kind]);
-    bench.measure(std::string(kinds[kind]) + " release past its bound behind the stream",
-                  worst_margin[kind], 0, true);
-  }
+             bank, (unsigned long long)releases.longest_port_wait);
+  releases.report(bench, "the stream");
 }
 
 // a window left open for thousands of ticks with TIMER 0, then released by a MODERATION write
@@ -1177,7 +1197,6 @@ BC_TEST(mod_claim_stream, 4000000) {
   test.prescale(prescale);
 
   const uint64_t queue_wait = 13 * (2 + 5 + 2 * (2 + 5));
-  const uint64_t line_bound = LINE_BOUND_CYCLES + files_per_bank - 1;
 
   // one identity in each word of every other file, so most claims empty a word
   for (unsigned file : others)
@@ -1199,66 +1218,8 @@ BC_TEST(mod_claim_stream, 4000000) {
   claims.enabled = true;
   bench.step(400);
 
-  const char *const kinds[] = {"count", "timer", "urgent"};
-  double worst_margin[3] = {-1e9, -1e9, -1e9};
-  uint64_t latest[3] = {};
-  uint64_t longest_port_wait = 0;
-  unsigned rounds[3] = {};
-  for (unsigned round = 0; round < 24; ++round) {
-    const unsigned kind = round % 3;
-    const unsigned count = 2 + unsigned(bench.rng() % 5);
-    const unsigned timer = 2 + unsigned(bench.rng() % 12);
-    const unsigned urgency = 64 + unsigned(bench.rng() % 64);
-    if (kind == 0) test.moderate(held, 0, count, 0);
-    if (kind == 1) test.moderate(held, 0, 0, timer);
-    if (kind == 2) test.moderate(held, urgency, 15, 0);
-    bench.step(8);
-
-    const unsigned sets = kind == 0 ? count : 1;
-    LineWatch watch(bench, held);
-    TxnPtr last;
-    for (unsigned n = 0; n < sets; ++n) {
-      uint32_t identity = uint32_t(128 + 64 * n + bench.rng() % 64);
-      if (kind == 2) identity = uint32_t(1 + bench.rng() % (urgency - 1));
-      last = bench.doorbell(held, identity);
-      test.model.set(held, identity);
-      bench.run_until([&] { return last->addr_done && last->data_done; }, 500, "held set accepted");
-      if (n + 1 < sets) {
-        bench.check(watch.first(0) == 0, "round %u: file %u released after %u of %u sets", round,
-                    held, n + 1, count);
-        bench.step(unsigned(bench.rng() % 24));
-      }
-    }
-    const uint64_t accepted = std::max(last->addr_cycle, last->last_data_cycle);
-    bench.wait(last);
-    const uint64_t answered = last->resp_cycle;
-    longest_port_wait = std::max(longest_port_wait, answered - accepted);
-
-    uint64_t earliest = accepted + 1;
-    uint64_t due = answered + queue_wait + line_bound;
-    if (kind == 1) {
-      earliest = accepted + uint64_t(timer - 1) * (prescale + 1) + 2;
-      due = answered + queue_wait + LINE_BOUND_CYCLES - 1 + uint64_t(timer) * (prescale + 1) +
-            2 * files_per_bank;
-    }
-    if (kind == 2) earliest = 0;
-    const uint64_t high = watch.first(due + 200 - bench.cycle);
-    bench.check(high != 0 && high >= earliest && high <= due,
-                "round %u (%s release): o_irq[%u] rose at cycle %llu, allowed from %llu to %llu "
-                "(set accepted at %llu, answered at %llu)",
-                round, kinds[kind], held, (unsigned long long)high, (unsigned long long)earliest,
-                (unsigned long long)due, (unsigned long long)accepted,
-                (unsigned long long)answered);
-    if (high != 0) {
-      worst_margin[kind] = std::max(worst_margin[kind], double(high) - double(due));
-      latest[kind] = std::max(latest[kind], high - accepted);
-    }
-    ++rounds[kind];
-
-    test.empty(held);
-    bench.check(test.fall(held, 400) != 0, "round %u: line of file %u stays high", round, held);
-    bench.step(100);
-  }
+  BusyBankReleases releases;
+  releases.run(bench, test, held, prescale, queue_wait, 400, false);
   mesh.enabled = false;
   claims.enabled = false;
   bench.drain();
@@ -1267,13 +1228,8 @@ BC_TEST(mod_claim_stream, 4000000) {
   bench.note("%llu claims and %llu doorbells to %zu files of bank %u, up to %llu cycles from a "
              "held file's set to its response",
              (unsigned long long)claims.claims, (unsigned long long)mesh.doorbells, others.size(),
-             bank, (unsigned long long)longest_port_wait);
-  for (unsigned kind = 0; kind < 3; ++kind) {
-    bench.note("%u %s releases, the line up to %llu cycles after the set, %.0f cycles from its bound",
-               rounds[kind], kinds[kind], (unsigned long long)latest[kind], worst_margin[kind]);
-    bench.measure(std::string(kinds[kind]) + " release past its bound behind claims",
-                  worst_margin[kind], 0, true);
-  }
+             bank, (unsigned long long)releases.longest_port_wait);
+  releases.report(bench, "claims");
 }
 
 }  // namespace bc
