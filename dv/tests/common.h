@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdint>
+#include <initializer_list>
 #include <utility>
 #include <vector>
 
@@ -62,6 +63,23 @@ inline bool wait_line(Bench &bench, unsigned slot, bool level, unsigned limit) {
 inline uint32_t claim_now(Bench &bench, unsigned slot) {
   return uint32_t(bench.rg_read_now(slot, 0x000));
 }
+
+// every slot of the cores named, folded into the cores built, and among them
+// the guest slots (all but slot 0 of each core)
+inline void core_slots(std::initializer_list<unsigned> cores, std::vector<unsigned> &slots,
+                       std::vector<unsigned> &guests) {
+  for (unsigned core : cores)
+    for (unsigned slot = 0; slot < FILES_PER_CORE; ++slot) {
+      const unsigned number = (core % NUM_CORES) * FILES_PER_CORE + slot;
+      if (std::find(slots.begin(), slots.end(), number) != slots.end()) continue;
+      slots.push_back(number);
+      if (slot != 0) guests.push_back(number);
+    }
+}
+
+// fields of a claim result
+inline uint32_t identity_of(uint32_t result) { return result & 0x3FF; }
+inline unsigned file_of(uint32_t result) { return (result >> 16) & 0x1FF; }
 
 // the file that is number index among the files of a bank
 inline unsigned files_in_bank(unsigned bank, unsigned index) {

@@ -1164,13 +1164,7 @@ BC_TEST(swap_wired_random, 4000000) {
   wired.scoring.settle_after = 600;
   bench.set_backpressure(70);
   std::vector<unsigned> slots, guests;
-  for (unsigned core : {0u, 3u, 9u, 14u})
-    for (unsigned slot = 0; slot < FILES_PER_CORE; ++slot) {
-      const unsigned number = (core % NUM_CORES) * FILES_PER_CORE + slot;
-      if (std::find(slots.begin(), slots.end(), number) != slots.end()) continue;
-      slots.push_back(number);
-      if (slot != 0) guests.push_back(number);
-    }
+  core_slots({0u, 3u, 9u, 14u}, slots, guests);
   for (unsigned slot : slots) wired.enable(slot);
   bench.drain();
   bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 1);
@@ -1189,18 +1183,14 @@ BC_TEST(swap_wired_random, 4000000) {
   }
   bench.step(8);
 
-  struct Ledger {
-    uint64_t last_set = 0;
-    uint64_t last_claim = 0;
-  };
-  std::map<std::pair<unsigned, unsigned>, Ledger> ledger;
+  SetLedger ledger;
   MeshMaster mesh(bench);
   mesh.enabled = true;
   mesh.rate_pct = 30;
   mesh.pick_file = [&] { return slots[bench.rng() % slots.size()]; };
   mesh.pick_identity = [&](unsigned file) {
     const uint32_t identity = uint32_t(1001 + bench.rng() % 23);
-    ledger[{file, identity}].last_set = bench.cycle;
+    ledger.set(file, identity, bench.cycle);
     return identity;
   };
   WiredCores cores(bench, wired.model, wired.devices);
@@ -1208,7 +1198,7 @@ BC_TEST(swap_wired_random, 4000000) {
   cores.per_mille = 150;
   cores.keep_high_pct = 40;
   cores.on_claim = [&](unsigned, uint32_t result, uint64_t cycle) {
-    if (result & 0x3FF) ledger[{(result >> 16) & 0x1FF, result & 0x3FF}].last_claim = cycle;
+    ledger.claimed(result, cycle);
   };
   wired.devices.edge_sources = edge_sources;
   wired.devices.edge_per_mille = 6;
@@ -1243,7 +1233,7 @@ BC_TEST(swap_wired_random, 4000000) {
     bench.step();
     for (; seen < wired.scoring.messages.size(); ++seen) {
       const WiredMessage &message = wired.scoring.messages[seen];
-      if (!message.dropped) ledger[{message.file, message.identity}].last_set = message.cycle;
+      if (!message.dropped) ledger.set(message.file, message.identity, message.cycle);
     }
   }
 
@@ -1263,20 +1253,7 @@ BC_TEST(swap_wired_random, 4000000) {
   bench.drain(50000);
   bench.step(800);
   bench.agents = {&wired.devices, &wired.wake, &wired.qchannel};
-  std::set<std::pair<unsigned, unsigned>> left;
-  for (unsigned slot : slots)
-    for (unsigned n = 0; n < 2048; ++n) {
-      const uint32_t result = claim_now(bench, slot);
-      if (!(result & 0x3FF)) break;
-      left.insert({(result >> 16) & 0x1FF, result & 0x3FF});
-    }
-  unsigned lost = 0;
-  for (auto &entry : ledger) {
-    if (entry.second.last_set <= entry.second.last_claim || left.count(entry.first)) continue;
-    ++lost;
-    bench.check(false, "identity %u of file %u set and never claimed", entry.first.second,
-                entry.first.first);
-  }
+  const unsigned lost = ledger.check(bench, slots);
   bench.note("%u swap writes and %u MODERATION writes among %zu slots, %llu claims, %llu "
              "completions, %zu wired messages, %u lost",
              swaps, settings, slots.size(), (unsigned long long)cores.claims,
@@ -1638,13 +1615,7 @@ BC_TEST(steer_rule_small, 600000) {
 BC_TEST(swap_power_random, 4000000) {
   start(bench, 70);
   std::vector<unsigned> slots, guests;
-  for (unsigned core : {0u, 2u, 7u, 12u})
-    for (unsigned slot = 0; slot < FILES_PER_CORE; ++slot) {
-      const unsigned number = (core % NUM_CORES) * FILES_PER_CORE + slot;
-      if (std::find(slots.begin(), slots.end(), number) != slots.end()) continue;
-      slots.push_back(number);
-      if (slot != 0) guests.push_back(number);
-    }
+  core_slots({0u, 2u, 7u, 12u}, slots, guests);
   enable_slots(bench, slots);
   bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 1);
 

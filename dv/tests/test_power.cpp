@@ -6,8 +6,6 @@ namespace bc {
 
 namespace {
 
-uint32_t identity_of(uint32_t result) { return result & 0x3FF; }
-
 bool wake_request(Bench &bench, unsigned core) { return bench.wake_req(core); }
 
 bool any_wake_request(Bench &bench) { return any_pin(bench.top->o_wake_req, NUM_CORES); }

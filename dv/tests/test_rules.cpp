@@ -1,6 +1,4 @@
 #include <algorithm>
-#include <map>
-#include <set>
 #include <string>
 
 #include "common.h"
@@ -815,13 +813,7 @@ BC_TEST(inject_missing_bank, 200000) {
 BC_TEST(swap_ecc_random, 4000000) {
   start(bench, 70);
   std::vector<unsigned> slots, guests;
-  for (unsigned core : {1u, 4u, 9u, 14u})
-    for (unsigned slot = 0; slot < FILES_PER_CORE; ++slot) {
-      const unsigned number = (core % NUM_CORES) * FILES_PER_CORE + slot;
-      if (std::find(slots.begin(), slots.end(), number) != slots.end()) continue;
-      slots.push_back(number);
-      if (slot != 0) guests.push_back(number);
-    }
+  core_slots({1u, 4u, 9u, 14u}, slots, guests);
   enable_slots(bench, slots);
   bench.apb_write(cfg::MOD_PRESCALE, 2);
   bench.apb_write(cfg::ERR_CTRL, 1);
@@ -997,13 +989,7 @@ BC_TEST(apb_strobes, 300000) {
 BC_TEST(swap_save_random, 4000000) {
   start(bench, 70);
   std::vector<unsigned> slots, guests;
-  for (unsigned core : {3u, 6u, 11u, 13u})
-    for (unsigned slot = 0; slot < FILES_PER_CORE; ++slot) {
-      const unsigned number = (core % NUM_CORES) * FILES_PER_CORE + slot;
-      if (std::find(slots.begin(), slots.end(), number) != slots.end()) continue;
-      slots.push_back(number);
-      if (slot != 0) guests.push_back(number);
-    }
+  core_slots({3u, 6u, 11u, 13u}, slots, guests);
   enable_slots(bench, slots);
   bench.apb_write(cfg::MOD_PRESCALE, 1);
 
@@ -1154,13 +1140,7 @@ BC_TEST(everything_random, 6000000) {
   wired.scoring.settle_after = 600;
   bench.set_backpressure(70);
   std::vector<unsigned> slots, guests;
-  for (unsigned core : {2u, 5u, 10u, 15u})
-    for (unsigned slot = 0; slot < FILES_PER_CORE; ++slot) {
-      const unsigned number = (core % NUM_CORES) * FILES_PER_CORE + slot;
-      if (std::find(slots.begin(), slots.end(), number) != slots.end()) continue;
-      slots.push_back(number);
-      if (slot != 0) guests.push_back(number);
-    }
+  core_slots({2u, 5u, 10u, 15u}, slots, guests);
   for (unsigned slot : slots) wired.enable(slot);
   bench.drain();
   bench.apb_write(cfg::MOD_PRESCALE, 1);
@@ -1181,18 +1161,14 @@ BC_TEST(everything_random, 6000000) {
   }
   bench.step(8);
 
-  struct Ledger {
-    uint64_t last_set = 0;
-    uint64_t last_claim = 0;
-  };
-  std::map<std::pair<unsigned, unsigned>, Ledger> ledger;
+  SetLedger ledger;
   MeshMaster mesh(bench);
   mesh.enabled = true;
   mesh.rate_pct = 25;
   mesh.pick_file = [&] { return slots[bench.rng() % slots.size()]; };
   mesh.pick_identity = [&](unsigned file) {
     const uint32_t identity = uint32_t(1001 + bench.rng() % 23);
-    ledger[{file, identity}].last_set = bench.cycle;
+    ledger.set(file, identity, bench.cycle);
     return identity;
   };
   WiredCores cores(bench, wired.model, wired.devices);
@@ -1200,7 +1176,7 @@ BC_TEST(everything_random, 6000000) {
   cores.per_mille = 150;
   cores.keep_high_pct = 40;
   cores.on_claim = [&](unsigned, uint32_t result, uint64_t cycle) {
-    if (result & 0x3FF) ledger[{(result >> 16) & 0x1FF, result & 0x3FF}].last_claim = cycle;
+    ledger.claimed(result, cycle);
   };
   wired.devices.edge_sources = edge_sources;
   wired.devices.edge_per_mille = 5;
@@ -1304,7 +1280,7 @@ BC_TEST(everything_random, 6000000) {
       // a steered message may land in any core that its pick can reach, which only the
       // scoreboard follows
       if (!message.dropped && !message.steered)
-        ledger[{message.file, message.identity}].last_set = message.cycle;
+        ledger.set(message.file, message.identity, message.cycle);
     }
   }
 
@@ -1328,20 +1304,7 @@ BC_TEST(everything_random, 6000000) {
   bench.drain(50000);
   bench.step(800);
   bench.agents = {&wired.devices, &wired.wake, &wired.qchannel};
-  std::set<std::pair<unsigned, unsigned>> left;
-  for (unsigned slot : slots)
-    for (unsigned n = 0; n < 2048; ++n) {
-      const uint32_t result = claim_now(bench, slot);
-      if (!(result & 0x3FF)) break;
-      left.insert({(result >> 16) & 0x1FF, result & 0x3FF});
-    }
-  unsigned lost = 0;
-  for (auto &entry : ledger) {
-    if (entry.second.last_set <= entry.second.last_claim || left.count(entry.first)) continue;
-    ++lost;
-    bench.check(false, "identity %u of file %u set and never claimed", entry.first.second,
-                entry.first.first);
-  }
+  const unsigned lost = ledger.check(bench, slots);
   bench.note("%u swap writes, %u Q-Channel requests (%u after a quiet spell, %llu accepted), %u "
              "injections, %u BANK_IDLE "
              "writes among %zu slots, %llu claims, %llu completions, %zu wired messages, %llu "

@@ -7,9 +7,6 @@ namespace bc {
 
 namespace {
 
-uint32_t identity_of(uint32_t result) { return result & 0x3FF; }
-unsigned file_of(uint32_t result) { return (result >> 16) & 0x1FF; }
-
 void expect_messages(Bench &bench, const std::vector<WiredMessage> &messages, size_t count,
                      const char *what) {
   bench.check(messages.size() == count, "%s: the model raised %zu messages, expected %zu", what,
@@ -839,20 +836,15 @@ BC_TEST(wired_mixed_random, 2000000) {
   }
   bench.step(8);
 
-  // a set made after the response of the last claim of its identity must be pending at the end;
   // doorbell identities never meet those of the sources
-  struct Ledger {
-    uint64_t last_set = 0;
-    uint64_t last_claim = 0;
-  };
-  std::map<std::pair<unsigned, unsigned>, Ledger> ledger;
+  SetLedger ledger;
   MeshMaster mesh(bench);
   mesh.enabled = true;
   mesh.rate_pct = 40;
   mesh.pick_file = [&] { return slots[bench.rng() % slots.size()]; };
   mesh.pick_identity = [&](unsigned file) {
     uint32_t identity = uint32_t(1001 + bench.rng() % 23);
-    ledger[{file, identity}].last_set = bench.cycle;
+    ledger.set(file, identity, bench.cycle);
     return identity;
   };
   uint64_t doorbells = 0;
@@ -861,7 +853,7 @@ BC_TEST(wired_mixed_random, 2000000) {
   cores.per_mille = 150;
   cores.keep_high_pct = 30;
   cores.on_claim = [&](unsigned, uint32_t result, uint64_t cycle) {
-    if (identity_of(result)) ledger[{file_of(result), identity_of(result)}].last_claim = cycle;
+    ledger.claimed(result, cycle);
   };
   // an edge that finds its source's message still waiting merges with it, so edges are spaced
   // wider than any wait for the path into the banks
@@ -882,7 +874,7 @@ BC_TEST(wired_mixed_random, 2000000) {
     for (; seen < wired.scoring.messages.size(); ++seen) {
       const WiredMessage &message = wired.scoring.messages[seen];
       if (message.dropped) continue;
-      ledger[{message.file, message.identity}].last_set = message.cycle;
+      ledger.set(message.file, message.identity, message.cycle);
       ++messages;
     }
   }
@@ -893,21 +885,7 @@ BC_TEST(wired_mixed_random, 2000000) {
   bench.agents = {&wired.devices, &wired.wake, &wired.qchannel};
 
   for (auto &entry : bench.db_okay_by_file) doorbells += entry.second.size();
-  std::set<std::pair<unsigned, unsigned>> left;
-  for (unsigned slot : slots) {
-    for (unsigned n = 0; n < 2048; ++n) {
-      uint32_t result = claim_now(bench, slot);
-      if (!identity_of(result)) break;
-      left.insert({file_of(result), identity_of(result)});
-    }
-  }
-  unsigned lost = 0;
-  for (auto &entry : ledger) {
-    if (entry.second.last_set <= entry.second.last_claim || left.count(entry.first)) continue;
-    ++lost;
-    bench.check(false, "identity %u of file %u set and never claimed", entry.first.second,
-                entry.first.first);
-  }
+  const unsigned lost = ledger.check(bench, slots);
   bench.note("%llu wired messages, %llu doorbells, %llu claims, %llu completions, %u lost",
              (unsigned long long)messages, (unsigned long long)doorbells,
              (unsigned long long)cores.claims, (unsigned long long)cores.completes, lost);

@@ -1,6 +1,9 @@
 #pragma once
 
 #include <cstdint>
+#include <map>
+#include <set>
+#include <utility>
 #include <vector>
 
 #include "bc_model.h"
@@ -10,6 +13,46 @@
 #include "wired_agent.h"
 
 namespace bc {
+
+// A set made after the response of the last claim of its identity must still
+// be pending at the end of a random test. The test records its sets and the
+// claims of its cores, and check() claims every slot empty at the end.
+class SetLedger {
+ public:
+  void set(unsigned file, uint32_t identity, uint64_t cycle) {
+    entries_[{file, identity}].last_set = cycle;
+  }
+
+  void claimed(uint32_t result, uint64_t cycle) {
+    if (identity_of(result)) entries_[{file_of(result), identity_of(result)}].last_claim = cycle;
+  }
+
+  // returns the count of identities lost, each also a failed check
+  unsigned check(Bench &bench, const std::vector<unsigned> &slots) const {
+    std::set<std::pair<unsigned, unsigned>> left;
+    for (unsigned slot : slots)
+      for (unsigned n = 0; n < 2048; ++n) {
+        const uint32_t result = claim_now(bench, slot);
+        if (!identity_of(result)) break;
+        left.insert({file_of(result), identity_of(result)});
+      }
+    unsigned lost = 0;
+    for (const auto &entry : entries_) {
+      if (entry.second.last_set <= entry.second.last_claim || left.count(entry.first)) continue;
+      ++lost;
+      bench.check(false, "identity %u of file %u set and never claimed", entry.first.second,
+                  entry.first.first);
+    }
+    return lost;
+  }
+
+ private:
+  struct Entry {
+    uint64_t last_set = 0;
+    uint64_t last_claim = 0;
+  };
+  std::map<std::pair<unsigned, unsigned>, Entry> entries_;
+};
 
 // expect is a sequential copy of the file state that directed tests use to
 // name the value they wait for, next to the scoreboard's own check
