@@ -5,6 +5,7 @@ The bushchat MSI controller collects message-signaled interrupts for a die of
 128 cores. It holds 512 interrupt files of 1,024 identities each. Every file
 has a pending bit and an enable bit for each identity, a threshold and a
 delivery enable. Devices set pending bits by writing doorbells on the mesh
+port, and devices of the other socket by writing them on the remote doorbell
 port. Each core reaches the files placed on it through the register port,
 where a claim returns the best deliverable identity of a file and clears its
 pending bit in one read. A file with a deliverable identity asserts the
@@ -108,6 +109,10 @@ asynchronous to ``i_clk`` (see Asynchronous inputs).
      - see below
      - slave
      - doorbell port, AXI4
+   * - ``i_rd_aw*``, ``i_rd_w*``, ``o_rd_b*``, ``i_rd_ar*``, ``o_rd_r*`` and their ready and valid signals
+     - see below
+     - slave
+     - remote doorbell port, AXI4
    * - ``i_rg_aw*``, ``i_rg_w*``, ``o_rg_b*``, ``i_rg_ar*``, ``o_rg_r*`` and their ready and valid signals
      - see below
      - slave
@@ -166,7 +171,7 @@ exclusive access.
    * - read data
      - ``rid[7:0]``, ``rdata[63:0]``, ``rresp[1:0]``, ``rlast``, ``rvalid``, ``rready``
 
-Both AXI ports follow the AXI4 handshake rules. A write's data may arrive
+The three AXI ports follow the AXI4 handshake rules. A write's data may arrive
 before, with or after its address. Write responses are returned in the order
 in which the write addresses were accepted, and read data in the order in
 which the read addresses were accepted, whatever the IDs. The ports take the
@@ -199,7 +204,7 @@ From the first clock edge that samples ``i_rst_n`` low, and for as long as
 it stays low, every ready and valid output is low, ``o_irq``,
 ``o_wake_req``, ``o_err_irq``, ``o_qdeny`` and ``o_qactive`` are low,
 ``o_qacceptn`` is high and ``o_apb_pready`` is low. The ``bresp``,
-``rresp`` and ``rlast`` outputs of both AXI ports are 0 whenever their valid
+``rresp`` and ``rlast`` outputs of every AXI port are 0 whenever their valid
 is low, in reset and after it. Reset clears every pending
 bit, enable bit, threshold, delivery enable, counter and error record, and
 abandons every transaction in progress: no response is given after reset for
@@ -215,9 +220,9 @@ falling.
 After ``i_rst_n`` rises the controller writes every SRAM row to zero. This
 takes ``ROWS_PER_BANK`` cycles (1,024 at full size) plus at most 16. The
 configuration port works during initialization, and ``STATUS.INIT_DONE``
-reads 0 until it ends. Neither AXI port asserts a ready or accepts any
+reads 0 until it ends. No AXI port asserts a ready or accepts any
 transfer until initialization has ended. From the cycle after
-``STATUS.INIT_DONE`` reads 1 both AXI ports accept transfers.
+``STATUS.INIT_DONE`` reads 1 every AXI port accepts transfers.
 
 Doorbell port
 -------------
@@ -264,11 +269,53 @@ response. Each error response (one per transaction) counts in
 ``DB_ERR_COUNT``.
 
 The port accepts up to 32 writes whose responses are not yet accepted by the
-master, and one doorbell each cycle while the master accepts responses and
-the target bank has room. A doorbell's OKAY response is given only once its
+master. It accepts one doorbell in each cycle in which the bank router takes
+its set, which it does every cycle while the master accepts responses and the
+target bank has room and takes no other source's operation in that cycle (see
+Bank queues). A bank takes one operation a cycle from all sources together. A doorbell's OKAY response is given only once its
 set has entered the queue of the file's bank, so every operation on that file
 that is ordered after the response sees the set. Responses of dropped and
 erroneous writes keep their place in the response order.
+
+Remote doorbell port
+--------------------
+
+The remote doorbell port carries doorbells from the other socket. It decodes
+the same page per file as the doorbell port, with the same ``SET`` register,
+the same legal form, the same error responses, the same limit of 32 writes
+and the same response rule. Its responses are returned in its own address
+order, and nothing orders its doorbells against those of the doorbell port.
+Its dropped doorbells count in ``REMOTE_DROP_COUNT`` and its error responses
+in ``REMOTE_ERR_COUNT``, not in the counters of the doorbell port.
+
+A file accepts remote doorbells only while its bit in ``REMOTE_EN`` is 1.
+After reset every bit is 0. A legal remote doorbell to a file whose bit is 0
+is answered SLVERR, sets nothing and counts in ``REMOTE_ERR_COUNT``, whatever
+its identity. An address at or above ``NUM_FILES * 0x1000`` is answered
+DECERR and a write of another form SLVERR, as on the doorbell port, and each
+counts once.
+
+The check is made after the doorbell's address and data have both arrived.
+A doorbell is *paired* in the cycle in which the port joins its address and
+its data, which is no earlier than the later of its address handshake and
+its data handshake, and no later than the cycle before its set is offered to
+the bank router. The port checks the doorbell against ``REMOTE_EN`` as it
+stands in the cycle after the doorbell is paired. A ``REMOTE_EN`` write whose
+transfer has completed therefore applies to every remote doorbell whose
+address and data handshakes both complete after that transfer, also to one
+whose address was accepted before it and whose data is held back. A
+doorbell whose OKAY response handshake completed before the write's setup
+phase was checked against the old value. Others may see either value.
+
+``STATUS.REMOTE_BUSY`` reads 1 while the remote port holds a doorbell that
+has passed the check and whose set has not yet entered its bank queue. A
+``STATUS`` read whose setup phase begins after a ``REMOTE_EN`` write has
+completed, and that returns ``REMOTE_BUSY`` 0, therefore shows that every
+remote set of a file that the write closed has entered its bank queue, and
+that every later remote doorbell to it is refused. A ``TAKE`` of the file
+whose address handshake follows that read sees every remote set of the
+file. ``REMOTE_EN`` belongs to the file, so the bit stays with a guest file
+that a swap moves to another slot.
 
 Register port
 -------------
@@ -388,7 +435,7 @@ answered once all its operations have entered the bank queue of the file.
 Ordering
 --------
 
-Every operation on a file, from either AXI port, executes in one order, the
+Every operation on a file, from any AXI port, executes in one order, the
 file's order. The controller guarantees this contract:
 
 * A read (``CLAIM``, ``TOP``, a register read, an array read or ``TAKE``)
@@ -402,7 +449,7 @@ file's order. The controller guarantees this contract:
 
 The same holds between writes. A write whose response handshake completed
 before the address handshake of another operation on the same file is ordered
-before that operation. Other writes to one file, from one port or both, may be
+before that operation. Other writes to one file, from one port or several, may be
 ordered either way, except that one AXI channel keeps its own order (below).
 
 In particular, a doorbell and a claim for the same identity in the same cycle
@@ -495,20 +542,25 @@ Each bank has a queue of 8 entries in front of a pipeline that executes up to
 takes no entry of its own. An operation leaves the queue when it starts to
 execute, and it has finished executing when it leaves the pipeline.
 
-The doorbell port, the register port and the wired gateway each offer one
-operation at a time to the bank router, and keep offering it until its bank
-takes it. A bank takes at most one operation a cycle, and only while its
-queue has a free entry. When several sources offer operations for the same
-bank, the bank takes them in round-robin order of the doorbell port, the
-register port and the wired gateway, starting with the source after the one
-it took last. After reset the doorbell port comes first. An operation that is
-offered therefore enters its queue after at most two operations of the other
-sources, at most one from each, have entered the same queue before it.
+The doorbell port, the remote doorbell port, the register port and the wired
+gateway are the four sources of the bank router. Each offers one operation at
+a time and keeps offering it until its bank takes it. A bank takes at most
+one operation a cycle, and only while its queue has a free entry. When
+several sources offer operations for the same bank, the bank takes them in
+round-robin order of the doorbell port, the remote doorbell port, the register
+port and the wired gateway, starting with the source after the one it took
+last. After reset the doorbell port comes first. An operation that is offered
+therefore enters its queue after at most three operations of the other
+sources, at most one from each, have entered the same queue before it. Two
+doorbells of the two doorbell ports to one row that are offered in the same
+cycle enter the queue in consecutive cycles, and the second merges into the
+first when the first still waits in the queue as the youngest entry of its
+row and no other operation of its file has entered the queue after it.
 
 The operations ahead of an operation are those that are in its bank queue or
 executing in the first cycle in which it is offered to the router, and those
-that the router takes into that queue before it. There are at most 13 of them
-(8 in the queue, 3 executing and 2 taken by the router, a merged entry
+that the router takes into that queue before it. There are at most 14 of them
+(8 in the queue, 3 executing and 3 taken by the router, a merged entry
 counting once), and every other operation of the bank that entered the queue
 before it has finished executing by then.
 
@@ -761,7 +813,7 @@ unmapped address is answered with ``PSLVERR`` and reads 0.
      - ``STATUS``
      - read
      - 0
-     - bit 0 ``INIT_DONE``, bit 1 ``SWAP_BUSY`` (a guest file swap is in progress)
+     - bit 0 ``INIT_DONE``, bit 1 ``SWAP_BUSY`` (a guest file swap is in progress), bit 2 ``REMOTE_BUSY`` (see Remote doorbell port)
    * - ``0x010``
      - ``ERR_CTRL``
      - read and write
@@ -838,6 +890,24 @@ unmapped address is answered with ``PSLVERR`` and reads 0.
      - read and write
      - 0
      - bits 15:0 ``PRESCALE``, one moderation tick every ``PRESCALE + 1`` cycles
+   * - ``0x054``
+     - ``REMOTE_DROP_COUNT``
+     - read, write clears
+     - 0
+     - dropped doorbells of the remote doorbell port, saturating
+   * - ``0x058``
+     - ``REMOTE_ERR_COUNT``
+     - read, write clears
+     - 0
+     - error responses of the remote doorbell port, refusals of closed files
+       included, saturating
+   * - ``0x080 + 4 * j``
+     - ``REMOTE_EN[j]``
+     - read and write
+     - 0
+     - bit ``i`` is 1 when file ``32 * j + i`` accepts remote doorbells, ``j``
+       from 0 to 15; bits of files at or above ``NUM_FILES`` read 0 and are
+       ignored on write
    * - ``0x1000 + 4 * f``
      - ``MODERATION[f]``
      - read and write
@@ -1001,7 +1071,9 @@ The latency of a message counts from the first clock edge that samples its
 trigger's rise, or for a pulse shorter than a cycle, from the first clock edge
 after the pulse began. With no other wired traffic and no back-pressure from
 the bank, the message of a fixed-file source enters the bank queue within 12
-cycles. The line of an idle, unmoderated file is then asserted within 28
+cycles. Each operation of another source that the bank router takes into the
+same queue while the message is offered adds one cycle to this bound and to
+the line bounds below, at most three. The line of an idle, unmoderated file is then asserted within 28
 cycles for a fixed-file message and within 32 cycles for a steered one.
 
 Steering
@@ -1054,8 +1126,10 @@ written or it is disabled.
 With no back-pressure from the bank queue, the pick uses the view of
 ``i_core_awake`` and the wake state (``o_wake_req`` and the lines) as they
 stood at some cycle at most 4 cycles before the message enters its bank
-queue, so ``i_core_awake`` itself is taken at most 6 cycles before. Under
-back-pressure they can be older. They are never taken from before the first
+queue, so ``i_core_awake`` itself is taken at most 6 cycles before. Each
+operation of another source that the bank router takes into the same queue
+while the message is offered adds one cycle to both figures, at most three.
+Under back-pressure from the bank queue they can be older. They are never taken from before the first
 clock edge that samples the trigger's rise. The pick uses membership written
 at least one cycle before the trigger changed.
 A membership write after the trigger changed may or may not apply to the
@@ -1173,7 +1247,7 @@ answers it within 6 cycles of edge ``Q``. It is accepted by lowering
 ``o_qacceptn`` or denied by raising ``o_qdeny``. Transfers can still be
 accepted at edges ``Q + 1`` and ``Q + 2``. From the cycle after edge ``Q + 2``
 until the request is denied or the block has exited, every ready output is
-low (``awready``, ``wready`` and ``arready`` of both AXI ports and
+low (``awready``, ``wready`` and ``arready`` of every AXI port and
 ``o_apb_pready``) and no transfer is accepted. A transfer accepted at edge
 ``Q + 2`` or before counts in the conditions below, so the acceptance and the
 last accepted transfer never fall in one cycle.
@@ -1185,7 +1259,7 @@ a core with an asserted line:
 
 * initialization has ended,
 * every bank queue and pipeline is empty and no rescan waits,
-* no AXI transaction is open on either port and no APB transfer is open,
+* no AXI transaction is open on any port and no APB transfer is open,
 * no moderation window with a running timer is open,
 * no wired message waits, no edge is held, and the gateway and steering are
   empty,
@@ -1211,7 +1285,7 @@ of its message counted from the first clock edge after the clock restarts.
 
 ``o_qactive`` is high, also while the clock is stopped, whenever
 
-* an AXI valid input (``awvalid``, ``wvalid`` or ``arvalid`` of either port)
+* an AXI valid input (``awvalid``, ``wvalid`` or ``arvalid`` of any port)
   or ``i_apb_psel`` is high,
 * a wired input of an enabled source differs from its synchronized value, an
   edge is held, or a wired message is on its way in the gateway or steering,

@@ -96,11 +96,16 @@ package bc_pkg;
   localparam logic [APB_ADDR_W-1:0] CFG_SRAM_WRITES = 16'h004C;
   localparam logic [APB_ADDR_W-1:0] CFG_WIRED_DROP_COUNT = 16'h003C;
   localparam logic [APB_ADDR_W-1:0] CFG_MOD_PRESCALE = 16'h0050;
+  localparam logic [APB_ADDR_W-1:0] CFG_REMOTE_DROP_COUNT = 16'h0054;
+  localparam logic [APB_ADDR_W-1:0] CFG_REMOTE_ERR_COUNT = 16'h0058;
+  localparam logic [APB_ADDR_W-1:0] CFG_REMOTE_EN_BASE = 16'h0080;
+  localparam int REMOTE_EN_REGS = 16;
   localparam logic [APB_DATA_W-1:0] CFG_ID_VALUE = 32'h4243_0100;
 
   // STATUS bits
   localparam int STATUS_INIT_DONE = 0;
   localparam int STATUS_SWAP_BUSY = 1;
+  localparam int STATUS_REMOTE_BUSY = 2;
 
   // field widths of the configuration registers
   localparam int IDLE_LIMIT_W = 8;

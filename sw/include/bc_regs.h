@@ -15,6 +15,10 @@
 #define BC_DB_PAGE(file) ((uint32_t)(file) * BC_PAGE_BYTES)
 #define BC_DB_SET 0x000u
 
+/* remote doorbell port: the same page per file */
+#define BC_RD_PAGE(file) BC_DB_PAGE(file)
+#define BC_RD_SET BC_DB_SET
+
 /* register port: one page per slot */
 #define BC_SLOT(core, slot) ((uint32_t)(core) * BC_FILES_PER_CORE + (uint32_t)(slot))
 #define BC_RG_PAGE(slot) ((uint32_t)(slot) * BC_PAGE_BYTES)
@@ -45,6 +49,7 @@
 #define BC_CFG_STATUS 0x004u
 #define BC_STATUS_INIT_DONE 0x1u
 #define BC_STATUS_SWAP_BUSY 0x2u
+#define BC_STATUS_REMOTE_BUSY 0x4u
 #define BC_CFG_ERR_CTRL 0x010u
 #define BC_ERR_CTRL_UE_IRQ 0x1u
 #define BC_CFG_ERR_STATUS 0x014u
@@ -72,6 +77,14 @@
 #define BC_CFG_SRAM_WRITES 0x04Cu
 #define BC_CFG_MOD_PRESCALE 0x050u
 #define BC_MOD_PRESCALE_MASK 0xFFFFu
+#define BC_CFG_REMOTE_DROP_COUNT 0x054u
+#define BC_CFG_REMOTE_ERR_COUNT 0x058u
+
+/* remote access, bit i of register j is file 32 j + i */
+#define BC_REMOTE_EN_REGS 16u
+#define BC_CFG_REMOTE_EN(reg) (0x080u + 4u * (uint32_t)(reg))
+#define BC_REMOTE_EN_REG(file) ((uint32_t)(file) / 32u)
+#define BC_REMOTE_EN_BIT(file) (1u << ((uint32_t)(file) % 32u))
 
 /* moderation, one register per file */
 #define BC_CFG_MODERATION(file) (0x1000u + 4u * (uint32_t)(file))
