@@ -308,9 +308,9 @@ doorbell whose OKAY response handshake completed before the write's setup
 phase was checked against the old value. Others may see either value.
 
 ``STATUS.REMOTE_BUSY`` reads 1 while the remote port holds a doorbell that
-passed the check before the last ``REMOTE_EN`` write completed and whose set
-has not yet entered its bank queue. Doorbells checked after that write do not
-count, so remote traffic to other files cannot hold the bit at 1. A
+passed the check no later than the cycle in which the last ``REMOTE_EN``
+write completed, and whose set has not yet entered its bank queue. Doorbells
+checked after that cycle do not count, so remote traffic to other files cannot hold the bit at 1. A
 ``STATUS`` read whose setup phase begins after a ``REMOTE_EN`` write has
 completed, and that returns ``REMOTE_BUSY`` 0, therefore shows that every
 remote set of a file that the write closed has entered its bank queue, and
