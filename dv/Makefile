@@ -65,10 +65,11 @@ RTL_SOURCES := $(addprefix $(ROOT)/,$(strip $(file < $(RTL_F))) $(strip $(file <
 DESIGN_ARGS := -f $(MACRO_F) -f $(RTL_F) $(addprefix -G,$(SIZE_PARAMS))
 TB_SOURCES := $(filter-out %_test.cpp,$(wildcard $(CURDIR)/tb/*.cpp $(CURDIR)/model/*.cpp \
 	$(CURDIR)/tests/*.cpp))
-TB_HEADERS := $(wildcard $(CURDIR)/tb/*.h $(CURDIR)/model/*.h $(CURDIR)/tests/*.h)
+TB_HEADERS := $(wildcard $(CURDIR)/tb/*.h $(CURDIR)/model/*.h $(CURDIR)/tests/*.h) \
+	$(ROOT)/sw/include/bc_regs.h
 # checkers bound into the design, one file each
 BIND_SOURCES := $(sort $(wildcard $(CURDIR)/bind/*.sv))
-CXXFLAGS := -std=c++17 -I$(CURDIR)/tb -I$(CURDIR)/model -I$(CURDIR)/tests \
+CXXFLAGS := -std=c++17 -I$(ROOT)/sw/include -I$(CURDIR)/tb -I$(CURDIR)/model -I$(CURDIR)/tests \
 	$(addprefix -DBC_,$(SIZE_PARAMS))
 
 # GATE=1 builds the same harness around a synthesized netlist of the full-size

@@ -6,9 +6,9 @@ namespace bc {
 
 namespace {
 
-constexpr uint32_t ID_MASK = 0x3FF;
-constexpr uint32_t INJECT_MASK = 0x8107FFFF;
-constexpr uint32_t INJECT_ARMED = 0x80000000;
+constexpr uint32_t ID_MASK = BC_CLAIM_ID(~0u);
+constexpr uint32_t INJECT_MASK = BC_INJECT_VALUE(~0u, ~0u, ~0u, true);
+constexpr uint32_t INJECT_ARMED = BC_INJECT_ARMED;
 constexpr unsigned ROW_DATA_BITS = 72;
 constexpr unsigned ROW_BITS = 144;
 
@@ -523,13 +523,13 @@ bool cfg_may_wait(uint32_t addr, const Geometry& geometry) {
 uint32_t cfg_write_mask(uint32_t addr) {
   switch (addr) {
     case cfg::ERR_CTRL:
-      return 0x1;
+      return BC_ERR_CTRL_UE_IRQ;
     case cfg::ERR_STATUS:
-      return 0x3;
+      return BC_ERR_STATUS_CE | BC_ERR_STATUS_UE;
     case cfg::INJECT:
       return INJECT_MASK;
     case cfg::BANK_IDLE:
-      return 0xFF;
+      return BC_BANK_IDLE_MASK;
     case cfg::MOD_PRESCALE:
       return cfg::PRESCALE_MASK;
     default:
@@ -539,14 +539,14 @@ uint32_t cfg_write_mask(uint32_t addr) {
 
 ModerationSettings ModerationSettings::from_register(uint32_t value) {
   ModerationSettings settings;
-  settings.urgency = value & ID_MASK;
-  settings.count = (value >> 12) & 0xF;
-  settings.timer = (value >> 16) & 0xFFF;
+  settings.urgency = BC_MOD_URGENCY(value);
+  settings.count = BC_MOD_COUNT(value);
+  settings.timer = BC_MOD_TIMER(value);
   return settings;
 }
 
 uint32_t ModerationSettings::to_register() const {
-  return (urgency & ID_MASK) | (count & 0xF) << 12 | (timer & 0xFFF) << 16;
+  return BC_MOD_VALUE(urgency, count, timer);
 }
 
 ReleaseBounds timer_release_bounds(uint64_t accept, unsigned timer, unsigned prescale,
@@ -559,10 +559,10 @@ ReleaseBounds timer_release_bounds(uint64_t accept, unsigned timer, unsigned pre
 }
 
 SwapRequest SwapRequest::from_register(uint32_t value) {
-  return SwapRequest{value & 0x1FF, (value >> 16) & 0x1FF};
+  return SwapRequest{BC_SWAP_FIRST(value), BC_SWAP_SECOND(value)};
 }
 
-uint32_t SwapRequest::to_register() const { return (first & 0x1FF) | (second & 0x1FF) << 16; }
+uint32_t SwapRequest::to_register() const { return BC_SWAP_VALUE(first, second); }
 
 bool swap_legal(const SwapRequest& request, const Geometry& geometry) {
   const unsigned files = geometry.files();
@@ -573,10 +573,10 @@ bool swap_legal(const SwapRequest& request, const Geometry& geometry) {
 
 Injection Injection::from_register(uint32_t value) {
   Injection injection;
-  injection.first_bit = value & 0xFF;
-  injection.second_bit = (value >> 8) & 0xFF;
-  injection.bank = (value >> 16) & 0x7;
-  injection.two_bits = ((value >> 24) & 1) != 0;
+  injection.first_bit = BC_INJECT_FIRST(value);
+  injection.second_bit = BC_INJECT_SECOND(value);
+  injection.bank = BC_INJECT_BANK(value);
+  injection.two_bits = (value & BC_INJECT_TWO) != 0;
 
   // a bit number named twice flips once
   unsigned bits[2] = {injection.first_bit, injection.second_bit};
@@ -595,18 +595,18 @@ uint64_t repaired_pending(unsigned word) { return word_mask(word); }
 
 ErrLoc ErrLoc::from_register(uint32_t value) {
   ErrLoc loc;
-  loc.row = value & 0x3FF;
-  loc.bank = (value >> 10) & 0x7;
-  loc.enable_word = ((value >> 13) & 1) != 0;
-  loc.double_bit = ((value >> 14) & 1) != 0;
-  loc.valid = ((value >> 31) & 1) != 0;
+  loc.row = BC_ERR_LOC_ROW(value);
+  loc.bank = BC_ERR_LOC_BANK(value);
+  loc.enable_word = (value & BC_ERR_LOC_ENABLE_WORD) != 0;
+  loc.double_bit = (value & BC_ERR_LOC_DOUBLE) != 0;
+  loc.valid = (value & BC_ERR_LOC_VALID) != 0;
   return loc;
 }
 
 uint32_t ErrLoc::to_register() const {
   if (!valid) return 0;
-  return (row & 0x3FF) | (bank & 0x7) << 10 | uint32_t{enable_word} << 13 |
-         uint32_t{double_bit} << 14 | 1u << 31;
+  return BC_ERR_LOC_VALUE(row, bank) | (enable_word ? BC_ERR_LOC_ENABLE_WORD : 0) |
+         (double_bit ? BC_ERR_LOC_DOUBLE : 0) | BC_ERR_LOC_VALID;
 }
 
 Model::Model(const Geometry& geometry) : geometry_(geometry) { reset(); }

@@ -6,10 +6,12 @@
 #include <string>
 #include <vector>
 
+#include "bc_regs.h"
+
 namespace bc {
 
 constexpr unsigned MAX_WORDS = 16;
-constexpr uint32_t PAGE_BYTES = 0x1000;
+constexpr uint32_t PAGE_BYTES = BC_PAGE_BYTES;
 constexpr uint32_t CLAIM_FILE_LSB = 16;
 
 struct Geometry {
@@ -138,37 +140,37 @@ bool decode_register_beat(const AddrPhase& aw, unsigned beat, const WriteBeat& d
                           const Geometry& geometry, FileOp& op);
 
 namespace cfg {
-constexpr uint32_t ID = 0x000;
-constexpr uint32_t STATUS = 0x004;
-constexpr uint32_t ERR_CTRL = 0x010;
-constexpr uint32_t ERR_STATUS = 0x014;
-constexpr uint32_t ERR_LOC = 0x018;
-constexpr uint32_t ERR_CE_COUNT = 0x01C;
-constexpr uint32_t ERR_UE_COUNT = 0x020;
-constexpr uint32_t INJECT = 0x024;
-constexpr uint32_t DB_DROP_COUNT = 0x030;
-constexpr uint32_t DB_ERR_COUNT = 0x034;
-constexpr uint32_t REG_ERR_COUNT = 0x038;
-constexpr uint32_t BANK_IDLE = 0x040;
-constexpr uint32_t BANK_STATUS = 0x044;
-constexpr uint32_t SRAM_READS = 0x048;
-constexpr uint32_t SRAM_WRITES = 0x04C;
-constexpr uint32_t WIRED_DROP_COUNT = 0x03C;
-constexpr uint32_t MOD_PRESCALE = 0x050;
-constexpr uint32_t MODERATION = 0x1000;
-constexpr uint32_t SLOT_FILE = 0x2000;
-constexpr uint32_t SWAP = 0x2800;
-constexpr uint32_t CORE_SET = 0x3000;
-constexpr uint32_t ROUTE = 0x4000;
-constexpr uint32_t ID_VALUE = 0x42430100;
-constexpr uint32_t BANK_IDLE_RESET = 32;
-constexpr uint32_t STATUS_INIT_DONE = 0x1;
-constexpr uint32_t STATUS_SWAP_BUSY = 0x2;
-constexpr uint32_t PRESCALE_MASK = 0xFFFF;
-constexpr uint32_t MODERATION_MASK = 0x0FFFF3FF;
-constexpr uint32_t SWAP_BUSY = 0x80000000;
-constexpr uint32_t SWAP_FIELDS = 0x01FF01FF;
-constexpr unsigned CORE_SET_WORDS = 4;
+constexpr uint32_t ID = BC_CFG_ID;
+constexpr uint32_t STATUS = BC_CFG_STATUS;
+constexpr uint32_t ERR_CTRL = BC_CFG_ERR_CTRL;
+constexpr uint32_t ERR_STATUS = BC_CFG_ERR_STATUS;
+constexpr uint32_t ERR_LOC = BC_CFG_ERR_LOC;
+constexpr uint32_t ERR_CE_COUNT = BC_CFG_ERR_CE_COUNT;
+constexpr uint32_t ERR_UE_COUNT = BC_CFG_ERR_UE_COUNT;
+constexpr uint32_t INJECT = BC_CFG_INJECT;
+constexpr uint32_t DB_DROP_COUNT = BC_CFG_DB_DROP_COUNT;
+constexpr uint32_t DB_ERR_COUNT = BC_CFG_DB_ERR_COUNT;
+constexpr uint32_t REG_ERR_COUNT = BC_CFG_REG_ERR_COUNT;
+constexpr uint32_t BANK_IDLE = BC_CFG_BANK_IDLE;
+constexpr uint32_t BANK_STATUS = BC_CFG_BANK_STATUS;
+constexpr uint32_t SRAM_READS = BC_CFG_SRAM_READS;
+constexpr uint32_t SRAM_WRITES = BC_CFG_SRAM_WRITES;
+constexpr uint32_t WIRED_DROP_COUNT = BC_CFG_WIRED_DROP_COUNT;
+constexpr uint32_t MOD_PRESCALE = BC_CFG_MOD_PRESCALE;
+constexpr uint32_t MODERATION = BC_CFG_MODERATION(0);
+constexpr uint32_t SLOT_FILE = BC_CFG_SLOT_FILE(0);
+constexpr uint32_t SWAP = BC_CFG_SWAP;
+constexpr uint32_t CORE_SET = BC_CFG_CORE_SET(0, 0);
+constexpr uint32_t ROUTE = BC_CFG_ROUTE(0);
+constexpr uint32_t ID_VALUE = BC_CFG_ID_VALUE;
+constexpr uint32_t BANK_IDLE_RESET = BC_BANK_IDLE_RESET;
+constexpr uint32_t STATUS_INIT_DONE = BC_STATUS_INIT_DONE;
+constexpr uint32_t STATUS_SWAP_BUSY = BC_STATUS_SWAP_BUSY;
+constexpr uint32_t PRESCALE_MASK = BC_MOD_PRESCALE_MASK;
+constexpr uint32_t MODERATION_MASK = BC_MOD_VALUE(~0u, ~0u, ~0u);
+constexpr uint32_t SWAP_BUSY = BC_SWAP_BUSY;
+constexpr uint32_t SWAP_FIELDS = BC_SWAP_VALUE(~0u, ~0u);
+constexpr unsigned CORE_SET_WORDS = BC_CORE_SET_WORDS;
 constexpr unsigned MAX_WAIT_STATES = 8;
 }  // namespace cfg
 
@@ -188,19 +190,19 @@ bool cfg_is_mapped(uint32_t addr, const Geometry& geometry);
 bool cfg_may_wait(uint32_t addr, const Geometry& geometry);
 
 namespace reg {
-constexpr uint32_t CLAIM = 0x000;
-constexpr uint32_t TOP = 0x008;
-constexpr uint32_t THRESHOLD = 0x010;
-constexpr uint32_t DELIVER = 0x018;
-constexpr uint32_t SET_PEND = 0x020;
-constexpr uint32_t CLEAR_PEND = 0x028;
-constexpr uint32_t SET_EN = 0x030;
-constexpr uint32_t CLEAR_EN = 0x038;
-constexpr uint32_t COMPLETE = 0x040;
-constexpr uint32_t PENDING = 0x100;
-constexpr uint32_t ENABLE = 0x180;
-constexpr uint32_t TAKE = 0x200;
-constexpr uint32_t RESTORE = 0x280;
+constexpr uint32_t CLAIM = BC_RG_CLAIM;
+constexpr uint32_t TOP = BC_RG_TOP;
+constexpr uint32_t THRESHOLD = BC_RG_THRESHOLD;
+constexpr uint32_t DELIVER = BC_RG_DELIVER;
+constexpr uint32_t SET_PEND = BC_RG_SET_PEND;
+constexpr uint32_t CLEAR_PEND = BC_RG_CLEAR_PEND;
+constexpr uint32_t SET_EN = BC_RG_SET_EN;
+constexpr uint32_t CLEAR_EN = BC_RG_CLEAR_EN;
+constexpr uint32_t COMPLETE = BC_RG_COMPLETE;
+constexpr uint32_t PENDING = BC_RG_PENDING(0);
+constexpr uint32_t ENABLE = BC_RG_ENABLE(0);
+constexpr uint32_t TAKE = BC_RG_TAKE(0);
+constexpr uint32_t RESTORE = BC_RG_RESTORE(0);
 }  // namespace reg
 
 bool cfg_is_mapped(uint32_t addr);

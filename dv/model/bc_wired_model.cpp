@@ -4,36 +4,27 @@
 
 namespace bc {
 
-namespace {
-
-constexpr uint32_t IDENTITY_MASK = 0x3FF;
-constexpr uint32_t FILE_MASK = 0x1FF;
-constexpr uint32_t SET_MASK = 0xF;
-constexpr uint32_t SLOT_MASK = 0x3;
-
-}  // namespace
-
 Route Route::decode(uint32_t value) {
   Route route;
   route.enable = value & wired::ENABLE;
   route.level = value & wired::LEVEL;
   route.invert = value & wired::INVERT;
   route.steer = value & wired::STEER;
-  route.identity = (value >> wired::IDENTITY_LSB) & IDENTITY_MASK;
-  route.file = (value >> wired::FILE_LSB) & FILE_MASK;
-  route.core_set = (value >> wired::SET_LSB) & SET_MASK;
-  route.slot = (value >> wired::SLOT_LSB) & SLOT_MASK;
+  route.identity = (value & BC_ROUTE_IDENTITY(~0u)) >> wired::IDENTITY_LSB;
+  route.file = (value & BC_ROUTE_FILE(~0u)) >> wired::FILE_LSB;
+  route.core_set = (value & BC_ROUTE_CORE_SET(~0u)) >> wired::SET_LSB;
+  route.slot = (value & BC_ROUTE_SLOT(~0u)) >> wired::SLOT_LSB;
   return route;
 }
 
 uint32_t Route::encode() const {
   uint32_t value = (enable ? wired::ENABLE : 0) | (level ? wired::LEVEL : 0) |
                    (invert ? wired::INVERT : 0) | (steer ? wired::STEER : 0) |
-                   (identity & IDENTITY_MASK) << wired::IDENTITY_LSB;
+                   BC_ROUTE_IDENTITY(identity);
   if (steer)
-    value |= (core_set & SET_MASK) << wired::SET_LSB | (slot & SLOT_MASK) << wired::SLOT_LSB;
+    value |= BC_ROUTE_CORE_SET(core_set) | BC_ROUTE_SLOT(slot);
   else
-    value |= (file & FILE_MASK) << wired::FILE_LSB;
+    value |= BC_ROUTE_FILE(file);
   return value;
 }
 
@@ -189,8 +180,8 @@ void WiredModel::pulse(unsigned source, uint64_t cycle) {
 }
 
 unsigned WiredModel::complete(uint32_t data, uint64_t cycle) {
-  unsigned file = (data >> CLAIM_FILE_LSB) & FILE_MASK;
-  unsigned identity = data & IDENTITY_MASK;
+  unsigned file = BC_CLAIM_FILE(data);
+  unsigned identity = BC_CLAIM_ID(data);
   unsigned ended = 0;
   for (unsigned source = 0; source < sources_.size(); ++source) {
     Source& state = sources_[source];
@@ -210,8 +201,8 @@ unsigned WiredModel::complete(uint32_t data, uint64_t cycle) {
 }
 
 int WiredModel::outstanding_source(uint32_t claim_result) const {
-  unsigned file = (claim_result >> CLAIM_FILE_LSB) & FILE_MASK;
-  unsigned identity = claim_result & IDENTITY_MASK;
+  unsigned file = BC_CLAIM_FILE(claim_result);
+  unsigned identity = BC_CLAIM_ID(claim_result);
   for (unsigned source = 0; source < sources_.size(); ++source) {
     const Source& state = sources_[source];
     if (state.outstanding && !state.dropped && state.matches(file, identity)) return int(source);

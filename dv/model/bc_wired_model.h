@@ -10,16 +10,16 @@
 namespace bc {
 
 namespace wired {
-constexpr uint32_t DROP_COUNT = 0x03C;
-constexpr uint32_t CORE_SET_BASE = 0x3000;
-constexpr uint32_t ROUTE_BASE = 0x4000;
+constexpr uint32_t DROP_COUNT = BC_CFG_WIRED_DROP_COUNT;
+constexpr uint32_t CORE_SET_BASE = BC_CFG_CORE_SET(0, 0);
+constexpr uint32_t ROUTE_BASE = BC_CFG_ROUTE(0);
 constexpr uint32_t WINDOW_BYTES = 0x1000;
-constexpr unsigned CORE_SET_WORDS = 4;
+constexpr unsigned CORE_SET_WORDS = BC_CORE_SET_WORDS;
 
-constexpr uint32_t ENABLE = 1u << 0;
-constexpr uint32_t LEVEL = 1u << 1;
-constexpr uint32_t INVERT = 1u << 2;
-constexpr uint32_t STEER = 1u << 3;
+constexpr uint32_t ENABLE = BC_ROUTE_ENABLE;
+constexpr uint32_t LEVEL = BC_ROUTE_LEVEL;
+constexpr uint32_t INVERT = BC_ROUTE_INVERT;
+constexpr uint32_t STEER = BC_ROUTE_STEER;
 constexpr unsigned IDENTITY_LSB = 4;
 constexpr unsigned FILE_LSB = 16;
 constexpr unsigned SET_LSB = 16;

@@ -25,11 +25,11 @@ void MeshMaster::submit_illegal() {
   ++illegal;
   auto &rng = bench_.rng;
   unsigned file = unsigned(rng() % NUM_FILES);
-  uint32_t page = file * PAGE_BYTES;
+  uint32_t page = BC_DB_PAGE(file);
   uint64_t data = 1 + rng() % (NUM_IDS - 1);
   switch (rng() % 9) {
     case 0:
-      bench_.db_write(NUM_FILES * PAGE_BYTES + uint32_t(rng() % 0x100000) * 4, {data}, {0x0F},
+      bench_.db_write(BC_DB_PAGE(NUM_FILES) + uint32_t(rng() % 0x100000) * 4, {data}, {0x0F},
                       0, 2, BURST_INCR);
       break;
     case 1:
@@ -57,10 +57,10 @@ void MeshMaster::submit_illegal() {
       bench_.db_write(page, {data}, {0x0F}, 0, uint8_t(rng() & 1 ? 0 : 1), BURST_INCR);
       break;
     case 7:
-      bench_.db_read((page + uint32_t(rng() % 0x1000)) & ~3u, uint8_t(rng() % 4));
+      bench_.db_read((page + uint32_t(rng() % BC_PAGE_BYTES)) & ~3u, uint8_t(rng() % 4));
       break;
     default:
-      bench_.db_read(NUM_FILES * PAGE_BYTES + uint32_t(rng() % 0x1000) * 8, uint8_t(rng() % 4),
+      bench_.db_read(BC_DB_PAGE(NUM_FILES) + uint32_t(rng() % BC_PAGE_BYTES) * 8, uint8_t(rng() % 4),
                      3);
       break;
   }
@@ -87,13 +87,13 @@ void CoreClaimer::drive(uint64_t cycle) {
 
   ++claims;
   ++outstanding_[slot];
-  TxnPtr txn = bench_.rg_read(slot, 0x000);
+  TxnPtr txn = bench_.rg_read(slot, BC_RG_CLAIM);
   txn->on_done = [this, slot](AxiTxn &done) {
     if (outstanding_[slot] > 0) --outstanding_[slot];
     uint32_t result = done.rdata.empty() ? 0 : uint32_t(done.rdata[0]);
-    if ((result & 0x3FF) == 0) return;
+    if (BC_CLAIM_ID(result) == 0) return;
     if (complete_pct > 0 && int(bench_.rng() % 100) < complete_pct)
-      bench_.rg_write32(slot, 0x040, result);
+      bench_.rg_write32(slot, BC_RG_COMPLETE, result);
   };
 }
 
@@ -129,22 +129,22 @@ void SaveRestore::write_array(unsigned slot, uint32_t base,
 
 SaveRestore::Image SaveRestore::save(unsigned slot) {
   Image image;
-  auto enable = read_array(slot, 0x180);
-  auto pending = read_array(slot, 0x200);
+  auto enable = read_array(slot, BC_RG_ENABLE(0));
+  auto pending = read_array(slot, BC_RG_TAKE(0));
   for (unsigned word = 0; word < WORDS && word < pending.size(); ++word) {
     image.pending[word] = pending[word];
     image.enable[word] = enable[word];
   }
-  image.threshold = uint32_t(bench_.rg_read_now(slot, 0x010));
-  image.deliver = uint32_t(bench_.rg_read_now(slot, 0x018));
+  image.threshold = uint32_t(bench_.rg_read_now(slot, BC_RG_THRESHOLD));
+  image.deliver = uint32_t(bench_.rg_read_now(slot, BC_RG_DELIVER));
   return image;
 }
 
 void SaveRestore::restore(unsigned slot, const Image &image) {
-  write_array(slot, 0x180, image.enable);
-  bench_.rg_write_now(slot, 0x010, image.threshold);
-  bench_.rg_write_now(slot, 0x018, image.deliver);
-  write_array(slot, 0x280, image.pending);
+  write_array(slot, BC_RG_ENABLE(0), image.enable);
+  bench_.rg_write_now(slot, BC_RG_THRESHOLD, image.threshold);
+  bench_.rg_write_now(slot, BC_RG_DELIVER, image.deliver);
+  write_array(slot, BC_RG_RESTORE(0), image.pending);
 }
 
 void WiredDevices::drive(uint64_t cycle) {

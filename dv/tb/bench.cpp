@@ -231,8 +231,8 @@ uint64_t Bench::wait_init(uint64_t limit) {
   uint64_t last_zero = cycle;
   while (true) {
     bool slverr = false;
-    uint32_t status = apb_read(0x004, &slverr);
-    if (status & 1) break;
+    uint32_t status = apb_read(BC_CFG_STATUS, &slverr);
+    if (status & BC_STATUS_INIT_DONE) break;
     last_zero = cycle;
     if (cycle - start > limit) {
       check(false, "STATUS.INIT_DONE still 0 after %llu cycles", (unsigned long long)limit);
@@ -294,7 +294,7 @@ TxnPtr Bench::doorbell(unsigned file, uint32_t identity, uint64_t not_before) {
   auto txn = std::make_shared<AxiTxn>();
   txn->write = true;
   txn->id = uint8_t(rng());
-  txn->addr = file * PAGE_BYTES;
+  txn->addr = BC_DB_PAGE(file) + BC_DB_SET;
   txn->len = 0;
   txn->size = 2;
   txn->burst = rng() & 1 ? BURST_INCR : BURST_FIXED;
@@ -340,7 +340,7 @@ TxnPtr Bench::rg_read(unsigned slot, uint32_t offset, uint8_t len, uint8_t size,
                       uint8_t burst, uint64_t not_before) {
   auto txn = std::make_shared<AxiTxn>();
   txn->id = uint8_t(rng());
-  txn->addr = slot * PAGE_BYTES + offset;
+  txn->addr = BC_RG_PAGE(slot) + offset;
   txn->len = len;
   txn->size = size;
   txn->burst = burst;
@@ -355,7 +355,7 @@ TxnPtr Bench::rg_write(unsigned slot, uint32_t offset, const std::vector<uint64_
   auto txn = std::make_shared<AxiTxn>();
   txn->write = true;
   txn->id = uint8_t(rng());
-  txn->addr = slot * PAGE_BYTES + offset;
+  txn->addr = BC_RG_PAGE(slot) + offset;
   txn->len = uint8_t(data.size() - 1);
   txn->size = size;
   txn->burst = burst;
@@ -381,14 +381,14 @@ void Bench::wait(const ApbPtr &txn, uint64_t limit) {
 }
 
 uint64_t Bench::rg_read_now(unsigned slot, uint32_t offset) {
-  bool array = offset >= 0x100;
+  bool array = offset >= BC_RG_PENDING(0);
   TxnPtr txn = rg_read(slot, offset, 0, array ? 3 : 2);
   wait(txn);
   return txn->rdata.empty() ? 0 : txn->rdata[0];
 }
 
 void Bench::rg_write_now(unsigned slot, uint32_t offset, uint64_t value) {
-  bool array = offset >= 0x100;
+  bool array = offset >= BC_RG_PENDING(0);
   TxnPtr txn = array ? rg_write(slot, offset, {value}, 3) : rg_write32(slot, offset, value);
   wait(txn);
 }

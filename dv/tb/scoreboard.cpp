@@ -695,7 +695,7 @@ struct Scoreboard::Impl {
       switch (read.op.kind) {
         case OpKind::Claim:
         case OpKind::Top:
-          if (identity == (read.result & 0x3FF)) return false;
+          if (identity == BC_CLAIM_ID(read.result)) return false;
           break;
         case OpKind::ReadPend:
         case OpKind::Take:
@@ -1146,7 +1146,7 @@ struct Scoreboard::Impl {
 
     // A claim that finds a double-bit error in the word of its identity returns
     // the identity it selected before the read and clears it in the repaired word.
-    const unsigned claimed = static_cast<unsigned>(value & 0x3FF);
+    const unsigned claimed = static_cast<unsigned>(BC_CLAIM_ID(value));
     if (op.op.kind != OpKind::Claim || claimed == 0) return;
     const unsigned word = claimed / 64;
     for (unsigned index = 0; index < injections.size(); ++index) {
@@ -1526,8 +1526,8 @@ struct Scoreboard::Impl {
     FileState& state = config.state;
     switch (read.op.kind) {
       case OpKind::Claim: {
-        const unsigned want = static_cast<unsigned>(expected & 0x3FF);
-        const unsigned seen = static_cast<unsigned>(read.result & 0x3FF);
+        const unsigned want = static_cast<unsigned>(BC_CLAIM_ID(expected));
+        const unsigned seen = static_cast<unsigned>(BC_CLAIM_ID(read.result));
         if (want != 0) state.pending[want / 64] |= uint64_t{1} << (want % 64);
         if (seen != 0 && seen < geometry.num_ids && (read.result >> CLAIM_FILE_LSB) == file)
           state.pending[seen / 64] &= ~(uint64_t{1} << (seen % 64));
@@ -1540,10 +1540,10 @@ struct Scoreboard::Impl {
         state.enable[read.op.word] = read.result;
         break;
       case OpKind::ReadThreshold:
-        state.threshold = static_cast<uint32_t>(read.result & 0x3FF);
+        state.threshold = static_cast<uint32_t>(read.result & BC_THRESHOLD_MASK);
         break;
       case OpKind::ReadDeliver:
-        state.deliver = (read.result & 1) != 0;
+        state.deliver = (read.result & BC_DELIVER_ENABLE) != 0;
         break;
       default:
         break;
@@ -1933,16 +1933,16 @@ struct Scoreboard::Impl {
   void apb_write(uint64_t cycle, uint32_t addr, uint32_t data) {
     switch (addr) {
       case cfg::ERR_CTRL:
-        err_ctrl = data & 1;
+        err_ctrl = data & BC_ERR_CTRL_UE_IRQ;
         err_ctrl_cycle = cycle;
         break;
       case cfg::ERR_STATUS:
-        if (data & 1) ce_status.clear(cycle);
-        if (data & 2) {
+        if (data & BC_ERR_STATUS_CE) ce_status.clear(cycle);
+        if (data & BC_ERR_STATUS_UE) {
           ue_status.clear(cycle);
           ue_irq_seen = false;
         }
-        if (data & 3) loc_known = false;
+        if (data & (BC_ERR_STATUS_CE | BC_ERR_STATUS_UE)) loc_known = false;
         err_status_cycle = cycle;
         break;
       case cfg::ERR_CE_COUNT:
@@ -1964,7 +1964,7 @@ struct Scoreboard::Impl {
         arm(cycle, data);
         break;
       case cfg::BANK_IDLE:
-        bank_idle = data & 0xFF;
+        bank_idle = data & BC_BANK_IDLE_MASK;
         bank_idle_history.push_back({cycle, bank_idle});
         break;
       case cfg::MOD_PRESCALE:
@@ -1985,11 +1985,11 @@ struct Scoreboard::Impl {
   }
 
   void arm(uint64_t cycle, uint32_t data) {
-    const bool was_armed = (inject & 0x80000000u) && !inject_zero_seen;
+    const bool was_armed = (inject & BC_INJECT_ARMED) && !inject_zero_seen;
     inject = data & cfg_write_mask(cfg::INJECT);
     inject_zero_seen = false;
     if (was_armed && !injections.empty()) injections.back().stop_cycle = cycle;
-    if (!(inject & 0x80000000u)) return;
+    if (!(inject & BC_INJECT_ARMED)) return;
     const Injection injection = Injection::from_register(inject);
     if (injection.bank >= geometry.num_banks || !injection.any()) return;
     if (injections.size() >= MAX_INJECTIONS) {
@@ -2032,8 +2032,9 @@ struct Scoreboard::Impl {
         check(value == cfg::ID_VALUE, "config", "ID read 0x%08x", value);
         break;
       case cfg::STATUS: {
-        const bool done = value & 1;
-        check((value & ~3u) == 0, "config", "STATUS read 0x%08x", value);
+        const bool done = value & BC_STATUS_INIT_DONE;
+        check((value & ~(BC_STATUS_INIT_DONE | BC_STATUS_SWAP_BUSY)) == 0, "config",
+              "STATUS read 0x%08x", value);
         busy_seen(cycle, (value & cfg::STATUS_SWAP_BUSY) != 0, "STATUS.SWAP_BUSY");
         if (done) {
           check(cycle >= earliest_ready(), "init",
@@ -2052,9 +2053,10 @@ struct Scoreboard::Impl {
         check(value == err_ctrl, "config", "ERR_CTRL read 0x%08x, expected 0x%08x", value, err_ctrl);
         break;
       case cfg::ERR_STATUS: {
-        check((value & ~3u) == 0, "config", "ERR_STATUS read 0x%08x", value);
-        const bool ce = value & 1;
-        const bool ue = value & 2;
+        check((value & ~(BC_ERR_STATUS_CE | BC_ERR_STATUS_UE)) == 0, "config",
+              "ERR_STATUS read 0x%08x", value);
+        const bool ce = value & BC_ERR_STATUS_CE;
+        const bool ue = value & BC_ERR_STATUS_UE;
         check(ce ? ce_status.high(cycle) > 0 : ce_status.low(cycle) == 0, "memory error",
               "ERR_STATUS.CE read %d at cycle %" PRIu64, ce, cycle);
         check(ue ? ue_status.high(cycle) > 0 : ue_status.low(cycle) == 0, "memory error",
@@ -2067,7 +2069,9 @@ struct Scoreboard::Impl {
         const ErrLoc loc = ErrLoc::from_register(value);
         const bool any_possible = ce_status.high(cycle) > 0 || ue_status.high(cycle) > 0;
         const bool any_known = ce_status.low(cycle) > 0 || ue_status.low(cycle) > 0;
-        check((value & 0x7FFF8000u) == 0, "memory error", "ERR_LOC read 0x%08x", value);
+        check((value & ~(BC_ERR_LOC_VALUE(~0u, ~0u) | BC_ERR_LOC_ENABLE_WORD | BC_ERR_LOC_DOUBLE |
+                         BC_ERR_LOC_VALID)) == 0,
+              "memory error", "ERR_LOC read 0x%08x", value);
         if (!loc.valid) {
           check(value == 0 && !any_known && !loc_known, "memory error",
                 "ERR_LOC read 0x%08x at cycle %" PRIu64 " while an error is recorded", value, cycle);
@@ -2095,18 +2099,18 @@ struct Scoreboard::Impl {
         check_tally(ue_count, cycle, value, "ERR_UE_COUNT");
         break;
       case cfg::INJECT: {
-        const uint32_t fields = inject & 0x7FFFFFFFu;
-        check((value & 0x7FFFFFFFu) == fields, "config", "INJECT read 0x%08x, written 0x%08x", value,
+        const uint32_t fields = inject & ~BC_INJECT_ARMED;
+        check((value & ~BC_INJECT_ARMED) == fields, "config", "INJECT read 0x%08x, written 0x%08x", value,
               inject);
-        const bool armed = value & 0x80000000u;
+        const bool armed = value & BC_INJECT_ARMED;
         if (armed) {
-          check((inject & 0x80000000u) && !inject_zero_seen, "memory error",
+          check((inject & BC_INJECT_ARMED) && !inject_zero_seen, "memory error",
                 "INJECT armed again at cycle %" PRIu64 " after it read 0", cycle);
           if (!injections.empty() && injections.back().first_write != OPEN)
             check(cycle <= injections.back().first_write + INJECT_TIMEOUT, "memory error",
                   "INJECT still armed at cycle %" PRIu64 ", after a write to bank %u at %" PRIu64,
                   cycle, injections.back().injection.bank, injections.back().first_write);
-        } else if ((inject & 0x80000000u) && !inject_zero_seen) {
+        } else if ((inject & BC_INJECT_ARMED) && !inject_zero_seen) {
           inject_zero_seen = true;
           if (!injections.empty()) {
             InjectRecord& record = injections.back();

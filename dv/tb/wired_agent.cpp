@@ -88,11 +88,11 @@ void WiredCores::drive(uint64_t cycle) {
     if (busy_.count(slot) || !bench_.irq(slot)) continue;
     busy_.insert(slot);
     ++claims;
-    TxnPtr claim = bench_.rg_read(slot, reg::CLAIM);
+    TxnPtr claim = bench_.rg_read(slot, BC_RG_CLAIM);
     claim->on_done = [this, slot](AxiTxn &done) {
       uint32_t result = done.rdata.empty() ? 0 : uint32_t(done.rdata[0]);
       if (on_claim) on_claim(slot, result, bench_.cycle);
-      int source = (result & 0x3FF) ? level_source_of(result) : -1;
+      int source = BC_CLAIM_ID(result) ? level_source_of(result) : -1;
       if (source < 0 || int(bench_.rng() % 100) >= complete_pct) {
         busy_.erase(slot);
         return;
@@ -105,7 +105,7 @@ void WiredCores::drive(uint64_t cycle) {
         not_before += wired::FALL_BEFORE_COMPLETE + 4;
       }
       // a source still high may raise its next message once the write is accepted
-      TxnPtr complete = bench_.rg_write32(slot, reg::COMPLETE, result, not_before);
+      TxnPtr complete = bench_.rg_write32(slot, BC_RG_COMPLETE, result, not_before);
       ++completes;
       complete->on_accepted = [this, result](AxiTxn &) { model_.complete(result, bench_.cycle); };
       complete->on_done = [this, slot](AxiTxn &) { busy_.erase(slot); };

@@ -3,12 +3,21 @@
 
 #include <stdint.h>
 
-/* organization */
+/* organization, full size unless the build defines another */
+#ifndef BC_NUM_CORES
 #define BC_NUM_CORES 128u
+#endif
+#ifndef BC_FILES_PER_CORE
 #define BC_FILES_PER_CORE 4u
+#endif
 #define BC_NUM_FILES (BC_NUM_CORES * BC_FILES_PER_CORE)
+#ifndef BC_NUM_IDS
 #define BC_NUM_IDS 1024u
+#endif
 #define BC_WORDS_PER_FILE (BC_NUM_IDS / 64u)
+#ifndef BC_NUM_BANKS
+#define BC_NUM_BANKS 8u
+#endif
 #define BC_PAGE_BYTES 0x1000u
 
 /* doorbell port: one page per file */
@@ -25,6 +34,7 @@
 #define BC_RG_CLAIM 0x000u
 #define BC_RG_TOP 0x008u
 #define BC_RG_THRESHOLD 0x010u
+#define BC_THRESHOLD_MASK 0x3FFu
 #define BC_RG_DELIVER 0x018u
 #define BC_RG_SET_PEND 0x020u
 #define BC_RG_CLEAR_PEND 0x028u
@@ -61,17 +71,25 @@
 #define BC_ERR_LOC_ENABLE_WORD 0x2000u
 #define BC_ERR_LOC_DOUBLE 0x4000u
 #define BC_ERR_LOC_VALID 0x80000000u
+#define BC_ERR_LOC_VALUE(row, bank) ((((uint32_t)(bank) & 0x7u) << 10) | ((uint32_t)(row) & 0x3FFu))
 #define BC_CFG_ERR_CE_COUNT 0x01Cu
 #define BC_CFG_ERR_UE_COUNT 0x020u
 #define BC_CFG_INJECT 0x024u
 #define BC_INJECT_VALUE(bank, first, second, two)                                \
   (0x80000000u | ((two) ? 0x01000000u : 0u) | (((uint32_t)(bank) & 0x7u) << 16) | \
    (((uint32_t)(second) & 0xFFu) << 8) | ((uint32_t)(first) & 0xFFu))
+#define BC_INJECT_FIRST(value) ((uint32_t)(value) & 0xFFu)
+#define BC_INJECT_SECOND(value) (((uint32_t)(value) >> 8) & 0xFFu)
+#define BC_INJECT_BANK(value) (((uint32_t)(value) >> 16) & 0x7u)
+#define BC_INJECT_TWO 0x01000000u
+#define BC_INJECT_ARMED 0x80000000u
 #define BC_CFG_DB_DROP_COUNT 0x030u
 #define BC_CFG_DB_ERR_COUNT 0x034u
 #define BC_CFG_REG_ERR_COUNT 0x038u
 #define BC_CFG_WIRED_DROP_COUNT 0x03Cu
 #define BC_CFG_BANK_IDLE 0x040u
+#define BC_BANK_IDLE_MASK 0xFFu
+#define BC_BANK_IDLE_RESET 32u
 #define BC_CFG_BANK_STATUS 0x044u
 #define BC_CFG_SRAM_READS 0x048u
 #define BC_CFG_SRAM_WRITES 0x04Cu
@@ -106,12 +124,16 @@
 #define BC_SWAP_BUSY 0x80000000u
 
 /* steering core sets, bit i of word j is core 32 j + i */
+#ifndef BC_NUM_CORE_SETS
 #define BC_NUM_CORE_SETS 16u
+#endif
 #define BC_CORE_SET_WORDS 4u
 #define BC_CFG_CORE_SET(set, word) (0x3000u + 16u * (uint32_t)(set) + 4u * (uint32_t)(word))
 
 /* wired source routes */
+#ifndef BC_NUM_WIRED
 #define BC_NUM_WIRED 256u
+#endif
 #define BC_CFG_ROUTE(source) (0x4000u + 4u * (uint32_t)(source))
 #define BC_ROUTE_ENABLE 0x1u
 #define BC_ROUTE_LEVEL 0x2u
