@@ -36,7 +36,7 @@ fi
 # were when the run started while the sources are edited.
 copy() {
   rm -rf "$dir" && mkdir -p "$dir"
-  cp -r "$root/rtl" "$root/dv" "$root/tools" "$dir/"
+  cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/tools" "$dir/"
 }
 
 finish() {
