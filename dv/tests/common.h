@@ -42,8 +42,8 @@ inline void tight(Bench &bench) {
 
 inline void enable_all(Bench &bench, unsigned slot, bool deliver = true) {
   std::vector<uint64_t> ones(WORDS, ~0ull);
-  bench.rg_write(slot, 0x180, ones, 3);
-  if (deliver) bench.rg_write32(slot, 0x018, 1);
+  bench.rg_write(slot, BC_RG_ENABLE(0), ones, 3);
+  if (deliver) bench.rg_write32(slot, BC_RG_DELIVER, 1);
 }
 
 inline void enable_slots(Bench &bench, const std::vector<unsigned> &slots) {
@@ -61,7 +61,7 @@ inline bool wait_line(Bench &bench, unsigned slot, bool level, unsigned limit) {
 }
 
 inline uint32_t claim_now(Bench &bench, unsigned slot) {
-  return uint32_t(bench.rg_read_now(slot, 0x000));
+  return uint32_t(bench.rg_read_now(slot, BC_RG_CLAIM));
 }
 
 // every slot of the cores named, folded into the cores built, and among them

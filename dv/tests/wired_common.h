@@ -132,12 +132,12 @@ struct WiredBench {
   // posted, so callers drain before they rely on it
   void enable(unsigned slot) {
     std::vector<uint64_t> ones(WORDS, ~0ull);
-    bench.rg_write(slot, reg::ENABLE, ones, 3);
-    bench.rg_write32(slot, reg::DELIVER, 1);
+    bench.rg_write(slot, BC_RG_ENABLE(0), ones, 3);
+    bench.rg_write32(slot, BC_RG_DELIVER, 1);
     std::vector<WriteBeat> beats(WORDS, WriteBeat{~0ull, 0xFF});
-    expect.register_write(AddrPhase{slot * PAGE_BYTES + reg::ENABLE, WORDS - 1, 3, BURST_INCR},
-                          beats);
-    expect.register_write(AddrPhase{slot * PAGE_BYTES + reg::DELIVER, 0, 2, BURST_INCR},
+    expect.register_write(
+        AddrPhase{slot * BC_PAGE_BYTES + BC_RG_ENABLE(0), WORDS - 1, 3, BURST_INCR}, beats);
+    expect.register_write(AddrPhase{slot * BC_PAGE_BYTES + BC_RG_DELIVER, 0, 2, BURST_INCR},
                           {WriteBeat{1, 0x0F}});
   }
 
@@ -154,7 +154,7 @@ struct WiredBench {
 
   uint32_t expected_claim(unsigned slot) {
     std::vector<uint64_t> data;
-    expect.register_read(AddrPhase{slot * PAGE_BYTES + reg::CLAIM, 0, 2, BURST_INCR}, data);
+    expect.register_read(AddrPhase{slot * BC_PAGE_BYTES + BC_RG_CLAIM, 0, 2, BURST_INCR}, data);
     return data.empty() ? 0 : uint32_t(data[0]);
   }
 
@@ -169,7 +169,7 @@ struct WiredBench {
   // COMPLETE on a slot's page; the model takes it once the write is accepted,
   // because the next message may be ordered from its last data handshake on
   TxnPtr complete(unsigned slot, uint32_t result, bool wait = true) {
-    TxnPtr txn = bench.rg_write32(slot, reg::COMPLETE, result);
+    TxnPtr txn = bench.rg_write32(slot, BC_RG_COMPLETE, result);
     txn->on_accepted = [this, result](AxiTxn &) { model.complete(result, bench.cycle); };
     if (wait) bench.wait(txn);
     return txn;
@@ -180,7 +180,7 @@ struct WiredBench {
     std::vector<uint32_t> results;
     for (unsigned n = 0; n < limit; ++n) {
       uint32_t result = claim(slot);
-      if ((result & 0x3FF) == 0) break;
+      if (BC_CLAIM_ID(result) == 0) break;
       results.push_back(result);
     }
     return results;
