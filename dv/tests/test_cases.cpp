@@ -61,7 +61,7 @@ BC_TEST(take_behind_set, 600000) {
         TxnPtr set = bench.doorbell(file, identity);
         bench.wait(set);
         bench.check(set->resp == RESP_OKAY, "file %u: doorbell answered %u", file, set->resp);
-        TxnPtr take = bench.rg_read(file, reg::TAKE, 0, 3, BURST_INCR, bench.cycle + gap);
+        TxnPtr take = bench.rg_read(file, BC_RG_TAKE(0), 0, 3, BURST_INCR, bench.cycle + gap);
         bench.wait(take);
         ++landed[(long long)take->addr_cycle - (long long)set->resp_cycle];
         bench.check(take->rdata[0] == mask,
@@ -70,7 +70,7 @@ BC_TEST(take_behind_set, 600000) {
                     file, gap, (unsigned long long)take->rdata[0], identity,
                     (unsigned long long)mask);
 
-        uint64_t pending = read_word(bench, file, reg::PENDING, 0);
+        uint64_t pending = read_word(bench, file, BC_RG_PENDING(0), 0);
         bench.check(pending == 0, "file %u gap %u: PENDING[0] 0x%016llx after TAKE[0], expected 0",
                     file, gap, (unsigned long long)pending);
         uint32_t claim = claim_now(bench, file);
@@ -90,7 +90,7 @@ BC_TEST(take_behind_set, 600000) {
     for (int offset = -3; offset <= 8; ++offset) {
       uint64_t at = bench.cycle + 6;
       TxnPtr set = bench.doorbell(file, identity, at);
-      TxnPtr take = bench.rg_read(file, reg::TAKE, 0, 3, BURST_INCR, at + offset);
+      TxnPtr take = bench.rg_read(file, BC_RG_TAKE(0), 0, 3, BURST_INCR, at + offset);
       bench.wait(set);
       bench.wait(take);
       bool taken = take->rdata[0] == mask;
@@ -103,7 +103,7 @@ BC_TEST(take_behind_set, 600000) {
         bench.check(!taken, "file %u offset %d: TAKE[0] holds a set that arrived after its data",
                     file, offset);
 
-      uint64_t pending = read_word(bench, file, reg::PENDING, 0);
+      uint64_t pending = read_word(bench, file, BC_RG_PENDING(0), 0);
       uint32_t claim = claim_now(bench, file);
       if (taken) {
         ++in_word;
@@ -148,8 +148,8 @@ BC_TEST(read_behind_rescan, 600000) {
     uint64_t far = bench.rng() | 1;
     unsigned far_word = next + 1 + unsigned(bench.rng() % (WORDS - next - 1));
 
-    bench.rg_write_now(file, reg::PENDING + 8 * next, pattern);
-    bench.rg_write_now(file, reg::PENDING + 8 * far_word, far);
+    bench.rg_write_now(file, BC_RG_PENDING(next), pattern);
+    bench.rg_write_now(file, BC_RG_PENDING(far_word), far);
     bench.wait(bench.doorbell(file, head));
     bench.drain();
 
@@ -157,23 +157,23 @@ BC_TEST(read_behind_rescan, 600000) {
     unsigned gap = (round / 4) % 9;
     unsigned kind = round % 4;
     uint64_t at = bench.cycle + 3;
-    TxnPtr claim = bench.rg_read(file, reg::CLAIM, 0, 2, BURST_INCR, at);
+    TxnPtr claim = bench.rg_read(file, BC_RG_CLAIM, 0, 2, BURST_INCR, at);
     TxnPtr follow;
     TxnPtr set;
     uint32_t extra = 64 * next + bench.rng() % 64;
     switch (kind) {
       case 0:
-        follow = bench.rg_read(file, reg::PENDING + 8 * next, 0, 3, BURST_INCR, at + gap);
+        follow = bench.rg_read(file, BC_RG_PENDING(next), 0, 3, BURST_INCR, at + gap);
         break;
       case 1:
-        follow = bench.rg_read(file, reg::PENDING + 8 * word, 1, 3, BURST_INCR, at + gap);
+        follow = bench.rg_read(file, BC_RG_PENDING(word), 1, 3, BURST_INCR, at + gap);
         break;
       case 2:
-        follow = bench.rg_read(file, reg::TOP, 0, 2, BURST_INCR, at + gap);
+        follow = bench.rg_read(file, BC_RG_TOP, 0, 2, BURST_INCR, at + gap);
         break;
       default:
         set = bench.doorbell(file, extra, at);
-        follow = bench.rg_read(file, reg::PENDING + 8 * next, 0, 3, BURST_INCR, at + gap);
+        follow = bench.rg_read(file, BC_RG_PENDING(next), 0, 3, BURST_INCR, at + gap);
         break;
     }
     bench.wait(claim);
@@ -222,15 +222,15 @@ BC_TEST(read_behind_rescan, 600000) {
     }
 
     // state at rest
-    uint64_t settled = read_word(bench, file, reg::PENDING, next);
+    uint64_t settled = read_word(bench, file, BC_RG_PENDING(0), next);
     bench.check(settled == pattern, "file %u: PENDING[%u] 0x%016llx at rest, expected 0x%016llx",
                 file, next, (unsigned long long)settled, (unsigned long long)pattern);
     uint32_t second = claim_now(bench, file);
     bench.check(second == claim_value(file, best_next),
                 "file %u: second CLAIM 0x%08x, expected identity %u", file, second, best_next);
 
-    bench.rg_write_now(file, reg::PENDING + 8 * next, 0);
-    bench.rg_write_now(file, reg::PENDING + 8 * far_word, 0);
+    bench.rg_write_now(file, BC_RG_PENDING(next), 0);
+    bench.rg_write_now(file, BC_RG_PENDING(far_word), 0);
     uint32_t last = claim_now(bench, file);
     bench.check(last == 0, "file %u: CLAIM 0x%08x after clearing every word, expected 0", file,
                 last);
@@ -258,11 +258,11 @@ void load_example(Bench &bench, unsigned file) {
     enable[identity / 64] |= bit_of(identity);
   for (uint32_t identity : {first_pending, second_pending})
     pending[identity / 64] |= bit_of(identity);
-  bench.rg_write(file, reg::ENABLE, enable, 3);
-  bench.rg_write(file, reg::PENDING, pending, 3);
-  bench.rg_write32(file, reg::DELIVER, 1);
+  bench.rg_write(file, BC_RG_ENABLE(0), enable, 3);
+  bench.rg_write(file, BC_RG_PENDING(0), pending, 3);
+  bench.rg_write32(file, BC_RG_DELIVER, 1);
   bench.drain();
-  uint32_t top = uint32_t(bench.rg_read_now(file, reg::TOP));
+  uint32_t top = uint32_t(bench.rg_read_now(file, BC_RG_TOP));
   bench.check(top == claim_value(file, first_pending), "file %u: TOP 0x%08x before the writes",
               file, top);
 }
@@ -273,9 +273,9 @@ void check_example_claim(Bench &bench, unsigned file, const TxnPtr &claim, const
   bench.check(result == claim_value(file, second_pending),
               "%s gap %u claim gap %u file %u: CLAIM 0x%08x, expected identity %u%s", mode, gap,
               claim_gap, file, result, second_pending,
-              (result & 0x3FF) == enabled_only ? " (the superseded rescan result)" : "");
+              BC_CLAIM_ID(result) == enabled_only ? " (the superseded rescan result)" : "");
 
-  std::vector<uint64_t> words = read_array(bench, file, reg::PENDING);
+  std::vector<uint64_t> words = read_array(bench, file, BC_RG_PENDING(0));
   for (unsigned word = 0; word < words.size(); ++word)
     bench.check(words[word] == 0, "%s gap %u file %u: PENDING[%u] 0x%016llx after the claim", mode,
                 gap, file, word, (unsigned long long)words[word]);
@@ -301,11 +301,11 @@ BC_TEST(rescan_superseded, 600000) {
       unsigned file = file_in_bank((gap + claim_gap) % NUM_BANKS, 7 + claim_gap);
       load_example(bench, file);
       uint64_t at = bench.cycle + 2;
-      TxnPtr first = bench.rg_write32(file, reg::CLEAR_PEND, first_pending, at);
-      TxnPtr middle = bench.rg_write32(file, reg::SET_PEND, enabled_only, at + gap);
-      TxnPtr last = bench.rg_write32(file, reg::CLEAR_PEND, enabled_only, at + 2 * gap);
+      TxnPtr first = bench.rg_write32(file, BC_RG_CLEAR_PEND, first_pending, at);
+      TxnPtr middle = bench.rg_write32(file, BC_RG_SET_PEND, enabled_only, at + gap);
+      TxnPtr last = bench.rg_write32(file, BC_RG_CLEAR_PEND, enabled_only, at + 2 * gap);
       bench.wait(last);
-      TxnPtr claim = bench.rg_read(file, reg::CLAIM, 0, 2, BURST_INCR, bench.cycle + claim_gap);
+      TxnPtr claim = bench.rg_read(file, BC_RG_CLAIM, 0, 2, BURST_INCR, bench.cycle + claim_gap);
       bench.wait(claim);
       for (auto &write : {first, middle, last})
         bench.check(write->resp == RESP_OKAY, "register write answered %u", write->resp);
@@ -325,15 +325,15 @@ BC_TEST(rescan_superseded, 600000) {
       unsigned claim_gap = variant >> 1;
       uint64_t at = bench.cycle + 2;
       TxnPtr first =
-          bench.rg_write32(file, reg::CLEAR_PEND, first_pending, doorbell_first ? at + gap : at);
+          bench.rg_write32(file, BC_RG_CLEAR_PEND, first_pending, doorbell_first ? at + gap : at);
       TxnPtr middle = bench.doorbell(file, enabled_only, doorbell_first ? at : at + gap);
 
       // the clear of 200 must follow the doorbell's response to be ordered after it
       bench.wait(middle);
-      TxnPtr last = bench.rg_write32(file, reg::CLEAR_PEND, enabled_only, bench.cycle + gap);
+      TxnPtr last = bench.rg_write32(file, BC_RG_CLEAR_PEND, enabled_only, bench.cycle + gap);
       bench.wait(last);
       bench.wait(first);
-      TxnPtr claim = bench.rg_read(file, reg::CLAIM, 0, 2, BURST_INCR, bench.cycle + claim_gap);
+      TxnPtr claim = bench.rg_read(file, BC_RG_CLAIM, 0, 2, BURST_INCR, bench.cycle + claim_gap);
       bench.wait(claim);
       for (auto &write : {first, middle, last})
         bench.check(write->resp == RESP_OKAY, "write answered %u", write->resp);
@@ -381,18 +381,18 @@ BC_TEST(claim_file_number, 400000) {
     uint32_t expected = (slot << 16) | best;
     bench.check(claim == expected, "slot %u: CLAIM 0x%08x, expected 0x%08x", slot, claim,
                 expected);
-    bench.check(((claim >> 16) & 0x1FF) == slot && (claim & 0xFE00FC00u) == 0,
+    bench.check(BC_CLAIM_FILE(claim) == slot && (claim & 0xFE00FC00u) == 0,
                 "slot %u: CLAIM 0x%08x has file %u in bits 24:16 or stray bits", slot, claim,
                 (claim >> 16) & 0x1FF);
 
-    TxnPtr complete = bench.rg_write32(slot, reg::COMPLETE, claim);
+    TxnPtr complete = bench.rg_write32(slot, BC_RG_COMPLETE, claim);
     bench.wait(complete);
     bench.check(complete->resp == RESP_OKAY, "slot %u: COMPLETE 0x%08x answered %u", slot, claim,
                 complete->resp);
     ++completes;
 
     // completion has no effect yet
-    uint32_t top = uint32_t(bench.rg_read_now(slot, reg::TOP));
+    uint32_t top = uint32_t(bench.rg_read_now(slot, BC_RG_TOP));
     uint32_t next = worse ? claim_value(slot, worse) : 0;
     bench.check(top == next, "slot %u: TOP 0x%08x after COMPLETE, expected 0x%08x", slot, top,
                 next);
@@ -401,7 +401,7 @@ BC_TEST(claim_file_number, 400000) {
       bench.check(second == next, "slot %u: second CLAIM 0x%08x, expected 0x%08x", slot, second,
                   next);
       unsigned other = (slot + 1) % NUM_FILES;
-      complete = bench.rg_write32(other, reg::COMPLETE, second);
+      complete = bench.rg_write32(other, BC_RG_COMPLETE, second);
       bench.wait(complete);
       bench.check(complete->resp == RESP_OKAY,
                   "slot %u: COMPLETE 0x%08x of file %u answered %u", other, second, slot,
@@ -413,7 +413,7 @@ BC_TEST(claim_file_number, 400000) {
   }
   bench.drain();
 
-  uint32_t errors = bench.apb_read(cfg::REG_ERR_COUNT);
+  uint32_t errors = bench.apb_read(BC_CFG_REG_ERR_COUNT);
   bench.check(errors == 0, "REG_ERR_COUNT %u after OKAY completions", errors);
   bench.note("%zu slots claimed with the file number in bits 24:16 (8 with responses held off), "
              "%u COMPLETE writes answered OKAY with no effect, REG_ERR_COUNT %u",
