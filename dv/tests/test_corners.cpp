@@ -43,7 +43,7 @@ TxnPtr late_data_write(Bench &bench, unsigned slot, uint64_t release) {
   auto txn = std::make_shared<AxiTxn>();
   txn->write = true;
   txn->id = uint8_t(bench.rng());
-  txn->addr = slot * PAGE_BYTES + reg::THRESHOLD;
+  txn->addr = slot * BC_PAGE_BYTES + BC_RG_THRESHOLD;
   txn->size = 2;
   txn->data = {0};
   txn->strb = {0x0F};
@@ -62,9 +62,9 @@ SwapTimes swap_times(Bench &bench, uint64_t limit = 2000) {
   SwapTimes times;
   const uint64_t start = bench.cycle;
   while (bench.cycle - start < limit) {
-    ApbPtr txn = bench.apb_post(false, uint16_t(cfg::STATUS));
+    ApbPtr txn = bench.apb_post(false, uint16_t(BC_CFG_STATUS));
     bench.wait(txn);
-    if (txn->rdata & cfg::STATUS_SWAP_BUSY) {
+    if (txn->rdata & BC_STATUS_SWAP_BUSY) {
       times.last_busy = txn->done_cycle;
       continue;
     }
@@ -78,7 +78,8 @@ SwapTimes swap_times(Bench &bench, uint64_t limit = 2000) {
 uint64_t swap_end(Bench &bench) { return swap_times(bench).first_idle; }
 
 bool swap_now(Bench &bench, unsigned first, unsigned second, uint64_t *done = nullptr) {
-  ApbPtr txn = bench.apb_post(true, uint16_t(cfg::SWAP), SwapRequest{first, second}.to_register());
+  ApbPtr txn =
+      bench.apb_post(true, uint16_t(BC_CFG_SWAP), SwapRequest{first, second}.to_register());
   bench.wait(txn);
   if (done) *done = txn->done_cycle;
   return !txn->slverr;
@@ -113,12 +114,12 @@ BC_TEST(window_edges, 400000) {
     if (index >= NUM_FILES && index < 1024) past.insert(index);
 
   // moderation entries
-  bench.check(bench.apb_write(uint16_t(cfg::MODERATION), moderation_value(17, 2, 5)),
+  bench.check(bench.apb_write(uint16_t(BC_CFG_MODERATION(0)), moderation_value(17, 2, 5)),
               "MODERATION[0] write refused");
-  bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * last), moderation_value(900, 15, 4095)),
+  bench.check(bench.apb_write(uint16_t(BC_CFG_MODERATION(last)), moderation_value(900, 15, 4095)),
               "MODERATION[%u] write refused", last);
   for (unsigned index : past) {
-    const uint16_t addr = uint16_t(cfg::MODERATION + 4 * index);
+    const uint16_t addr = uint16_t(BC_CFG_MODERATION(index));
     bench.check(!bench.apb_write(addr, moderation_value(index & 0x3FF, 9, 77)),
                 "MODERATION[%u] write accepted past the last file", index);
     bool slverr = false;
@@ -126,26 +127,26 @@ BC_TEST(window_edges, 400000) {
     bench.check(slverr && value == 0, "MODERATION[%u] read 0x%08x, PSLVERR %d", index, value,
                 slverr);
   }
-  for (unsigned index : past) bench.apb_read(uint16_t(cfg::MODERATION + 4 * (index % NUM_FILES)));
-  const uint32_t first_entry = bench.apb_read(uint16_t(cfg::MODERATION));
-  const uint32_t last_entry = bench.apb_read(uint16_t(cfg::MODERATION + 4 * last));
+  for (unsigned index : past) bench.apb_read(uint16_t(BC_CFG_MODERATION(index % NUM_FILES)));
+  const uint32_t first_entry = bench.apb_read(uint16_t(BC_CFG_MODERATION(0)));
+  const uint32_t last_entry = bench.apb_read(uint16_t(BC_CFG_MODERATION(last)));
   bench.check(first_entry == moderation_value(17, 2, 5) &&
                   last_entry == moderation_value(900, 15, 4095),
               "MODERATION[0] and [%u] read 0x%08x and 0x%08x after writes past the last file", last,
               first_entry, last_entry);
-  bench.apb_write(uint16_t(cfg::MODERATION), 0);
-  bench.apb_write(uint16_t(cfg::MODERATION + 4 * last), 0);
+  bench.apb_write(uint16_t(BC_CFG_MODERATION(0)), 0);
+  bench.apb_write(uint16_t(BC_CFG_MODERATION(last)), 0);
 
   // slot map entries, where index 512 would be SWAP
   for (unsigned index : past) {
     if (index == 512) continue;
     bool slverr = false;
-    const uint32_t value = bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * index), &slverr);
+    const uint32_t value = bench.apb_read(uint16_t(BC_CFG_SLOT_FILE(index)), &slverr);
     bench.check(slverr && value == 0, "SLOT_FILE[%u] read %u, PSLVERR %d", index, value, slverr);
-    bench.check(!bench.apb_write(uint16_t(cfg::SLOT_FILE + 4 * index), 1),
+    bench.check(!bench.apb_write(uint16_t(BC_CFG_SLOT_FILE(index)), 1),
                 "SLOT_FILE[%u] write answered without PSLVERR", index);
   }
-  for (unsigned slot : {0u, 1u, last}) bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * slot));
+  for (unsigned slot : {0u, 1u, last}) bench.apb_read(uint16_t(BC_CFG_SLOT_FILE(slot)));
 
   // swaps that name a slot past the last one
   std::vector<std::pair<unsigned, unsigned>> refused;
@@ -161,10 +162,10 @@ BC_TEST(window_edges, 400000) {
     if (accepted) swap_end(bench);
   }
   bool slverr = false;
-  const uint32_t swap_value = bench.apb_read(uint16_t(cfg::SWAP), &slverr);
+  const uint32_t swap_value = bench.apb_read(uint16_t(BC_CFG_SWAP), &slverr);
   bench.check(swap_value == 0 && !slverr, "SWAP read 0x%08x after refused writes", swap_value);
   for (unsigned slot = 0; slot < NUM_FILES; ++slot) {
-    const uint32_t file = bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * slot));
+    const uint32_t file = bench.apb_read(uint16_t(BC_CFG_SLOT_FILE(slot)));
     bench.check(file == slot, "SLOT_FILE[%u] reads %u after refused swaps", slot, file);
   }
 
@@ -175,13 +176,13 @@ BC_TEST(window_edges, 400000) {
   bench.check(wait_line(bench, 1, true, 40) && wait_line(bench, last, true, 40),
               "lines of slots 1 and %u not asserted", last);
   const uint32_t odd_bits = (1u << 9) | (1u << 15) | (1u << 25) | (1u << 31);
-  bench.check(bench.apb_write(uint16_t(cfg::SWAP), SwapRequest{last, 1}.to_register() | odd_bits),
+  bench.check(bench.apb_write(uint16_t(BC_CFG_SWAP), SwapRequest{last, 1}.to_register() | odd_bits),
               "SWAP of slots %u and 1 refused", last);
   swap_end(bench);
-  bench.check(bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * last)) == 1 &&
-                  bench.apb_read(uint16_t(cfg::SLOT_FILE + 4)) == last,
+  bench.check(bench.apb_read(uint16_t(BC_CFG_SLOT_FILE(last))) == 1 &&
+                  bench.apb_read(uint16_t(BC_CFG_SLOT_FILE(1))) == last,
               "slot map after the swap of slots %u and 1", last);
-  bench.apb_read(uint16_t(cfg::SWAP));
+  bench.apb_read(uint16_t(BC_CFG_SWAP));
   bench.check(wait_line(bench, 1, true, 16 + NUM_FILES / NUM_BANKS) &&
                   wait_line(bench, last, true, 16 + NUM_FILES / NUM_BANKS),
               "lines of slots 1 and %u after the swap", last);
@@ -202,30 +203,29 @@ BC_TEST(decode_edges, 400000) {
   start(bench, 100);
   tight(bench);
   const unsigned last = NUM_FILES - 1;
-  const uint32_t beyond = NUM_FILES * PAGE_BYTES;
+  const uint32_t beyond = NUM_FILES * BC_PAGE_BYTES;
   enable_slots(bench, fold({0, 1, 2, last}));
 
   // legal doorbells and register writes at addresses above the decoded pages
-  std::vector<uint32_t> outside = {beyond, beyond + PAGE_BYTES, beyond + last * PAGE_BYTES,
+  std::vector<uint32_t> outside = {beyond, beyond + BC_PAGE_BYTES, beyond + last * BC_PAGE_BYTES,
                                    0xFFFFF000u, 0x80000000u};
   for (unsigned bit = log2_of(beyond); bit < 32; ++bit)
-    for (uint32_t page : {0u, 1u, 2u, last})
-      outside.push_back((1u << bit) | page * PAGE_BYTES);
+    for (uint32_t page : {0u, 1u, 2u, last}) outside.push_back((1u << bit) | page * BC_PAGE_BYTES);
   std::vector<TxnPtr> issued;
   uint32_t identity = 100;
   for (uint32_t addr : outside) {
     issued.push_back(bench.db_write(addr, {identity++}, {0x0F}, 0, 2, BURST_INCR));
-    issued.push_back(raw_write(bench, addr + reg::SET_PEND, identity++));
-    issued.push_back(raw_write(bench, addr + reg::RESTORE, 0xF0F0ull << (identity % 32), 3));
-    issued.push_back(raw_read(bench, addr + reg::CLAIM));
-    issued.push_back(raw_read(bench, addr + reg::TOP));
+    issued.push_back(raw_write(bench, addr + BC_RG_SET_PEND, identity++));
+    issued.push_back(raw_write(bench, addr + BC_RG_RESTORE(0), 0xF0F0ull << (identity % 32), 3));
+    issued.push_back(raw_read(bench, addr + BC_RG_CLAIM));
+    issued.push_back(raw_read(bench, addr + BC_RG_TOP));
   }
   bench.drain();
   for (auto &txn : issued)
     bench.check(txn->resp == RESP_DECERR, "%s of 0x%08x answered %u, expected DECERR",
                 txn->write ? "write" : "read", txn->addr, txn->resp);
   for (unsigned slot : fold({0, 1, 2, last})) {
-    TxnPtr words = bench.rg_read(slot, reg::PENDING, uint8_t(WORDS - 1), 3);
+    TxnPtr words = bench.rg_read(slot, BC_RG_PENDING(0), uint8_t(WORDS - 1), 3);
     bench.wait(words);
     bool clear = true;
     for (uint64_t word : words->rdata) clear = clear && word == 0;
@@ -239,13 +239,13 @@ BC_TEST(decode_edges, 400000) {
   for (unsigned file : {0u, last}) {
     for (size_t n = 0; n < edges.size(); ++n) {
       if (n % 2)
-        bench.rg_write32(file, reg::SET_PEND, edges[n]);
+        bench.rg_write32(file, BC_RG_SET_PEND, edges[n]);
       else
         bench.doorbell(file, edges[n]);
     }
     for (uint32_t dropped : {NUM_IDS, NUM_IDS | 5u, 0x10001u, 0x80000003u}) {
       bench.doorbell(file, dropped);
-      bench.rg_write32(file, reg::SET_PEND, dropped);
+      bench.rg_write32(file, BC_RG_SET_PEND, dropped);
     }
   }
   bench.drain();
@@ -255,33 +255,33 @@ BC_TEST(decode_edges, 400000) {
 
   // thresholds at 1, at the last identity and with bits above the field
   const unsigned slot = fold(1);
-  for (unsigned id : {1u, 5u, NUM_IDS - 1}) bench.rg_write32(slot, reg::SET_PEND, id);
-  bench.rg_write_now(slot, reg::THRESHOLD, 1);
+  for (unsigned id : {1u, 5u, NUM_IDS - 1}) bench.rg_write32(slot, BC_RG_SET_PEND, id);
+  bench.rg_write_now(slot, BC_RG_THRESHOLD, 1);
   bench.check(claim_now(bench, slot) == 0, "CLAIM with THRESHOLD 1 returned an identity");
-  bench.check(uint32_t(bench.rg_read_now(slot, reg::TOP)) == 0, "TOP with THRESHOLD 1");
-  bench.rg_write_now(slot, reg::THRESHOLD, 0xFFFFFC00u | 2);
-  const uint32_t threshold = uint32_t(bench.rg_read_now(slot, reg::THRESHOLD));
+  bench.check(uint32_t(bench.rg_read_now(slot, BC_RG_TOP)) == 0, "TOP with THRESHOLD 1");
+  bench.rg_write_now(slot, BC_RG_THRESHOLD, 0xFFFFFC00u | 2);
+  const uint32_t threshold = uint32_t(bench.rg_read_now(slot, BC_RG_THRESHOLD));
   bench.check(threshold == 2, "THRESHOLD read 0x%08x after a write of 0xFFFFFC02", threshold);
   expect_claims(bench, slot, slot, {1});
-  bench.rg_write_now(slot, reg::THRESHOLD, NUM_IDS - 1);
+  bench.rg_write_now(slot, BC_RG_THRESHOLD, NUM_IDS - 1);
   expect_claims(bench, slot, slot, {5});
-  bench.rg_write_now(slot, reg::THRESHOLD, 0x400);
+  bench.rg_write_now(slot, BC_RG_THRESHOLD, 0x400);
   expect_claims(bench, slot, slot, {NUM_IDS - 1});
 
   // the last word of every array, as a single FIXED beat and at the end of a full burst
   const unsigned top_word = WORDS - 1;
-  bench.rg_write(slot, reg::RESTORE + 8 * top_word, {0x8000000000000001ull}, 3, BURST_FIXED);
-  bench.rg_write(slot, reg::ENABLE + 8 * top_word, {0x7FFFFFFFFFFFFFFFull}, 3, BURST_FIXED);
+  bench.rg_write(slot, BC_RG_RESTORE(top_word), {0x8000000000000001ull}, 3, BURST_FIXED);
+  bench.rg_write(slot, BC_RG_ENABLE(top_word), {0x7FFFFFFFFFFFFFFFull}, 3, BURST_FIXED);
   bench.drain();
-  bench.check(uint32_t(bench.rg_read_now(slot, reg::TOP)) == claim_value(slot, 64 * top_word),
+  bench.check(uint32_t(bench.rg_read_now(slot, BC_RG_TOP)) == claim_value(slot, 64 * top_word),
               "TOP after the last identity was disabled");
-  bench.rg_write(slot, reg::ENABLE + 8 * top_word, {~0ull}, 3, BURST_INCR);
-  TxnPtr take = bench.rg_read(slot, reg::TAKE, uint8_t(WORDS - 1), 3);
+  bench.rg_write(slot, BC_RG_ENABLE(top_word), {~0ull}, 3, BURST_INCR);
+  TxnPtr take = bench.rg_read(slot, BC_RG_TAKE(0), uint8_t(WORDS - 1), 3);
   bench.wait(take);
   bench.check(take->rdata.size() == WORDS && take->rdata[top_word] == 0x8000000000000001ull,
               "TAKE burst returned 0x%016llx for the last word",
               take->rdata.empty() ? 0ull : (unsigned long long)take->rdata.back());
-  TxnPtr pending = bench.rg_read(slot, reg::PENDING + 8 * top_word, 0, 3, BURST_FIXED);
+  TxnPtr pending = bench.rg_read(slot, BC_RG_PENDING(top_word), 0, 3, BURST_FIXED);
   bench.wait(pending);
   bench.check(pending->rdata.size() == 1 && pending->rdata[0] == 0,
               "last pending word not cleared by TAKE");
@@ -299,7 +299,7 @@ BC_TEST(swap_window_write, 1000000) {
   const unsigned last = NUM_FILES - 1;
   const std::vector<std::pair<unsigned, unsigned>> pairs = {
       {1, last}, {2, 3}, {last, 2}, {1, 3}};
-  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 0);
+  bench.apb_write(uint16_t(BC_CFG_MOD_PRESCALE), 0);
   unsigned rounds = 0;
 
   for (unsigned round = 0; round < 16; ++round) {
@@ -312,12 +312,12 @@ BC_TEST(swap_window_write, 1000000) {
     const bool timer_round = round % 2 == 1 && release;
     const unsigned timer = timer_round ? 60 + unsigned(bench.rng() % 60) : 3000;
     enable_slots(bench, {slot_a, slot_b});
-    bench.rg_write32(slot_a, reg::THRESHOLD, 1000 + round);
-    bench.rg_write32(slot_b, reg::THRESHOLD, 900 + round);
+    bench.rg_write32(slot_a, BC_RG_THRESHOLD, 1000 + round);
+    bench.rg_write32(slot_b, BC_RG_THRESHOLD, 900 + round);
 
     // file a held at one of four sets, file b held by its timer
-    bench.apb_write(uint16_t(cfg::MODERATION + 4 * file_a), moderation_value(0, 4, 0));
-    bench.apb_write(uint16_t(cfg::MODERATION + 4 * file_b), moderation_value(0, 0, timer));
+    bench.apb_write(uint16_t(BC_CFG_MODERATION(file_a)), moderation_value(0, 4, 0));
+    bench.apb_write(uint16_t(BC_CFG_MODERATION(file_b)), moderation_value(0, 0, timer));
     bench.wait(bench.doorbell(file_a, 300));
     TxnPtr opener = bench.doorbell(file_b, 400);
     bench.wait(opener);
@@ -342,8 +342,8 @@ BC_TEST(swap_window_write, 1000000) {
     if (other != partner)
       bench.check(!swap_now(bench, other, partner), "round %u: SWAP of slots %u and %u accepted "
                   "during a swap", round, other, partner);
-    const uint32_t busy = bench.apb_read(uint16_t(cfg::SWAP));
-    bench.check(busy == (SwapRequest{slot_a, slot_b}.to_register() | cfg::SWAP_BUSY),
+    const uint32_t busy = bench.apb_read(uint16_t(BC_CFG_SWAP));
+    bench.check(busy == (SwapRequest{slot_a, slot_b}.to_register() | BC_SWAP_BUSY),
                 "round %u: SWAP read 0x%08x during the swap of slots %u and %u", round, busy,
                 slot_a, slot_b);
     bench.step(unsigned(bench.rng() % 24));
@@ -352,8 +352,8 @@ BC_TEST(swap_window_write, 1000000) {
     const uint32_t setting_b = timer_round ? moderation_value(0, 0, timer)
                                : release   ? moderation_value(500, 0, timer)
                                            : moderation_value(200, 0, timer);
-    bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file_a), setting_a);
-    bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file_b), setting_b);
+    bench.apb_post(true, uint16_t(BC_CFG_MODERATION(file_a)), setting_a);
+    bench.apb_post(true, uint16_t(BC_CFG_MODERATION(file_b)), setting_b);
     const SwapTimes times = swap_times(bench);
     bench.monitors.pop_back();
     bench.check(held->done, "round %u: held write not answered by the end of the swap", round);
@@ -396,15 +396,15 @@ BC_TEST(swap_window_write, 1000000) {
     }
 
     // the threshold moves with its file
-    const uint32_t threshold_a = uint32_t(bench.rg_read_now(slot_b, reg::THRESHOLD));
-    const uint32_t threshold_b = uint32_t(bench.rg_read_now(slot_a, reg::THRESHOLD));
+    const uint32_t threshold_a = uint32_t(bench.rg_read_now(slot_b, BC_RG_THRESHOLD));
+    const uint32_t threshold_b = uint32_t(bench.rg_read_now(slot_a, BC_RG_THRESHOLD));
     bench.check(threshold_a == 1000 + round && threshold_b == 900 + round,
                 "round %u: THRESHOLD read %u through slot %u and %u through slot %u after the swap",
                 round, threshold_a, slot_b, threshold_b, slot_a);
     expect_claims(bench, slot_b, file_a, {300, 301});
     expect_claims(bench, slot_a, file_b, {400});
-    bench.apb_write(uint16_t(cfg::MODERATION + 4 * file_a), 0);
-    bench.apb_write(uint16_t(cfg::MODERATION + 4 * file_b), 0);
+    bench.apb_write(uint16_t(BC_CFG_MODERATION(file_a)), 0);
+    bench.apb_write(uint16_t(BC_CFG_MODERATION(file_b)), 0);
     bench.drain();
     bench.step(80);
     ++rounds;
@@ -424,29 +424,49 @@ void register_op(Bench &bench, unsigned slot) {
   const unsigned count = 1 + unsigned(rng() % (WORDS - word));
   std::vector<uint64_t> data(count);
   switch (rng() % 14) {
-    case 0: bench.rg_write32(slot, reg::THRESHOLD, rng() % 4 ? 0 : uint32_t(rng() % NUM_IDS)); break;
-    case 1: bench.rg_write32(slot, reg::DELIVER, uint32_t(rng() % 4 != 0)); break;
-    case 2: bench.rg_write32(slot, reg::SET_PEND, identity); break;
-    case 3: bench.rg_write32(slot, reg::CLEAR_PEND, identity); break;
-    case 4: bench.rg_write32(slot, reg::SET_EN, identity); break;
-    case 5: bench.rg_write32(slot, reg::CLEAR_EN, identity); break;
-    case 6: bench.rg_read(slot, rng() & 1 ? reg::TOP : reg::CLAIM); break;
+    case 0:
+      bench.rg_write32(slot, BC_RG_THRESHOLD, rng() % 4 ? 0 : uint32_t(rng() % NUM_IDS));
+      break;
+    case 1:
+      bench.rg_write32(slot, BC_RG_DELIVER, uint32_t(rng() % 4 != 0));
+      break;
+    case 2:
+      bench.rg_write32(slot, BC_RG_SET_PEND, identity);
+      break;
+    case 3:
+      bench.rg_write32(slot, BC_RG_CLEAR_PEND, identity);
+      break;
+    case 4:
+      bench.rg_write32(slot, BC_RG_SET_EN, identity);
+      break;
+    case 5:
+      bench.rg_write32(slot, BC_RG_CLEAR_EN, identity);
+      break;
+    case 6:
+      bench.rg_read(slot, rng() & 1 ? BC_RG_TOP : BC_RG_CLAIM);
+      break;
     case 7:
       for (auto &value : data) value = rng() & rng() & rng();
-      bench.rg_write(slot, reg::RESTORE + 8 * word, data, 3);
+      bench.rg_write(slot, BC_RG_RESTORE(word), data, 3);
       break;
     case 8:
       for (auto &value : data) value = ~(rng() & rng());
-      bench.rg_write(slot, reg::ENABLE + 8 * word, data, 3);
+      bench.rg_write(slot, BC_RG_ENABLE(word), data, 3);
       break;
-    case 9: bench.rg_read(slot, reg::PENDING + 8 * word, uint8_t(count - 1), 3); break;
-    case 10: bench.rg_read(slot, reg::TAKE + 8 * word, uint8_t(count - 1), 3); break;
-    case 11: bench.rg_write32(slot, reg::COMPLETE, (slot << 16) | identity); break;
+    case 9:
+      bench.rg_read(slot, BC_RG_PENDING(word), uint8_t(count - 1), 3);
+      break;
+    case 10:
+      bench.rg_read(slot, BC_RG_TAKE(word), uint8_t(count - 1), 3);
+      break;
+    case 11:
+      bench.rg_write32(slot, BC_RG_COMPLETE, (slot << 16) | identity);
+      break;
     default: {
       auto txn = std::make_shared<AxiTxn>();
       txn->id = uint8_t(rng());
-      txn->addr = rng() % 4 ? (slot * PAGE_BYTES + uint32_t(rng() % 0x1000)) & ~3u
-                            : NUM_FILES * PAGE_BYTES + uint32_t(rng() % 0x10000) * 8;
+      txn->addr = rng() % 4 ? (slot * BC_PAGE_BYTES + uint32_t(rng() % 0x1000)) & ~3u
+                            : NUM_FILES * BC_PAGE_BYTES + uint32_t(rng() % 0x10000) * 8;
       txn->len = uint8_t(rng() % 3);
       txn->size = uint8_t(2 + rng() % 2);
       txn->burst = uint8_t(rng() % 3);
@@ -499,16 +519,16 @@ struct Traffic {
     bench.drain(50000);
     bench.agents.clear();
     bench.step(100);
-    for (unsigned slot : hot) bench.rg_read(slot, reg::PENDING, uint8_t(WORDS - 1), 3);
+    for (unsigned slot : hot) bench.rg_read(slot, BC_RG_PENDING(0), uint8_t(WORDS - 1), 3);
     bench.drain();
   }
 
   unsigned register_limit = 1;
 };
 
-const uint16_t counters[] = {cfg::DB_DROP_COUNT, cfg::DB_ERR_COUNT, cfg::REG_ERR_COUNT,
-                             cfg::ERR_CE_COUNT,  cfg::ERR_UE_COUNT, cfg::ERR_STATUS,
-                             cfg::ERR_LOC,       cfg::STATUS};
+const uint16_t counters[] = {BC_CFG_DB_DROP_COUNT, BC_CFG_DB_ERR_COUNT, BC_CFG_REG_ERR_COUNT,
+                             BC_CFG_ERR_CE_COUNT,  BC_CFG_ERR_UE_COUNT, BC_CFG_ERR_STATUS,
+                             BC_CFG_ERR_LOC,       BC_CFG_STATUS};
 
 }  // namespace
 
@@ -541,8 +561,8 @@ BC_TEST(random_stall, 3000000) {
     traffic.step_register_port();
     if (bench.apb.idle() && bench.rng() % 30 == 0) {
       const uint16_t addr = counters[bench.rng() % 8];
-      if (bench.rng() % 4 == 0 && addr != cfg::STATUS && addr != cfg::ERR_LOC) {
-        bench.apb_post(true, addr, addr == cfg::ERR_STATUS ? 3 : uint32_t(bench.rng()));
+      if (bench.rng() % 4 == 0 && addr != BC_CFG_STATUS && addr != BC_CFG_ERR_LOC) {
+        bench.apb_post(true, addr, addr == BC_CFG_ERR_STATUS ? 3 : uint32_t(bench.rng()));
         ++clears;
       } else {
         bench.apb_post(false, addr);
@@ -562,7 +582,7 @@ BC_TEST(random_stall, 3000000) {
 BC_TEST(random_ecc_kinds, 3000000) {
   start(bench, 70);
   Traffic traffic(bench, 24);
-  bench.apb_write(cfg::ERR_CTRL, 1);
+  bench.apb_write(BC_CFG_ERR_CTRL, 1);
   const uint64_t end = bench.cycle + 30000;
   unsigned injections = 0, clears = 0;
 
@@ -591,8 +611,8 @@ BC_TEST(random_ecc_kinds, 3000000) {
       traffic.cores.enabled = false;
       bench.drain(50000);
       for (unsigned slot : hot_slots) {
-        bench.rg_read(slot, reg::PENDING, uint8_t(WORDS - 1), 3);
-        bench.rg_read(slot, reg::ENABLE, uint8_t(WORDS - 1), 3);
+        bench.rg_read(slot, BC_RG_PENDING(0), uint8_t(WORDS - 1), 3);
+        bench.rg_read(slot, BC_RG_ENABLE(0), uint8_t(WORDS - 1), 3);
       }
       bench.drain(50000);
       traffic.mesh.enabled = true;
@@ -601,7 +621,7 @@ BC_TEST(random_ecc_kinds, 3000000) {
     }
     traffic.step_register_port();
     if (armed && bench.apb.idle() && bench.cycle >= armed_cycle + 32 && bench.cycle % 32 == 0) {
-      ApbPtr poll = bench.apb_post(false, cfg::INJECT);
+      ApbPtr poll = bench.apb_post(false, BC_CFG_INJECT);
       poll->on_done = [&](ApbTxn &done) {
         if (done.rdata >> 31) return;
         armed = false;
@@ -616,15 +636,16 @@ BC_TEST(random_ecc_kinds, 3000000) {
         const bool two = bench.rng() % 2;
         const uint32_t value = first | second << 8 | uint32_t(bench.rng() % NUM_BANKS) << 16 |
                                uint32_t(two) << 24 | 1u << 31;
-        bench.apb_post(true, cfg::INJECT, value);
+        bench.apb_post(true, BC_CFG_INJECT, value);
         if (bench.trace) bench.note("cycle %llu: INJECT 0x%08x", (unsigned long long)bench.cycle, value);
         ++injections;
         armed = true;
         armed_cycle = bench.cycle;
       } else if (bench.rng() % 6 == 0) {
-        static const uint16_t cleared[] = {cfg::ERR_STATUS, cfg::ERR_CE_COUNT, cfg::ERR_UE_COUNT};
+        static const uint16_t cleared[] = {BC_CFG_ERR_STATUS, BC_CFG_ERR_CE_COUNT,
+                                           BC_CFG_ERR_UE_COUNT};
         const uint16_t addr = cleared[bench.rng() % 3];
-        bench.apb_post(true, addr, addr == cfg::ERR_STATUS ? uint32_t(1 + bench.rng() % 3) : 0);
+        bench.apb_post(true, addr, addr == BC_CFG_ERR_STATUS ? uint32_t(1 + bench.rng() % 3) : 0);
         ++clears;
       } else {
         bench.apb_post(false, counters[bench.rng() % 8]);
@@ -740,7 +761,7 @@ BC_TEST(wired_swap_level, 600000) {
     auto complete = std::make_shared<AxiTxn>();
     complete->write = true;
     complete->id = uint8_t(bench.rng());
-    complete->addr = from * PAGE_BYTES + reg::COMPLETE;
+    complete->addr = from * BC_PAGE_BYTES + BC_RG_COMPLETE;
     complete->size = 2;
     complete->data = {result};
     complete->strb = {0x0F};
@@ -751,10 +772,10 @@ BC_TEST(wired_swap_level, 600000) {
     bench.rg.submit(complete, bench.cycle);
     bench.run_until([&] { return complete->addr_done; }, 200, "COMPLETE address");
     const uint32_t request = SwapRequest{from, to}.to_register();
-    bench.check(bench.apb_write(uint16_t(cfg::SWAP), request) &&
-                    wired.expect.apb_write(cfg::SWAP, request),
+    bench.check(bench.apb_write(uint16_t(BC_CFG_SWAP), request) &&
+                    wired.expect.apb_write(BC_CFG_SWAP, request),
                 "round %u: SWAP of slots %u and %u refused", round, from, to);
-    bench.run_until([&] { return (bench.apb_read(uint16_t(cfg::STATUS)) & 2) == 0; }, 2000,
+    bench.run_until([&] { return (bench.apb_read(uint16_t(BC_CFG_STATUS)) & 2) == 0; }, 2000,
                     "swap not finished");
     wired.expect.swap_end();
     bench.wait(complete);
@@ -864,9 +885,9 @@ BC_TEST(mod_saturation, 600000) {
   tight(bench);
   const unsigned files_per_bank = NUM_FILES / NUM_BANKS;
   const unsigned slot = fold(6);
-  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  const uint16_t moderation = uint16_t(BC_CFG_MODERATION(slot));
   enable_slots(bench, {slot});
-  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 0);
+  bench.apb_write(uint16_t(BC_CFG_MOD_PRESCALE), 0);
 
   auto released_within = [&](ApbPtr write, uint64_t limit) {
     bench.wait(write);
@@ -916,9 +937,9 @@ BC_TEST(q_released_timer, 400000) {
   tight(bench);
   auto *top = bench.top;
   const unsigned slot = fold(9);
-  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  const uint16_t moderation = uint16_t(BC_CFG_MODERATION(slot));
   enable_slots(bench, {slot});
-  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 0);
+  bench.apb_write(uint16_t(BC_CFG_MOD_PRESCALE), 0);
   const char *names[] = {"released by its timer", "held with an urgent identity",
                          "released by a COUNT write", "held by its timer"};
   unsigned accepted_count = 0, denied_count = 0;
@@ -965,8 +986,8 @@ BC_TEST(q_released_timer, 400000) {
 BC_TEST(long_bursts, 600000) {
   start(bench, 70);
   const unsigned slot = fold(7);
-  const uint32_t page = slot * PAGE_BYTES;
-  const uint32_t beyond = NUM_FILES * PAGE_BYTES;
+  const uint32_t page = slot * BC_PAGE_BYTES;
+  const uint32_t beyond = NUM_FILES * BC_PAGE_BYTES;
   enable_slots(bench, {slot});
   std::vector<std::pair<TxnPtr, uint8_t>> issued;
 
@@ -1000,17 +1021,17 @@ BC_TEST(long_bursts, 600000) {
     write(true, beyond + page, len, 2, BURST_INCR);
     read(true, page, len, 2, BURST_INCR);
     read(true, beyond, len, 3, BURST_INCR);
-    write(false, page + reg::PENDING, len, 3, BURST_INCR);
-    write(false, page + reg::SET_PEND, len, 2, BURST_INCR);
-    write(false, beyond + reg::RESTORE, len, 3, BURST_INCR);
-    read(false, page + reg::TAKE, len, 3, BURST_INCR);
-    read(false, page + reg::CLAIM, len, 2, BURST_FIXED);
+    write(false, page + BC_RG_PENDING(0), len, 3, BURST_INCR);
+    write(false, page + BC_RG_SET_PEND, len, 2, BURST_INCR);
+    write(false, beyond + BC_RG_RESTORE(0), len, 3, BURST_INCR);
+    read(false, page + BC_RG_TAKE(0), len, 3, BURST_INCR);
+    read(false, page + BC_RG_CLAIM, len, 2, BURST_FIXED);
     bench.doorbell(slot, 1 + len % 1000);
-    bench.rg_write32(slot, reg::SET_PEND, 2 + len % 1000);
+    bench.rg_write32(slot, BC_RG_SET_PEND, 2 + len % 1000);
   }
   for (uint8_t len : {1, 3, 7, 15}) {
-    write(false, page + reg::ENABLE, len, 3, BURST_WRAP);
-    read(false, page + reg::PENDING, len, 3, BURST_WRAP);
+    write(false, page + BC_RG_ENABLE(0), len, 3, BURST_WRAP);
+    read(false, page + BC_RG_PENDING(0), len, 3, BURST_WRAP);
     write(true, page, len, 2, BURST_WRAP);
   }
   bench.drain(100000);
@@ -1031,9 +1052,9 @@ BC_TEST(long_bursts, 600000) {
     }
     beats += txn->beats();
   }
-  bench.apb_read(cfg::DB_ERR_COUNT);
-  bench.apb_read(cfg::REG_ERR_COUNT);
-  bench.rg_read(slot, reg::PENDING, uint8_t(WORDS - 1), 3);
+  bench.apb_read(BC_CFG_DB_ERR_COUNT);
+  bench.apb_read(BC_CFG_REG_ERR_COUNT);
+  bench.rg_read(slot, BC_RG_PENDING(0), uint8_t(WORDS - 1), 3);
   bench.drain();
   bench.note("%zu erroneous bursts of up to 256 beats, %u beats in all", issued.size(), beats);
 }
@@ -1055,14 +1076,14 @@ BC_TEST(q_apb_hold, 400000) {
 
     ApbPtr apb;
     if (offset < 0) {
-      apb = bench.apb_post(false, cfg::STATUS);
+      apb = bench.apb_post(false, BC_CFG_STATUS);
       bench.step(unsigned(-offset));
     }
     top->i_qreqn = 0;
     bench.step();
     if (offset >= 0) {
       bench.step(unsigned(offset));
-      apb = bench.apb_post(false, cfg::STATUS);
+      apb = bench.apb_post(false, BC_CFG_STATUS);
     }
     for (unsigned n = 0; n < 20 && top->o_qacceptn && !top->o_qdeny; ++n) bench.step();
     const bool accepted = !top->o_qacceptn;
@@ -1105,12 +1126,12 @@ BC_TEST(q_open_transfers, 600000) {
     ApbPtr apb;
     TxnPtr txn;
     if (kind == 0) {
-      apb = bench.apb_post(false, uint16_t(cfg::MODERATION + 4 * ((slot + round) % NUM_FILES)));
+      apb = bench.apb_post(false, uint16_t(BC_CFG_MODERATION((slot + round) % NUM_FILES)));
     } else if (kind == 1) {
       txn = std::make_shared<AxiTxn>();
       txn->write = true;
       txn->id = uint8_t(bench.rng());
-      txn->addr = slot * PAGE_BYTES + reg::SET_PEND;
+      txn->addr = slot * BC_PAGE_BYTES + BC_RG_SET_PEND;
       txn->size = 2;
       txn->data = {500 + round};
       txn->strb = {0x0F};
@@ -1119,7 +1140,7 @@ BC_TEST(q_open_transfers, 600000) {
       bench.run_until([&] { return txn->addr_done; }, 100, "write address");
     } else {
       bench.rg.knobs.rready_pct = 0;
-      txn = bench.rg_read(slot, reg::TOP);
+      txn = bench.rg_read(slot, BC_RG_TOP);
       bench.run_until([&] { return txn->addr_done; }, 100, "read address");
     }
     bench.step(offset);
@@ -1167,7 +1188,7 @@ BC_TEST(swap_wired_random, 4000000) {
   core_slots({0u, 3u, 9u, 14u}, slots, guests);
   for (unsigned slot : slots) wired.enable(slot);
   bench.drain();
-  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 1);
+  bench.apb_write(uint16_t(BC_CFG_MOD_PRESCALE), 1);
 
   // fixed-file sources to the guest files, and one steered source to host slots only
   std::vector<unsigned> edge_sources, level_sources;
@@ -1215,18 +1236,18 @@ BC_TEST(swap_wired_random, 4000000) {
     if (bench.cycle >= next_swap && bench.apb.idle()) {
       const unsigned first = guests[bench.rng() % guests.size()];
       const unsigned second = guests[bench.rng() % guests.size()];
-      bench.apb_post(true, uint16_t(cfg::SWAP), SwapRequest{first, second}.to_register());
+      bench.apb_post(true, uint16_t(BC_CFG_SWAP), SwapRequest{first, second}.to_register());
       if (bench.rng() % 2) {
         const unsigned file = slots[bench.rng() % slots.size()];
         const unsigned timer = bench.rng() % 2 ? unsigned(1 + bench.rng() % 40) : 0;
-        bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file),
-                       moderation_value(unsigned(bench.rng() % 600), unsigned(bench.rng() % 6),
-                                        timer));
+        bench.apb_post(
+            true, uint16_t(BC_CFG_MODERATION(file)),
+            moderation_value(unsigned(bench.rng() % 600), unsigned(bench.rng() % 6), timer));
         ++settings;
       }
-      for (unsigned n = 0; n < 3; ++n) bench.apb_post(false, uint16_t(cfg::STATUS));
-      bench.apb_post(false, uint16_t(cfg::SLOT_FILE + 4 * first));
-      if (bench.rng() % 2) bench.rg_read(slots[bench.rng() % slots.size()], reg::TOP);
+      for (unsigned n = 0; n < 3; ++n) bench.apb_post(false, uint16_t(BC_CFG_STATUS));
+      bench.apb_post(false, uint16_t(BC_CFG_SLOT_FILE(first)));
+      if (bench.rng() % 2) bench.rg_read(slots[bench.rng() % slots.size()], BC_RG_TOP);
       next_swap = bench.cycle + 150 + bench.rng() % 300;
       ++swaps;
     }
@@ -1248,8 +1269,8 @@ BC_TEST(swap_wired_random, 4000000) {
 
   // moderation off and every line settled, then each file claimed empty
   bench.drain(50000);
-  for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, uint16_t(cfg::STATUS));
-  for (unsigned slot : slots) bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * slot), 0);
+  for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, uint16_t(BC_CFG_STATUS));
+  for (unsigned slot : slots) bench.apb_post(true, uint16_t(BC_CFG_MODERATION(slot)), 0);
   bench.drain(50000);
   bench.step(800);
   bench.agents = {&wired.devices, &wired.wake, &wired.qchannel};
@@ -1271,8 +1292,9 @@ BC_TEST(err_loc_partial_clear, 600000) {
   uint64_t pattern = 0;
 
   for (unsigned file : {file_a, file_b}) {
-    for (unsigned word = 0; word < WORDS; ++word) bench.rg_write(file, reg::ENABLE + 8 * word, {~0ull}, 3);
-    bench.rg_write32(file, reg::DELIVER, 1);
+    for (unsigned word = 0; word < WORDS; ++word)
+      bench.rg_write(file, BC_RG_ENABLE(word), {~0ull}, 3);
+    bench.rg_write32(file, BC_RG_DELIVER, 1);
   }
   // a write is answered once it is queued, so the bank is given time to execute it before the
   // first injection, which would otherwise land on one of its rows
@@ -1281,10 +1303,12 @@ BC_TEST(err_loc_partial_clear, 600000) {
 
   // the next write of the bank lands on the target row
   auto corrupt = [&](unsigned file, unsigned word, unsigned first, unsigned second, bool two) {
-    bench.apb_write(cfg::INJECT, first | second << 8 | bank << 16 | uint32_t(two) << 24 | 1u << 31);
-    bench.rg_write_now(file, reg::CLEAR_EN, 64 * word + 20 + corrupted++);
+    bench.apb_write(BC_CFG_INJECT,
+                    first | second << 8 | bank << 16 | uint32_t(two) << 24 | 1u << 31);
+    bench.rg_write_now(file, BC_RG_CLEAR_EN, 64 * word + 20 + corrupted++);
     bool armed = true;
-    for (unsigned polls = 0; polls < 50 && armed; ++polls) armed = bench.apb_read(cfg::INJECT) >> 31;
+    for (unsigned polls = 0; polls < 50 && armed; ++polls)
+      armed = bench.apb_read(BC_CFG_INJECT) >> 31;
     bench.check(!armed, "INJECT still armed after a write to bank %u", bank);
   };
   // five rows written with new values push the target out of the forwarding window, so that
@@ -1295,10 +1319,10 @@ BC_TEST(err_loc_partial_clear, 600000) {
       for (unsigned other = 0; other < WORDS && changed < 5; ++other) {
         const unsigned other_file = files_in_bank(bank, index);
         if (other_file == file && other == word) continue;
-        bench.rg_write_now(other_file, reg::PENDING + 8 * other, ++pattern << 8);
+        bench.rg_write_now(other_file, BC_RG_PENDING(other), ++pattern << 8);
         ++changed;
       }
-    bench.rg_read_now(file, reg::PENDING + 8 * word);
+    bench.rg_read_now(file, BC_RG_PENDING(word));
     bench.step(8);
   };
   auto location = [&](unsigned file, unsigned word, bool enable_word, bool two) {
@@ -1306,13 +1330,13 @@ BC_TEST(err_loc_partial_clear, 600000) {
            uint32_t(two) << 14 | 1u << 31;
   };
   auto expect_log = [&](const char *step, uint32_t status, uint32_t loc) {
-    const uint32_t seen_status = bench.apb_read(cfg::ERR_STATUS);
-    const uint32_t seen_loc = bench.apb_read(cfg::ERR_LOC);
+    const uint32_t seen_status = bench.apb_read(BC_CFG_ERR_STATUS);
+    const uint32_t seen_loc = bench.apb_read(BC_CFG_ERR_LOC);
     bench.check(seen_status == status && seen_loc == loc,
                 "%s: ERR_STATUS 0x%x ERR_LOC 0x%08x, expected 0x%x and 0x%08x", step, seen_status,
                 seen_loc, status, loc);
   };
-  bench.apb_write(cfg::ERR_STATUS, 3);
+  bench.apb_write(BC_CFG_ERR_STATUS, 3);
 
   for (unsigned round = 0; round < 2; ++round) {
     const bool first_in_enable = round == 1;
@@ -1325,26 +1349,27 @@ BC_TEST(err_loc_partial_clear, 600000) {
     detect(file_b, 2);
     expect_log("double-bit error after it", 3, first_loc);
 
-    bench.apb_write(cfg::ERR_STATUS, 1);
+    bench.apb_write(BC_CFG_ERR_STATUS, 1);
     expect_log("CE cleared with UE set", 2, first_loc);
     corrupt(file_a, 3, 140, 0, false);
     detect(file_a, 3);
     expect_log("single-bit error found while UE was set", 3, first_loc);
 
-    bench.apb_write(cfg::ERR_STATUS, 2);
+    bench.apb_write(BC_CFG_ERR_STATUS, 2);
     expect_log("UE cleared with CE set", 1, first_loc);
-    bench.apb_write(cfg::ERR_STATUS, 1);
+    bench.apb_write(BC_CFG_ERR_STATUS, 1);
     expect_log("both cleared", 0, 0);
     corrupt(file_b, 4, 70, 0, false);
     detect(file_b, 4);
     expect_log("single-bit error after the clear", 1, location(file_b, 4, false, false));
-    bench.apb_write(cfg::ERR_STATUS, 3);
+    bench.apb_write(BC_CFG_ERR_STATUS, 3);
     expect_log("cleared again", 0, 0);
   }
-  const uint32_t ce = bench.apb_read(cfg::ERR_CE_COUNT);
-  const uint32_t ue = bench.apb_read(cfg::ERR_UE_COUNT);
+  const uint32_t ce = bench.apb_read(BC_CFG_ERR_CE_COUNT);
+  const uint32_t ue = bench.apb_read(BC_CFG_ERR_UE_COUNT);
   bench.check(ce == 6 && ue == 2, "ERR_CE_COUNT %u and ERR_UE_COUNT %u, expected 6 and 2", ce, ue);
-  for (unsigned file : {file_a, file_b}) bench.rg_read(file, reg::PENDING, uint8_t(WORDS - 1), 3);
+  for (unsigned file : {file_a, file_b})
+    bench.rg_read(file, BC_RG_PENDING(0), uint8_t(WORDS - 1), 3);
   bench.drain();
   bench.note("ERR_LOC kept through partial clears of ERR_STATUS in bank %u, files %u and %u", bank,
              file_a, file_b);
@@ -1357,7 +1382,7 @@ BC_TEST(mod_count_openers, 600000) {
   tight(bench);
   const unsigned files_per_bank = NUM_FILES / NUM_BANKS;
   const unsigned slot = fold(13);
-  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  const uint16_t moderation = uint16_t(BC_CFG_MODERATION(slot));
   const unsigned best = 50, masked = 600;
   const char *names[] = {"SET_EN", "a THRESHOLD drop", "a DELIVER write", "a PENDING write",
                          "an ENABLE write", "a reopened window"};
@@ -1379,40 +1404,40 @@ BC_TEST(mod_count_openers, 600000) {
   for (unsigned kind = 0; kind < 6; ++kind) {
     // every identity enabled but the masked one, nothing pending
     enable_all(bench, slot);
-    bench.rg_write_now(slot, reg::CLEAR_EN, masked);
+    bench.rg_write_now(slot, BC_RG_CLEAR_EN, masked);
     bench.apb_write(moderation, moderation_value(0, kind == 5 ? 2 : 1, 0));
     bench.drain();
 
     // the opener, with the file not deliverable before it
     switch (kind) {
       case 0:
-        bench.rg_write_now(slot, reg::CLEAR_EN, best);
+        bench.rg_write_now(slot, BC_RG_CLEAR_EN, best);
         bench.wait(bench.doorbell(slot, best));
-        bench.rg_write_now(slot, reg::SET_EN, best);
+        bench.rg_write_now(slot, BC_RG_SET_EN, best);
         break;
       case 1:
-        bench.rg_write_now(slot, reg::THRESHOLD, 10);
+        bench.rg_write_now(slot, BC_RG_THRESHOLD, 10);
         bench.wait(bench.doorbell(slot, best));
-        bench.rg_write_now(slot, reg::THRESHOLD, 0);
+        bench.rg_write_now(slot, BC_RG_THRESHOLD, 0);
         break;
       case 2:
-        bench.rg_write_now(slot, reg::DELIVER, 0);
+        bench.rg_write_now(slot, BC_RG_DELIVER, 0);
         bench.wait(bench.doorbell(slot, best));
-        bench.rg_write_now(slot, reg::DELIVER, 1);
+        bench.rg_write_now(slot, BC_RG_DELIVER, 1);
         break;
       case 3:
-        bench.rg_write_now(slot, reg::PENDING, 1ull << best);
+        bench.rg_write_now(slot, BC_RG_PENDING(0), 1ull << best);
         break;
       case 4:
-        bench.rg_write_now(slot, reg::ENABLE, 0);
+        bench.rg_write_now(slot, BC_RG_ENABLE(0), 0);
         bench.wait(bench.doorbell(slot, best));
-        bench.rg_write_now(slot, reg::ENABLE, ~0ull);
+        bench.rg_write_now(slot, BC_RG_ENABLE(0), ~0ull);
         break;
       default:
         // a set opens the window with count 1, a threshold closes it and a second write reopens it
         bench.wait(bench.doorbell(slot, best));
-        bench.rg_write_now(slot, reg::THRESHOLD, 10);
-        bench.rg_write_now(slot, reg::THRESHOLD, 0);
+        bench.rg_write_now(slot, BC_RG_THRESHOLD, 10);
+        bench.rg_write_now(slot, BC_RG_THRESHOLD, 0);
         break;
     }
     bench.check(held_for(200), "window opened by %s released with no set counted", names[kind]);
@@ -1431,7 +1456,7 @@ BC_TEST(mod_count_openers, 600000) {
     bench.check(high, "window opened by %s not released %u cycles after the set that reached COUNT",
                 names[kind], 16 + files_per_bank);
     expect_claims(bench, slot, slot, {best});
-    bench.rg_write_now(slot, reg::CLEAR_PEND, masked);
+    bench.rg_write_now(slot, BC_RG_CLEAR_PEND, masked);
     bench.apb_write(moderation, 0);
     bench.drain();
     bench.step(40);
@@ -1462,8 +1487,8 @@ BC_TEST(reset_wired_state, 800000) {
   for (unsigned round = 0; round < 6; ++round) {
     const bool in_swap = round % 2 == 1;
     prepare();
-    bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 3);
-    bench.apb_write(uint16_t(cfg::MODERATION + 4 * held_slot), moderation_value(0, 0, 400));
+    bench.apb_write(uint16_t(BC_CFG_MOD_PRESCALE), 3);
+    bench.apb_write(uint16_t(BC_CFG_MODERATION(held_slot)), moderation_value(0, 0, 400));
     bench.wait(bench.doorbell(held_slot, 40));
     wired.expect.set(held_slot, 40);
 
@@ -1493,9 +1518,9 @@ BC_TEST(reset_wired_state, 800000) {
     // every entry and window is back at its reset value
     bench.apb_read(uint16_t(wired::ROUTE_BASE + 4 * level_source));
     bench.apb_read(uint16_t(wired::ROUTE_BASE + 4 * edge_source));
-    bench.apb_read(uint16_t(cfg::MODERATION + 4 * held_slot));
+    bench.apb_read(uint16_t(BC_CFG_MODERATION(held_slot)));
     for (unsigned slot : {level_slot, edge_slot}) {
-      const uint32_t file = bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * slot));
+      const uint32_t file = bench.apb_read(uint16_t(BC_CFG_SLOT_FILE(slot)));
       bench.check(file == slot, "round %u: SLOT_FILE[%u] reads %u after reset", round, slot, file);
     }
     bench.step(40);
@@ -1617,7 +1642,7 @@ BC_TEST(swap_power_random, 4000000) {
   std::vector<unsigned> slots, guests;
   core_slots({0u, 2u, 7u, 12u}, slots, guests);
   enable_slots(bench, slots);
-  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 1);
+  bench.apb_write(uint16_t(BC_CFG_MOD_PRESCALE), 1);
 
   const unsigned share = std::min(NUM_FILES, unsigned(slots.size()));
   MeshMaster mesh(bench);
@@ -1643,15 +1668,15 @@ BC_TEST(swap_power_random, 4000000) {
     if (bench.cycle >= next_swap && bench.apb.idle()) {
       const unsigned first = guests[bench.rng() % guests.size()];
       const unsigned second = guests[bench.rng() % guests.size()];
-      bench.apb_post(true, uint16_t(cfg::SWAP), SwapRequest{first, second}.to_register());
+      bench.apb_post(true, uint16_t(BC_CFG_SWAP), SwapRequest{first, second}.to_register());
       if (bench.rng() % 2) {
         const unsigned file = slots[bench.rng() % slots.size()];
         const unsigned timer = bench.rng() % 2 ? unsigned(1 + bench.rng() % 40) : 0;
-        bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file),
-                       moderation_value(unsigned(bench.rng() % 600), unsigned(bench.rng() % 5),
-                                        timer));
+        bench.apb_post(
+            true, uint16_t(BC_CFG_MODERATION(file)),
+            moderation_value(unsigned(bench.rng() % 600), unsigned(bench.rng() % 5), timer));
       }
-      bench.apb_post(false, uint16_t(cfg::STATUS));
+      bench.apb_post(false, uint16_t(BC_CFG_STATUS));
       next_swap = bench.cycle + 150 + bench.rng() % 300;
       ++swaps;
     }
@@ -1670,8 +1695,8 @@ BC_TEST(swap_power_random, 4000000) {
   bench.run_until([&] { return !qchannel.busy(); }, 4000, "Q-Channel request not finished");
   wake.set_all(true);
   bench.drain(50000);
-  for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, uint16_t(cfg::STATUS));
-  for (unsigned slot : slots) bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * slot), 0);
+  for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, uint16_t(BC_CFG_STATUS));
+  for (unsigned slot : slots) bench.apb_post(true, uint16_t(BC_CFG_MODERATION(slot)), 0);
   bench.drain(50000);
   bench.step(400);
   cores.per_mille = 500;
@@ -1693,7 +1718,7 @@ BC_TEST(mod_write_glitch, 400000) {
   start(bench, 100);
   tight(bench);
   const unsigned slot = fold(48);
-  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  const uint16_t moderation = uint16_t(BC_CFG_MODERATION(slot));
   enable_slots(bench, {slot});
   unsigned low_rounds = 0, rounds = 0;
 
@@ -1744,7 +1769,7 @@ BC_TEST(mod_released_rewrites, 600000) {
   start(bench, 100);
   tight(bench);
   const unsigned slot = fold(21);
-  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  const uint16_t moderation = uint16_t(BC_CFG_MODERATION(slot));
   const char *names[] = {"THRESHOLD 0 again", "DELIVER 1 again", "the same ENABLE word",
                          "SET_EN of the enabled best", "the same PENDING word",
                          "the same MODERATION", "CLEAR_EN of a masked identity",
@@ -1753,7 +1778,7 @@ BC_TEST(mod_released_rewrites, 600000) {
 
   for (unsigned kind = 0; kind < 8; ++kind) {
     enable_all(bench, slot);
-    bench.rg_write_now(slot, reg::CLEAR_EN, 900);
+    bench.rg_write_now(slot, BC_RG_CLEAR_EN, 900);
     bench.apb_write(moderation, moderation_value(0, 2, 0));
     bench.wait(bench.doorbell(slot, 100));
     bench.wait(bench.doorbell(slot, 110));
@@ -1761,13 +1786,25 @@ BC_TEST(mod_released_rewrites, 600000) {
     bench.step(20);
 
     switch (kind) {
-      case 0: bench.rg_write_now(slot, reg::THRESHOLD, 0); break;
-      case 1: bench.rg_write_now(slot, reg::DELIVER, 1); break;
-      case 2: bench.rg_write_now(slot, reg::ENABLE + 8, ~0ull); break;
-      case 3: bench.rg_write_now(slot, reg::SET_EN, 100); break;
-      case 4: bench.rg_write_now(slot, reg::PENDING + 8, (1ull << 36) | (1ull << 46)); break;
+      case 0:
+        bench.rg_write_now(slot, BC_RG_THRESHOLD, 0);
+        break;
+      case 1:
+        bench.rg_write_now(slot, BC_RG_DELIVER, 1);
+        break;
+      case 2:
+        bench.rg_write_now(slot, BC_RG_ENABLE(1), ~0ull);
+        break;
+      case 3:
+        bench.rg_write_now(slot, BC_RG_SET_EN, 100);
+        break;
+      case 4:
+        bench.rg_write_now(slot, BC_RG_PENDING(1), (1ull << 36) | (1ull << 46));
+        break;
       case 5: bench.apb_write(moderation, moderation_value(0, 2, 0)); break;
-      case 6: bench.rg_write_now(slot, reg::CLEAR_EN, 900); break;
+      case 6:
+        bench.rg_write_now(slot, BC_RG_CLEAR_EN, 900);
+        break;
       default: break;
     }
     bool steady = true;
