@@ -42,9 +42,9 @@ class EccBench {
   bool irq_enabled = false;
 
   void clear_log() {
-    bench_.apb_write(cfg::ERR_STATUS, 3);
-    bench_.apb_write(cfg::ERR_CE_COUNT, 0);
-    bench_.apb_write(cfg::ERR_UE_COUNT, 0);
+    bench_.apb_write(BC_CFG_ERR_STATUS, 3);
+    bench_.apb_write(BC_CFG_ERR_CE_COUNT, 0);
+    bench_.apb_write(BC_CFG_ERR_UE_COUNT, 0);
   }
 
   // arms INJECT and makes the next write of the bank land on the target row. The write
@@ -52,10 +52,10 @@ class EccBench {
   void corrupt(const Target &target, unsigned first, unsigned second, bool two) {
     uint32_t value = first | (second << 8) | (target.bank() << 16) | (two ? 1u << 24 : 0) |
                      (1u << 31);
-    bench_.apb_write(cfg::INJECT, value);
-    bench_.rg_write_now(target.file, 0x038, 64 * target.word + 40);
+    bench_.apb_write(BC_CFG_INJECT, value);
+    bench_.rg_write_now(target.file, BC_RG_CLEAR_EN, 64 * target.word + 40);
     for (int polls = 0; polls < 50; ++polls)
-      if (!(bench_.apb_read(cfg::INJECT) >> 31)) return;
+      if (!(bench_.apb_read(BC_CFG_INJECT) >> 31)) return;
     bench_.check(false, "INJECT still armed after the write to bank %u", target.bank());
   }
 
@@ -75,18 +75,42 @@ class EccBench {
     uint32_t base = 64 * target.word;
     switch (kind) {
       case Kind::Doorbell: bench_.wait(bench_.doorbell(file, base + 7)); break;
-      case Kind::ClearPend: bench_.rg_write_now(file, 0x028, base + 9); break;
-      case Kind::SetEn: bench_.rg_write_now(file, 0x030, base + 11); break;
-      case Kind::ClearEn: bench_.rg_write_now(file, 0x038, base + 12); break;
-      case Kind::WritePend: bench_.rg_write_now(file, 0x100 + 8 * target.word, 0xF0F0); break;
-      case Kind::WriteEn: bench_.rg_write_now(file, 0x180 + 8 * target.word, ~0ull); break;
-      case Kind::Restore: bench_.rg_write_now(file, 0x280 + 8 * target.word, 0x0F00); break;
-      case Kind::ReadPend: bench_.rg_read_now(file, 0x100 + 8 * target.word); break;
-      case Kind::ReadEn: bench_.rg_read_now(file, 0x180 + 8 * target.word); break;
-      case Kind::Take: bench_.rg_read_now(file, 0x200 + 8 * target.word); break;
-      case Kind::Claim: bench_.rg_read_now(file, 0x000); break;
-      case Kind::Top: bench_.rg_read_now(file, 0x008); break;
-      case Kind::Rescan: bench_.rg_read_now(file, 0x000); break;
+      case Kind::ClearPend:
+        bench_.rg_write_now(file, BC_RG_CLEAR_PEND, base + 9);
+        break;
+      case Kind::SetEn:
+        bench_.rg_write_now(file, BC_RG_SET_EN, base + 11);
+        break;
+      case Kind::ClearEn:
+        bench_.rg_write_now(file, BC_RG_CLEAR_EN, base + 12);
+        break;
+      case Kind::WritePend:
+        bench_.rg_write_now(file, BC_RG_PENDING(target.word), 0xF0F0);
+        break;
+      case Kind::WriteEn:
+        bench_.rg_write_now(file, BC_RG_ENABLE(target.word), ~0ull);
+        break;
+      case Kind::Restore:
+        bench_.rg_write_now(file, BC_RG_RESTORE(target.word), 0x0F00);
+        break;
+      case Kind::ReadPend:
+        bench_.rg_read_now(file, BC_RG_PENDING(target.word));
+        break;
+      case Kind::ReadEn:
+        bench_.rg_read_now(file, BC_RG_ENABLE(target.word));
+        break;
+      case Kind::Take:
+        bench_.rg_read_now(file, BC_RG_TAKE(target.word));
+        break;
+      case Kind::Claim:
+        bench_.rg_read_now(file, BC_RG_CLAIM);
+        break;
+      case Kind::Top:
+        bench_.rg_read_now(file, BC_RG_TOP);
+        break;
+      case Kind::Rescan:
+        bench_.rg_read_now(file, BC_RG_CLAIM);
+        break;
       default: break;
     }
   }
@@ -95,12 +119,12 @@ class EccBench {
   void prepare(const Target &target, Kind kind) {
     unsigned file = target.file;
     for (unsigned word = 0; word < WORDS; ++word) {
-      bench_.rg_write(file, 0x100 + 8 * word, {0}, 3);
-      bench_.rg_write(file, 0x180 + 8 * word, {~0ull}, 3);
+      bench_.rg_write(file, BC_RG_PENDING(word), {0}, 3);
+      bench_.rg_write(file, BC_RG_ENABLE(word), {~0ull}, 3);
     }
-    bench_.rg_write32(file, 0x018, 1);
+    bench_.rg_write32(file, BC_RG_DELIVER, 1);
     bench_.drain();
-    bench_.rg_write_now(file, 0x100 + 8 * target.word, 0x00FF00FF00FF00FEull);
+    bench_.rg_write_now(file, BC_RG_PENDING(target.word), 0x00FF00FF00FF00FEull);
     if (kind == Kind::Rescan) bench_.wait(bench_.doorbell(file, 1));
   }
 
@@ -109,10 +133,10 @@ class EccBench {
   };
   Log read_log() {
     Log log;
-    log.status = bench_.apb_read(cfg::ERR_STATUS);
-    log.loc = bench_.apb_read(cfg::ERR_LOC);
-    log.ce = bench_.apb_read(cfg::ERR_CE_COUNT);
-    log.ue = bench_.apb_read(cfg::ERR_UE_COUNT);
+    log.status = bench_.apb_read(BC_CFG_ERR_STATUS);
+    log.loc = bench_.apb_read(BC_CFG_ERR_LOC);
+    log.ce = bench_.apb_read(BC_CFG_ERR_CE_COUNT);
+    log.ue = bench_.apb_read(BC_CFG_ERR_UE_COUNT);
     return log;
   }
 
@@ -120,7 +144,7 @@ class EccBench {
   void check_logged(const Target &target, bool enable_word, bool two, const char *what) {
     bench_.drain();
     evict(target);
-    bench_.rg_read_now(target.file, 0x100 + 8 * target.word);
+    bench_.rg_read_now(target.file, BC_RG_PENDING(target.word));
     Log log = read_log();
     uint32_t expected_loc = target.row() | (target.bank() << 10) | (enable_word ? 1u << 13 : 0) |
                             (two ? 1u << 14 : 0) | (1u << 31);
@@ -150,7 +174,7 @@ void run_kinds(Bench &bench, bool two) {
   start(bench, 100);
   tight(bench);
   EccBench ecc(bench);
-  bench.apb_write(cfg::ERR_CTRL, 1);
+  bench.apb_write(BC_CFG_ERR_CTRL, 1);
   ecc.irq_enabled = true;
   unsigned cases = 0;
 
@@ -180,9 +204,9 @@ void run_kinds(Bench &bench, bool two) {
                     enable_word ? "enable" : "pending");
       ecc.check_logged(target, enable_word, two, what);
       for (unsigned slot : {target.file}) {
-        bench.rg_read_now(slot, 0x008);
-        bench.rg_read(slot, 0x100, 15, 3);
-        bench.rg_read(slot, 0x180, 15, 3);
+        bench.rg_read_now(slot, BC_RG_TOP);
+        bench.rg_read(slot, BC_RG_PENDING(0), 15, 3);
+        bench.rg_read(slot, BC_RG_ENABLE(0), 15, 3);
       }
       bench.drain();
       ++cases;
@@ -231,10 +255,10 @@ BC_TEST(ecc_forward, 300000) {
     unsigned bit = round % 2 ? 72 + unsigned(bench.rng() % 72) : unsigned(bench.rng() % 72);
 
     // arm, then back-to-back operations on the row so the second one is forwarded
-    bench.apb_write(cfg::INJECT, bit | (target.bank() << 16) | (1u << 31));
-    TxnPtr first = bench.rg_write32(target.file, 0x038, 64 * target.word + 40);
+    bench.apb_write(BC_CFG_INJECT, bit | (target.bank() << 16) | (1u << 31));
+    TxnPtr first = bench.rg_write32(target.file, BC_RG_CLEAR_EN, 64 * target.word + 40);
     TxnPtr second = bench.doorbell(target.file, 64 * target.word + 41);
-    TxnPtr third = bench.rg_read(target.file, 0x100 + 8 * target.word, 0, 3);
+    TxnPtr third = bench.rg_read(target.file, BC_RG_PENDING(target.word), 0, 3);
     bench.wait(first);
     bench.wait(second);
     bench.wait(third);
@@ -244,10 +268,10 @@ BC_TEST(ecc_forward, 300000) {
 
     // whatever reached the SRAM last is read back, and any error is counted at most once
     ecc.evict(target);
-    bench.rg_read_now(target.file, 0x100 + 8 * target.word);
-    bench.rg_read_now(target.file, 0x180 + 8 * target.word);
+    bench.rg_read_now(target.file, BC_RG_PENDING(target.word));
+    bench.rg_read_now(target.file, BC_RG_ENABLE(target.word));
     ecc.evict(target);
-    bench.rg_read_now(target.file, 0x100 + 8 * target.word);
+    bench.rg_read_now(target.file, BC_RG_PENDING(target.word));
     EccBench::Log after = ecc.read_log();
     bench.check(after.ce <= 1 && after.ue == 0, "forwarded row: ERR_CE_COUNT %u ERR_UE_COUNT %u",
                 after.ce, after.ue);
@@ -265,7 +289,7 @@ BC_TEST(ecc_forward_stage, 600000) {
 
   // Keep the bank clocks running, because a restart could close up the two doorbells in
   // the bank queue. A bank restarted by the preparation below then never stops again.
-  bench.apb_write(cfg::BANK_IDLE, 0);
+  bench.apb_write(BC_CFG_BANK_IDLE, 0);
 
   const uint64_t clear_word = 0x00FF00FF00FF00FEull;
   unsigned cases = 0;
@@ -292,7 +316,7 @@ BC_TEST(ecc_forward_stage, 600000) {
       bench.drain();
       ecc.evict(target);
       bench.drain();
-      uint32_t stopped = bench.apb_read(cfg::BANK_STATUS);
+      uint32_t stopped = bench.apb_read(BC_CFG_BANK_STATUS);
       bench.check(!((stopped >> target.bank()) & 1), "bank %u stopped with BANK_IDLE 0",
                   target.bank());
       bench.step(20);
@@ -330,11 +354,11 @@ BC_TEST(ecc_forward_stage, 600000) {
       // both identities pending, and the row reads clean from the SRAM
       ecc.evict(target);
       bench.drain();
-      uint64_t pending = bench.rg_read_now(target.file, 0x100 + 8 * target.word);
+      uint64_t pending = bench.rg_read_now(target.file, BC_RG_PENDING(target.word));
       uint64_t expected = clear_word | (1ull << first_bit) | (1ull << second_bit);
       bench.check(pending == expected, "gap %u: PENDING[%u] 0x%016llx, expected 0x%016llx", gap,
                   target.word, (unsigned long long)pending, (unsigned long long)expected);
-      bench.rg_read_now(target.file, 0x180 + 8 * target.word);
+      bench.rg_read_now(target.file, BC_RG_ENABLE(target.word));
       EccBench::Log after = ecc.read_log();
       bench.check(after.ce == 1 && after.ue == 0,
                   "gap %u, bit %u: row read again, ERR_CE_COUNT %u ERR_UE_COUNT %u", gap, bit,
