@@ -22,7 +22,7 @@ uint64_t accepted_cycle(const AxiTxn &txn) {
   return txn.write ? std::max(txn.addr_cycle, txn.last_data_cycle) : txn.addr_cycle;
 }
 
-uint32_t page_of(const AxiTxn &txn) { return txn.addr & ~(PAGE_BYTES - 1); }
+uint32_t page_of(const AxiTxn &txn) { return txn.addr & ~(BC_PAGE_BYTES - 1); }
 
 // Line changes of a few lower files of one bank, which stay in their reset
 // slots. Doorbells and claims flip the rung files, one identity each, and
@@ -42,13 +42,13 @@ class LevelStream : public Agent {
     if (claims && bench_.rg.reads_open() - bench_.rg.reads_unanswered() < 2) {
       const size_t turn = reads_++ % (rung_.size() + (toggles ? toggled_.size() : 0));
       ops_.push_back(turn < rung_.size()
-                         ? bench_.rg_read(rung_[turn], reg::CLAIM)
-                         : bench_.rg_read(toggled_[turn - rung_.size()], reg::TOP));
+                         ? bench_.rg_read(rung_[turn], BC_RG_CLAIM)
+                         : bench_.rg_read(toggled_[turn - rung_.size()], BC_RG_TOP));
     }
     if (toggles && bench_.rg.writes_open() - bench_.rg.writes_unanswered() < 2) {
       const unsigned file = toggled_[writes_ % toggled_.size()];
       const uint32_t threshold = writes_ / toggled_.size() % 2 ? 0 : 1;
-      ops_.push_back(bench_.rg_write32(file, reg::THRESHOLD, threshold));
+      ops_.push_back(bench_.rg_write32(file, BC_RG_THRESHOLD, threshold));
       ++writes_;
     }
   }
@@ -63,7 +63,8 @@ class LevelStream : public Agent {
   uint64_t finished_by(const AxiTxn &txn) const {
     if (!txn.done) return NEVER;
     if (!txn.write)
-      return txn.resp_cycle + ((txn.addr & (PAGE_BYTES - 1)) == reg::CLAIM ? LINE_BOUND_CYCLES : 0);
+      return txn.resp_cycle +
+             ((txn.addr & (BC_PAGE_BYTES - 1)) == BC_RG_CLAIM ? LINE_BOUND_CYCLES : 0);
     uint64_t by = NEVER;
     for (const TxnPtr &read : ops_)
       if (!read->write && read->done && page_of(*read) == page_of(txn) &&
@@ -85,7 +86,7 @@ class LevelStream : public Agent {
       if (!taken || accepted_cycle(*txn) > answered || finished_by(*txn) <= accepted) continue;
       wait += 2;
       if (!txn->write) wait += 5;
-      if (!txn->write && (txn->addr & (PAGE_BYTES - 1)) == reg::CLAIM) wait += WORDS * (2 + 5);
+      if (!txn->write && (txn->addr & (BC_PAGE_BYTES - 1)) == BC_RG_CLAIM) wait += WORDS * (2 + 5);
     }
     return wait;
   }
@@ -102,7 +103,7 @@ class LevelStream : public Agent {
   void settle() {
     stop();
     bench_.drain();
-    for (unsigned file : toggled_) bench_.rg_write_now(file, reg::THRESHOLD, 0);
+    for (unsigned file : toggled_) bench_.rg_write_now(file, BC_RG_THRESHOLD, 0);
     for (unsigned file : rung_) empty(file);
     for (unsigned file : toggled_) empty(file);
     ops_.clear();
@@ -117,7 +118,7 @@ class LevelStream : public Agent {
   void pause() {
     stop();
     bench_.drain();
-    for (unsigned file : slots()) ops_.push_back(bench_.rg_read(file, reg::TOP));
+    for (unsigned file : slots()) ops_.push_back(bench_.rg_read(file, BC_RG_TOP));
     bench_.drain();
     bench_.step(LINE_BOUND_CYCLES);
   }
@@ -205,8 +206,8 @@ struct FirstLevel {
 
 void prepare(Bench &bench, Model &model, unsigned file) {
   const unsigned slot = model.slot_of(file);
-  bench.wait(bench.rg_write(slot, reg::ENABLE, std::vector<uint64_t>(WORDS, ~0ull), 3));
-  bench.wait(bench.rg_write32(slot, reg::DELIVER, 1));
+  bench.wait(bench.rg_write(slot, BC_RG_ENABLE(0), std::vector<uint64_t>(WORDS, ~0ull), 3));
+  bench.wait(bench.rg_write32(slot, BC_RG_DELIVER, 1));
   for (unsigned word = 0; word < WORDS; ++word)
     model.execute(file, FileOp{OpKind::WriteEn, word, ~0ull});
   model.execute(file, FileOp{OpKind::WriteDeliver, 0, 1});
@@ -239,12 +240,12 @@ struct HeldFiles {
     for (unsigned file : files) {
       ModerationSettings held;
       held.timer = local_index(file) % 2 ? timer - FILES_PER_BANK : timer;
-      bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * file), held.to_register()),
+      bench.check(bench.apb_write(uint16_t(BC_CFG_MODERATION(file)), held.to_register()),
                   "MODERATION of file %u refused", file);
-      model.apb_write(cfg::MODERATION + 4 * file, held.to_register());
+      model.apb_write(BC_CFG_MODERATION(file), held.to_register());
     }
-    bench.check(bench.apb_write(cfg::MOD_PRESCALE, 0), "MOD_PRESCALE refused");
-    model.apb_write(cfg::MOD_PRESCALE, 0);
+    bench.check(bench.apb_write(BC_CFG_MOD_PRESCALE, 0), "MOD_PRESCALE refused");
+    model.apb_write(BC_CFG_MOD_PRESCALE, 0);
   }
 
   // the doorbells, and then a TOP of each file, which shows that they executed
@@ -256,7 +257,7 @@ struct HeldFiles {
         if (local_index(file) % 2 == odd)
           ops.push_back(bench.doorbell(file, 7, base + odd * FILES_PER_BANK + local_index(file)));
     bench.drain();
-    for (unsigned file : files) ops.push_back(bench.rg_read(file, reg::TOP));
+    for (unsigned file : files) ops.push_back(bench.rg_read(file, BC_RG_TOP));
     bench.drain();
     return ops;
   }
@@ -409,7 +410,7 @@ BC_TEST(line_fair_bank, 2000000) {
     if (swept) held.close();
     const uint32_t claimed = claim_now(bench, model.slot_of(high));
     std::vector<uint64_t> expected;
-    model.register_read(AddrPhase{model.slot_of(high) * PAGE_BYTES + reg::CLAIM, 0, 2, 1},
+    model.register_read(AddrPhase{model.slot_of(high) * BC_PAGE_BYTES + BC_RG_CLAIM, 0, 2, 1},
                         expected);
     bench.check(claimed == uint32_t(expected[0]), "round %u: CLAIM of file %u 0x%08x, expected 0x%08x",
                 round, high, claimed, uint32_t(expected[0]));
@@ -481,13 +482,13 @@ BC_TEST(line_fair_swap, 4000000) {
     auto stalled = std::make_shared<AxiTxn>();
     stalled->write = true;
     stalled->id = uint8_t(bench.rng());
-    stalled->addr = parked * PAGE_BYTES + reg::THRESHOLD;
+    stalled->addr = parked * BC_PAGE_BYTES + BC_RG_THRESHOLD;
     stalled->data = {0};
     stalled->strb = {0x0F};
     stalled->data_not_before = UINT64_MAX;
     bench.rg.submit(stalled, bench.cycle);
     bench.run_until([&] { return stalled->addr_done; }, 400, "stalled write address");
-    ApbPtr swap = bench.apb_post(true, uint16_t(cfg::SWAP),
+    ApbPtr swap = bench.apb_post(true, uint16_t(BC_CFG_SWAP),
                                  SwapRequest{slot_high, slot_partner}.to_register());
     bench.wait(swap);
     bench.check(!swap->slverr, "round %u: SWAP of %u and %u refused", round, slot_high,
@@ -503,12 +504,12 @@ BC_TEST(line_fair_swap, 4000000) {
 
     uint64_t first_idle = 0;
     while (first_idle == 0 && bench.cycle < release + 4000) {
-      ApbPtr status = bench.apb_post(false, uint16_t(cfg::STATUS));
+      ApbPtr status = bench.apb_post(false, uint16_t(BC_CFG_STATUS));
       bench.wait(status);
-      if (!(status->rdata & cfg::STATUS_SWAP_BUSY)) first_idle = status->done_cycle;
+      if (!(status->rdata & BC_STATUS_SWAP_BUSY)) first_idle = status->done_cycle;
     }
     bench.check(first_idle != 0, "round %u: swap still busy", round);
-    model.apb_write(cfg::SWAP, swap->wdata);
+    model.apb_write(BC_CFG_SWAP, swap->wdata);
     model.swap_end();
     std::vector<unsigned> others(files_x.begin(), files_x.begin() + local_index(high));
     ChangeCount changes(bench, others);
