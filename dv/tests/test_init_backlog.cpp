@@ -20,7 +20,7 @@ BC_TEST(queue_merge_limit, 300000) {
   bench.step(8);
   for (unsigned n = 0; n < sources; ++n) wired.devices.pulse(first + n, 2);
   bench.step(60);
-  const bool in_init = (bench.apb_read(cfg::STATUS) & cfg::STATUS_INIT_DONE) == 0;
+  const bool in_init = (bench.apb_read(BC_CFG_STATUS) & BC_STATUS_INIT_DONE) == 0;
   bench.check(in_init, "initialization ended before every edge had reached its bank");
 
   bench.wait_init();
@@ -67,17 +67,17 @@ BC_TEST(swap_queued_init, 300000) {
   bench.step(20);
 
   const uint32_t request = SwapRequest{files[0], files[1]}.to_register();
-  const bool accepted = bench.apb_write(uint16_t(cfg::SWAP), request);
-  const bool legal = wired.expect.apb_write(cfg::SWAP, request);
+  const bool accepted = bench.apb_write(uint16_t(BC_CFG_SWAP), request);
+  const bool legal = wired.expect.apb_write(BC_CFG_SWAP, request);
   bench.check(accepted && legal, "SWAP of slots %u and %u refused", files[0], files[1]);
   uint32_t status = 0;
   for (int poll = 0; poll < 100; ++poll) {
-    status = bench.apb_read(uint16_t(cfg::STATUS));
-    if (!(status & cfg::STATUS_SWAP_BUSY)) break;
+    status = bench.apb_read(uint16_t(BC_CFG_STATUS));
+    if (!(status & BC_STATUS_SWAP_BUSY)) break;
   }
   wired.expect.swap_end();
-  bench.check(!(status & cfg::STATUS_SWAP_BUSY), "swap still in progress after 100 polls");
-  bench.check(!(status & cfg::STATUS_INIT_DONE), "initialization ended before the swap did");
+  bench.check(!(status & BC_STATUS_SWAP_BUSY), "swap still in progress after 100 polls");
+  bench.check(!(status & BC_STATUS_INIT_DONE), "initialization ended before the swap did");
 
   bench.wait_init();
   tight(bench);
@@ -134,7 +134,7 @@ BC_TEST(wired_init_visible, 300000) {
     bench.step(8 + round * 4);
     for (unsigned source = 0; source < sources; ++source) wired.devices.pulse(source, 2);
     bench.step(20);
-    bench.check((bench.apb_read(cfg::STATUS) & cfg::STATUS_INIT_DONE) == 0,
+    bench.check((bench.apb_read(BC_CFG_STATUS) & BC_STATUS_INIT_DONE) == 0,
                 "round %u: initialization ended before the edges reached their banks", round);
     bench.wait_init();
     tight(bench);
@@ -144,7 +144,7 @@ BC_TEST(wired_init_visible, 300000) {
     for (const Target &target : targets) {
       const uint64_t due =
           release + ROWS_PER_BANK + 32 + 2 * (per_bank[bank_of(target.file)] - 1 + 2);
-      reads.push_back(bench.rg_read(target.file, reg::PENDING + 8 * (target.identity / 64), 0, 3,
+      reads.push_back(bench.rg_read(target.file, BC_RG_PENDING((target.identity / 64)), 0, 3,
                                     BURST_INCR, due + 1));
     }
     for (size_t n = 0; n < reads.size(); ++n) {
