@@ -31,7 +31,7 @@ BC_TEST(steer_membership_backlog, 300000) {
   }
   bench.step(20);
   wired.core_set(set, members);
-  const bool in_init = (bench.apb_read(cfg::STATUS) & cfg::STATUS_INIT_DONE) == 0;
+  const bool in_init = (bench.apb_read(BC_CFG_STATUS) & BC_STATUS_INIT_DONE) == 0;
   bench.check(in_init, "initialization ended before the CORE_SET write");
   bench.wait_init();
   tight(bench);
