@@ -42,33 +42,33 @@ struct Moderated {
 
   void moderate(unsigned file, unsigned urgency, unsigned count, unsigned timer) {
     const uint32_t value = ModerationSettings{urgency, count, timer}.to_register();
-    bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * file), value),
+    bench.check(bench.apb_write(uint16_t(BC_CFG_MODERATION(file)), value),
                 "MODERATION[%u] write of 0x%08x refused", file, value);
-    model.apb_write(cfg::MODERATION + 4 * file, value);
+    model.apb_write(BC_CFG_MODERATION(file), value);
   }
 
   uint64_t moderate_posted(unsigned file, unsigned urgency, unsigned count, unsigned timer) {
     const uint32_t value = ModerationSettings{urgency, count, timer}.to_register();
-    ApbPtr txn = bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file), value);
+    ApbPtr txn = bench.apb_post(true, uint16_t(BC_CFG_MODERATION(file)), value);
     bench.wait(txn);
     bench.check(!txn->slverr, "MODERATION[%u] write refused", file);
-    model.apb_write(cfg::MODERATION + 4 * file, value);
+    model.apb_write(BC_CFG_MODERATION(file), value);
     return txn->done_cycle;
   }
 
   void prescale(uint32_t value) {
-    bench.check(bench.apb_write(uint16_t(cfg::MOD_PRESCALE), value), "MOD_PRESCALE refused");
-    model.apb_write(cfg::MOD_PRESCALE, value);
+    bench.check(bench.apb_write(uint16_t(BC_CFG_MOD_PRESCALE), value), "MOD_PRESCALE refused");
+    model.apb_write(BC_CFG_MOD_PRESCALE, value);
   }
 
   // returns the cycle in which both handshakes of the write have completed
   uint64_t write(unsigned slot, uint32_t offset, uint64_t value) {
-    const bool wide = offset >= reg::PENDING;
+    const bool wide = offset >= BC_RG_PENDING(0);
     TxnPtr txn = wide ? bench.rg_write(slot, offset, {value}, 3)
                       : bench.rg_write32(slot, offset, uint32_t(value));
     bench.run_until([&] { return txn->addr_done && txn->data_done; }, 500,
                     "register write accepted");
-    model.register_write(AddrPhase{slot * PAGE_BYTES + offset, 0, wide ? 3u : 2u, 1},
+    model.register_write(AddrPhase{slot * BC_PAGE_BYTES + offset, 0, wide ? 3u : 2u, 1},
                          {WriteBeat{value, wide ? 0xFFu : 0x0Fu}});
     const uint64_t accepted = std::max(txn->addr_cycle, txn->last_data_cycle);
     bench.wait(txn);
@@ -83,10 +83,10 @@ struct Moderated {
   }
 
   uint32_t claim(unsigned slot) {
-    TxnPtr txn = bench.rg_read(slot, reg::CLAIM);
+    TxnPtr txn = bench.rg_read(slot, BC_RG_CLAIM);
     bench.wait(txn);
     std::vector<uint64_t> expected;
-    model.register_read(AddrPhase{slot * PAGE_BYTES + reg::CLAIM, 0, 2, 1}, expected);
+    model.register_read(AddrPhase{slot * BC_PAGE_BYTES + BC_RG_CLAIM, 0, 2, 1}, expected);
     const uint32_t value = uint32_t(txn->rdata[0]);
     bench.check(value == uint32_t(expected[0]), "slot %u: CLAIM 0x%08x, the model expects 0x%08x",
                 slot, value, uint32_t(expected[0]));
@@ -101,11 +101,11 @@ struct Moderated {
 
   void prepare(unsigned file, bool enable = true, bool deliver = true) {
     std::vector<uint64_t> ones(WORDS, enable ? ~0ull : 0ull);
-    TxnPtr txn = bench.rg_write(file, reg::ENABLE, ones, 3);
+    TxnPtr txn = bench.rg_write(file, BC_RG_ENABLE(0), ones, 3);
     bench.wait(txn);
     std::vector<WriteBeat> beats(WORDS, WriteBeat{enable ? ~0ull : 0ull, 0xFF});
-    model.register_write(AddrPhase{file * PAGE_BYTES + reg::ENABLE, WORDS - 1, 3, 1}, beats);
-    write(file, reg::DELIVER, deliver ? 1 : 0);
+    model.register_write(AddrPhase{file * BC_PAGE_BYTES + BC_RG_ENABLE(0), WORDS - 1, 3, 1}, beats);
+    write(file, BC_RG_DELIVER, deliver ? 1 : 0);
     bench.drain();
   }
 
@@ -142,7 +142,7 @@ class PendStream : public Agent {
   void drive(uint64_t cycle) override {
     if (!enabled || bench_.rg.writes_open() - bench_.rg.writes_unanswered() >= 4) return;
     const unsigned file = files_[bench_.rng() % files_.size()];
-    bench_.rg_write32(file, reg::SET_PEND, uint32_t(1 + bench_.rng() % (NUM_IDS - 1)));
+    bench_.rg_write32(file, BC_RG_SET_PEND, uint32_t(1 + bench_.rng() % (NUM_IDS - 1)));
     ++writes;
   }
 
@@ -314,7 +314,7 @@ BC_TEST(mod_openers, 2000000) {
         test.ring(file, identity);
         break;
       case 1:
-        test.write(file, reg::THRESHOLD, 10);
+        test.write(file, BC_RG_THRESHOLD, 10);
         test.ring(file, identity);
         break;
       default:
@@ -328,19 +328,19 @@ BC_TEST(mod_openers, 2000000) {
     uint64_t accepted = 0;
     switch (kind) {
       case 0:
-        accepted = test.write(file, reg::SET_EN, identity);
+        accepted = test.write(file, BC_RG_SET_EN, identity);
         break;
       case 1:
-        accepted = test.write(file, reg::THRESHOLD, 0);
+        accepted = test.write(file, BC_RG_THRESHOLD, 0);
         break;
       case 2:
-        accepted = test.write(file, reg::DELIVER, 1);
+        accepted = test.write(file, BC_RG_DELIVER, 1);
         break;
       case 3:
-        accepted = test.write(file, reg::RESTORE + 8 * 4, 1ull << 44);
+        accepted = test.write(file, BC_RG_RESTORE(4), 1ull << 44);
         break;
       default:
-        accepted = test.write(file, reg::PENDING + 8 * 4, 1ull << 44);
+        accepted = test.write(file, BC_RG_PENDING(4), 1ull << 44);
         break;
     }
     bench.check(test.model.moderation_state(file).window && !test.model.line(file),
@@ -363,7 +363,7 @@ BC_TEST(mod_openers, 2000000) {
     test.moderate(file, 0, 1, 0);
     bench.check(!bench.irq(file), "file %u line high before its RESTORE write", file);
     LineWatch line(bench, file);
-    const uint64_t accepted = test.write(file, reg::RESTORE + 8 * round, 1ull << 9);
+    const uint64_t accepted = test.write(file, BC_RG_RESTORE(round), 1ull << 9);
     bench.check(test.model.line(file), "model: RESTORE does not reach COUNT 1");
     const uint64_t high = line.first(100);
     bench.check(high != 0 && high <= accepted + LINE_BOUND_CYCLES,
@@ -474,10 +474,10 @@ BC_TEST(mod_urgency, 1000000) {
 
   // the claim leaves identity 500, which is held back again
   LineWatch dropped(bench, file, false);
-  TxnPtr claim = bench.rg_read(file, reg::CLAIM);
+  TxnPtr claim = bench.rg_read(file, BC_RG_CLAIM);
   bench.wait(claim);
   std::vector<uint64_t> expected;
-  test.model.register_read(AddrPhase{file * PAGE_BYTES, 0, 2, 1}, expected);
+  test.model.register_read(AddrPhase{file * BC_PAGE_BYTES, 0, 2, 1}, expected);
   bench.check(claim->rdata[0] == expected[0], "CLAIM 0x%08llx, expected 0x%08llx",
               (unsigned long long)claim->rdata[0], (unsigned long long)expected[0]);
   uint64_t low = dropped.first(100);
@@ -573,9 +573,9 @@ BC_TEST(mod_apb_write, 2000000) {
   test.prescale(slow);
   test.moderate(file, 0, 0, 2);
   test.ring(file, 13);
-  ApbPtr fast = bench.apb_post(true, uint16_t(cfg::MOD_PRESCALE), 0);
+  ApbPtr fast = bench.apb_post(true, uint16_t(BC_CFG_MOD_PRESCALE), 0);
   bench.wait(fast);
-  test.model.apb_write(cfg::MOD_PRESCALE, 0);
+  test.model.apb_write(BC_CFG_MOD_PRESCALE, 0);
   high = test.rise(file, 2 * slow);
   const uint64_t bound = fast->done_cycle + (slow + 1) + 2 + LINE_BOUND_CYCLES +
                          built_size().files_per_bank();
@@ -587,11 +587,11 @@ BC_TEST(mod_apb_write, 2000000) {
 
   // read back
   bool slverr = false;
-  const uint32_t value = bench.apb_read(uint16_t(cfg::MODERATION + 4 * file), &slverr);
+  const uint32_t value = bench.apb_read(uint16_t(BC_CFG_MODERATION(file)), &slverr);
   bench.check(!slverr && value == test.model.moderation(file).to_register(),
               "MODERATION[%u] read 0x%08x, expected 0x%08x", file, value,
               test.model.moderation(file).to_register());
-  bench.check(bench.apb_read(uint16_t(cfg::MOD_PRESCALE)) == 0, "MOD_PRESCALE read back");
+  bench.check(bench.apb_read(uint16_t(BC_CFG_MOD_PRESCALE)) == 0, "MOD_PRESCALE read back");
   bench.note("lower COUNT, lower TIMER, both limits 0, stricter limits and a lower prescaler "
              "written during open windows, APB wait states up to %u",
              bench.apb.max_waits_seen);
@@ -608,12 +608,12 @@ BC_TEST(mod_random, 3000000) {
     if (std::find(files.begin(), files.end(), file) == files.end()) files.push_back(file);
   }
   enable_slots(bench, files);
-  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 3);
+  bench.apb_write(uint16_t(BC_CFG_MOD_PRESCALE), 3);
   auto random_settings = [&](unsigned file) {
     const unsigned urgency = bench.rng() % 3 == 0 ? unsigned(bench.rng() % 300) : 0;
     const unsigned limit = unsigned(bench.rng() % 16);
     const unsigned timer = bench.rng() % 3 == 0 ? 0 : unsigned(1 + bench.rng() % 40);
-    bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file),
+    bench.apb_post(true, uint16_t(BC_CFG_MODERATION(file)),
                    ModerationSettings{urgency, limit, timer}.to_register());
   };
   for (unsigned file : files) random_settings(file);
@@ -637,9 +637,10 @@ BC_TEST(mod_random, 3000000) {
   for (unsigned round = 0; round < 60; ++round) {
     bench.step(300 + unsigned(bench.rng() % 300));
     random_settings(files[bench.rng() % files.size()]);
-    if (round % 10 == 0) bench.apb_post(true, uint16_t(cfg::MOD_PRESCALE), unsigned(bench.rng() % 8));
+    if (round % 10 == 0)
+      bench.apb_post(true, uint16_t(BC_CFG_MOD_PRESCALE), unsigned(bench.rng() % 8));
     if (round % 7 == 0)
-      for (unsigned file : files) bench.apb_post(false, uint16_t(cfg::MODERATION + 4 * file));
+      for (unsigned file : files) bench.apb_post(false, uint16_t(BC_CFG_MODERATION(file)));
     ++writes;
   }
   mesh.enabled = false;
@@ -647,7 +648,7 @@ BC_TEST(mod_random, 3000000) {
   bench.drain();
 
   // with moderation off every line must settle on its file's state
-  for (unsigned file : files) bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file), 0);
+  for (unsigned file : files) bench.apb_post(true, uint16_t(BC_CFG_MODERATION(file)), 0);
   bench.drain();
   bench.step(400);
   cores.enabled = true;
@@ -671,7 +672,7 @@ BC_TEST(mod_masked_merge, 2000000) {
   const unsigned count = 3;
   auto hold = [&](unsigned file) {
     test.prepare(file, false);
-    test.write(file, reg::SET_EN, enabled);
+    test.write(file, BC_RG_SET_EN, enabled);
     test.moderate(file, 0, count, 0);
   };
 
@@ -783,9 +784,9 @@ BC_TEST(mod_prescale_raise, 4000000) {
       LineWatch line(bench, file);
       const unsigned delay = prescale == 1 ? 2 * round : 16 + unsigned(bench.rng() % 40);
       while (bench.cycle < accepted + delay) bench.step();
-      ApbPtr write = bench.apb_post(true, uint16_t(cfg::MOD_PRESCALE), raised);
+      ApbPtr write = bench.apb_post(true, uint16_t(BC_CFG_MOD_PRESCALE), raised);
       bench.wait(write);
-      test.model.apb_write(cfg::MOD_PRESCALE, raised);
+      test.model.apb_write(BC_CFG_MOD_PRESCALE, raised);
 
       // The window has surely opened by A + 16, so from then on its first tick ends the
       // period that was running and comes at the old length. An earlier write may precede
@@ -835,9 +836,9 @@ BC_TEST(mod_prescale_edge, 4000000) {
 
   auto prescale_at = [&](uint64_t target, uint32_t value) {
     while (bench.cycle + 1 < target) bench.step();
-    ApbPtr write = bench.apb_post(true, uint16_t(cfg::MOD_PRESCALE), value);
+    ApbPtr write = bench.apb_post(true, uint16_t(BC_CFG_MOD_PRESCALE), value);
     bench.wait(write);
-    test.model.apb_write(cfg::MOD_PRESCALE, value);
+    test.model.apb_write(BC_CFG_MOD_PRESCALE, value);
     bench.check(write->done_cycle == target, "MOD_PRESCALE %u written at %llu, planned for %llu",
                 value, (unsigned long long)write->done_cycle, (unsigned long long)target);
     return write->done_cycle;
