@@ -8,7 +8,7 @@ namespace {
 
 // submits a read from inside a completion callback, so its address is shown the next cycle
 void claim_after(Bench &bench, const TxnPtr &first, unsigned slot, TxnPtr &claim) {
-  first->on_done = [&bench, slot, &claim](AxiTxn &) { claim = bench.rg_read(slot, 0x000); };
+  first->on_done = [&bench, slot, &claim](AxiTxn &) { claim = bench.rg_read(slot, BC_RG_CLAIM); };
 }
 
 }  // namespace
@@ -32,8 +32,8 @@ BC_TEST(outstanding, 100000) {
   bench.rg.knobs.bready_pct = 0;
   bench.rg.knobs.rready_pct = 0;
   for (int n = 0; n < 12; ++n) {
-    bench.rg_read(unsigned(bench.rng() % NUM_FILES), 0x008);
-    bench.rg_write32(unsigned(bench.rng() % NUM_FILES), 0x030, 1 + bench.rng() % 1023);
+    bench.rg_read(unsigned(bench.rng() % NUM_FILES), BC_RG_TOP);
+    bench.rg_write32(unsigned(bench.rng() % NUM_FILES), BC_RG_SET_EN, 1 + bench.rng() % 1023);
   }
   bench.step(300);
   bench.note("register port holds %zu writes and %zu reads with responses held off",
@@ -91,13 +91,13 @@ BC_TEST(same_cycle, 200000) {
     uint32_t identity = 8 + trial;
     uint64_t at = bench.cycle + 6;
     TxnPtr set = bench.doorbell(file, identity, at);
-    TxnPtr claim = bench.rg_read(file, 0x000, 0, 2, BURST_INCR, at + offset);
+    TxnPtr claim = bench.rg_read(file, BC_RG_CLAIM, 0, 2, BURST_INCR, at + offset);
     bench.wait(set);
     bench.wait(claim);
     if (set->addr_cycle == claim->addr_cycle && set->last_data_cycle == claim->addr_cycle) ++same;
     if (trial % 10 == 9) {
-      bench.rg_read_now(file, 0x000);
-      bench.rg_read_now(file, 0x008);
+      bench.rg_read_now(file, BC_RG_CLAIM);
+      bench.rg_read_now(file, BC_RG_TOP);
     }
   }
   bench.drain();
@@ -122,7 +122,7 @@ BC_TEST(same_word, 200000) {
     expected |= 1ull << bit;
   }
   bench.drain();
-  TxnPtr take = bench.rg_read(file, 0x200 + 8 * word, 0, 3);
+  TxnPtr take = bench.rg_read(file, BC_RG_TAKE(word), 0, 3);
   bench.wait(take);
   bench.check(take->rdata[0] == expected, "TAKE[%u] 0x%016llx, doorbells set 0x%016llx", word,
               (unsigned long long)take->rdata[0], (unsigned long long)expected);
@@ -157,8 +157,8 @@ BC_TEST(claim_pipeline, 200000) {
     for (int n = 0; n < 6; ++n) bench.doorbell(file, 1 + bench.rng() % 1023);
     bench.drain();
     uint64_t at = bench.cycle + 3;
-    TxnPtr first = bench.rg_read(file, 0x000, 0, 2, BURST_INCR, at);
-    TxnPtr second = bench.rg_read(file, 0x000, 0, 2, BURST_INCR, at + 1);
+    TxnPtr first = bench.rg_read(file, BC_RG_CLAIM, 0, 2, BURST_INCR, at);
+    TxnPtr second = bench.rg_read(file, BC_RG_CLAIM, 0, 2, BURST_INCR, at + 1);
     bench.wait(first);
     bench.wait(second);
     if (second->addr_cycle == first->addr_cycle + 1) ++pairs;
@@ -169,8 +169,8 @@ BC_TEST(claim_pipeline, 200000) {
   bench.set_backpressure(50);
   for (int round = 0; round < 200; ++round) {
     bench.doorbell(file, 1 + bench.rng() % 1023);
-    bench.rg_read(file, 0x000);
-    bench.rg_read(file, 0x000);
+    bench.rg_read(file, BC_RG_CLAIM);
+    bench.rg_read(file, BC_RG_CLAIM);
   }
   bench.drain();
   bench.note("%u claim pairs in consecutive cycles, then 400 claims under back-pressure", pairs);
@@ -200,32 +200,32 @@ BC_TEST(claim_races, 200000) {
 
     // CLEAR_EN of the best just before the claim
     bench.wait(bench.doorbell(file, better));
-    TxnPtr clear = bench.rg_write32(file, 0x038, better);
+    TxnPtr clear = bench.rg_write32(file, BC_RG_CLEAR_EN, better);
     claim.reset();
     claim_after(bench, clear, file, claim);
     bench.run_until([&] { return claim && claim->done; }, 2000, "claim behind CLEAR_EN");
     bench.check(claim->rdata[0] == claim_value(file, worse),
                 "claim behind CLEAR_EN of %u returned 0x%08llx", better,
                 (unsigned long long)claim->rdata[0]);
-    bench.rg_write_now(file, 0x028, better);
-    bench.rg_write_now(file, 0x030, better);
+    bench.rg_write_now(file, BC_RG_CLEAR_PEND, better);
+    bench.rg_write_now(file, BC_RG_SET_EN, better);
 
     // threshold write just before the claim, at or above and then below the best
     bench.wait(bench.doorbell(file, worse));
-    TxnPtr threshold = bench.rg_write32(file, 0x010, worse);
+    TxnPtr threshold = bench.rg_write32(file, BC_RG_THRESHOLD, worse);
     claim.reset();
     claim_after(bench, threshold, file, claim);
     bench.run_until([&] { return claim && claim->done; }, 2000, "claim behind threshold");
     bench.check(claim->rdata[0] == 0, "claim behind threshold %u returned 0x%08llx", worse,
                 (unsigned long long)claim->rdata[0]);
-    threshold = bench.rg_write32(file, 0x010, worse + 1);
+    threshold = bench.rg_write32(file, BC_RG_THRESHOLD, worse + 1);
     claim.reset();
     claim_after(bench, threshold, file, claim);
     bench.run_until([&] { return claim && claim->done; }, 2000, "claim behind threshold");
     bench.check(claim->rdata[0] == claim_value(file, worse),
                 "claim behind threshold %u returned 0x%08llx", worse + 1,
                 (unsigned long long)claim->rdata[0]);
-    bench.rg_write_now(file, 0x010, 0);
+    bench.rg_write_now(file, BC_RG_THRESHOLD, 0);
     trials += 4;
   }
   bench.drain();
@@ -248,13 +248,21 @@ BC_TEST(claim_empty_word, 200000) {
     bench.drain();
 
     uint64_t at = bench.cycle + 3;
-    TxnPtr claim = bench.rg_read(file, 0x000, 0, 2, BURST_INCR, at);
+    TxnPtr claim = bench.rg_read(file, BC_RG_CLAIM, 0, 2, BURST_INCR, at);
     TxnPtr clear;
     switch (round % 4) {
-      case 0: clear = bench.rg_write32(file, 0x028, next, at + (round / 4) % 2); break;
-      case 1: clear = bench.rg_write32(file, 0x038, next, at + (round / 4) % 2); break;
-      case 2: clear = bench.rg_write(file, 0x100 + 8 * (word + 1), {0}, 3, BURST_INCR, at + 1); break;
-      default: clear = bench.rg_write(file, 0x180 + 8 * (word + 1), {0}, 3, BURST_INCR, at); break;
+      case 0:
+        clear = bench.rg_write32(file, BC_RG_CLEAR_PEND, next, at + (round / 4) % 2);
+        break;
+      case 1:
+        clear = bench.rg_write32(file, BC_RG_CLEAR_EN, next, at + (round / 4) % 2);
+        break;
+      case 2:
+        clear = bench.rg_write(file, BC_RG_PENDING(word + 1), {0}, 3, BURST_INCR, at + 1);
+        break;
+      default:
+        clear = bench.rg_write(file, BC_RG_ENABLE(word + 1), {0}, 3, BURST_INCR, at);
+        break;
     }
     bench.wait(claim);
     bench.wait(clear);
@@ -263,8 +271,8 @@ BC_TEST(claim_empty_word, 200000) {
     uint32_t second = claim_now(bench, file);
     bench.check(second == claim_value(file, last), "claim after the clear 0x%08x, expected %u",
                 second, last);
-    bench.rg_write_now(file, 0x180 + 8 * (word + 1), ~0ull);
-    bench.rg_write_now(file, 0x100 + 8 * (word + 1), 0);
+    bench.rg_write_now(file, BC_RG_ENABLE(word + 1), ~0ull);
+    bench.rg_write_now(file, BC_RG_PENDING(word + 1), 0);
     ++trials;
   }
   bench.drain();
@@ -276,7 +284,7 @@ BC_TEST(save_restore, 400000) {
   const unsigned file = fold(333);
   const unsigned other = 334;
   enable_slots(bench, {file, other});
-  bench.rg_write_now(file, 0x018, 0);
+  bench.rg_write_now(file, BC_RG_DELIVER, 0);
 
   MeshMaster mesh(bench);
   mesh.enabled = true;
