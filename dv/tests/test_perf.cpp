@@ -50,7 +50,7 @@ BC_TEST(perf_line_latency, 1000000) {
     bench.drain();
     bool long_idle = round % 4 == 0;
     bench.step(long_idle ? 300 : 40);
-    if (long_idle) after_idle += bench.apb_read(cfg::BANK_STATUS) >> bank_of(file) & 1;
+    if (long_idle) after_idle += bench.apb_read(BC_CFG_BANK_STATUS) >> bank_of(file) & 1;
 
     TxnPtr set = bench.doorbell(file, 1 + bench.rng() % 1023);
     bench.run_until([&] { return set->addr_done && set->data_done; }, 100, "doorbell accepted");
@@ -61,7 +61,7 @@ BC_TEST(perf_line_latency, 1000000) {
     ++samples;
     bench.drain();
     claim_now(bench, file);
-    bench.rg_write_now(file, 0x018, 0);
+    bench.rg_write_now(file, BC_RG_DELIVER, 0);
     bench.check(wait_line(bench, file, false, 64), "line of slot %u stays asserted", file);
   }
   bench.note("%u doorbells on idle files, %u of them into a stopped bank", samples, after_idle);
@@ -84,8 +84,8 @@ BC_TEST(perf_claim_latency, 1000000) {
 
     uint64_t at = bench.cycle + 2;
     bool pair = round % 2;
-    TxnPtr first = bench.rg_read(file, 0x000, 0, 2, BURST_INCR, at);
-    TxnPtr second = pair ? bench.rg_read(file, 0x000, 0, 2, BURST_INCR, at + 1) : nullptr;
+    TxnPtr first = bench.rg_read(file, BC_RG_CLAIM, 0, 2, BURST_INCR, at);
+    TxnPtr second = pair ? bench.rg_read(file, BC_RG_CLAIM, 0, 2, BURST_INCR, at + 1) : nullptr;
     bench.wait(first);
     unsigned latency = unsigned(first->first_resp_cycle - first->addr_cycle);
     if (pair) {
@@ -97,7 +97,7 @@ BC_TEST(perf_claim_latency, 1000000) {
       worst_single = std::max(worst_single, latency);
     }
     bench.drain();
-    for (int n = 0; n < 4; ++n) bench.rg_read(file, 0x000);
+    for (int n = 0; n < 4; ++n) bench.rg_read(file, BC_RG_CLAIM);
     bench.drain();
   }
   bench.note("32 single claims and 32 pairs, %u pairs accepted in consecutive cycles", pairs);
@@ -114,8 +114,8 @@ BC_TEST(perf_storm, 2000000) {
   for (unsigned core = 8; core < 16; ++core) files.push_back(core * FILES_PER_CORE);
   enable_slots(bench, files);
   for (unsigned file : files) {
-    bench.rg_write(file, 0x180 + 8 * 14, {~(1ull << 5)}, 3);
-    bench.rg_write32(file, 0x020, 64 * 14 + 5);
+    bench.rg_write(file, BC_RG_ENABLE(14), {~(1ull << 5)}, 3);
+    bench.rg_write32(file, BC_RG_SET_PEND, 64 * 14 + 5);
   }
   bench.drain();
 
@@ -131,7 +131,7 @@ BC_TEST(perf_storm, 2000000) {
   };
   bench.agents = {&mesh, &cores};
 
-  bench.apb_write(cfg::SRAM_READS, 0);
+  bench.apb_write(BC_CFG_SRAM_READS, 0);
   uint64_t accepted_before = bench.db.writes_accepted;
   mesh.enabled = true;
   cores.enabled = true;
@@ -140,7 +140,7 @@ BC_TEST(perf_storm, 2000000) {
   bench.drain();
   cores.enabled = false;
   bench.drain();
-  uint32_t reads = bench.apb_read(cfg::SRAM_READS);
+  uint32_t reads = bench.apb_read(BC_CFG_SRAM_READS);
   uint64_t doorbells = bench.db.writes_accepted - accepted_before;
   bench.agents.clear();
 
@@ -169,13 +169,13 @@ BC_TEST(perf_idle, 400000) {
 
   // 128 idle cycles, then nothing may touch the SRAM
   bench.step(128);
-  uint32_t reads = bench.apb_read(cfg::SRAM_READS);
-  uint32_t writes = bench.apb_read(cfg::SRAM_WRITES);
-  uint32_t stopped = bench.apb_read(cfg::BANK_STATUS);
+  uint32_t reads = bench.apb_read(BC_CFG_SRAM_READS);
+  uint32_t writes = bench.apb_read(BC_CFG_SRAM_WRITES);
+  uint32_t stopped = bench.apb_read(BC_CFG_BANK_STATUS);
   bench.step(500);
-  uint32_t reads_later = bench.apb_read(cfg::SRAM_READS);
-  uint32_t writes_later = bench.apb_read(cfg::SRAM_WRITES);
-  uint32_t stopped_later = bench.apb_read(cfg::BANK_STATUS);
+  uint32_t reads_later = bench.apb_read(BC_CFG_SRAM_READS);
+  uint32_t writes_later = bench.apb_read(BC_CFG_SRAM_WRITES);
+  uint32_t stopped_later = bench.apb_read(BC_CFG_BANK_STATUS);
   bench.measure("SRAM accesses in 500 idle cycles", double(reads_later - reads + writes_later - writes),
                 0, true);
   bench.measure("banks running after 128 idle cycles", double(__builtin_popcount(~stopped & 0xFF)), 0,
@@ -184,7 +184,7 @@ BC_TEST(perf_idle, 400000) {
 
   // the bank restarts for the next operation and the claim bound still holds
   bench.wait(bench.doorbell(77, 12));
-  TxnPtr claim = bench.rg_read(77, 0x000);
+  TxnPtr claim = bench.rg_read(77, BC_RG_CLAIM);
   bench.wait(claim);
   bench.measure("claim cycles from a stopped bank", double(claim->first_resp_cycle - claim->addr_cycle),
                 10, true);
@@ -192,14 +192,14 @@ BC_TEST(perf_idle, 400000) {
   // BANK_IDLE 0 never stops a bank. It is written while every bank runs, because the
   // specification does not say whether a stopped bank restarts when the limit becomes 0.
   for (unsigned bank = 0; bank < NUM_BANKS; ++bank) bench.doorbell(bank, 1000);
-  bench.apb_post(true, cfg::BANK_IDLE, 0);
+  bench.apb_post(true, BC_CFG_BANK_IDLE, 0);
   bench.drain();
   bench.step(400);
-  uint32_t never = bench.apb_read(cfg::BANK_STATUS);
+  uint32_t never = bench.apb_read(BC_CFG_BANK_STATUS);
   bench.check(never == 0, "BANK_STATUS 0x%02x with BANK_IDLE 0", never);
 
   // the smallest limit, with claims that empty their words in a quiet system
-  bench.apb_write(cfg::BANK_IDLE, 1);
+  bench.apb_write(BC_CFG_BANK_IDLE, 1);
   for (int round = 0; round < 16; ++round) {
     unsigned file = round % 2 ? 5 : 300;
     bench.wait(bench.doorbell(file, 64 * unsigned(bench.rng() % WORDS) + 3));
@@ -208,13 +208,14 @@ BC_TEST(perf_idle, 400000) {
     claim_now(bench, file);
     bench.step(20);
     uint32_t second = claim_now(bench, file);
-    bench.check((second & 0x3FF) != 0, "second claim on file %u found nothing", file);
+    bench.check(BC_CLAIM_ID(second) != 0, "second claim on file %u found nothing", file);
     bench.step(20);
     claim_now(bench, file);
   }
-  bench.apb_write(cfg::BANK_IDLE, 32);
+  bench.apb_write(BC_CFG_BANK_IDLE, 32);
   bench.step(200);
-  bench.check(bench.apb_read(cfg::BANK_STATUS) == 0xFF, "banks running after the limit is restored");
+  bench.check(bench.apb_read(BC_CFG_BANK_STATUS) == 0xFF,
+              "banks running after the limit is restored");
   bench.note("idle banks stop, restart for the next claim, BANK_IDLE 0 and 1");
 }
 
