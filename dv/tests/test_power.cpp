@@ -203,8 +203,8 @@ BC_TEST(wake_handshake, 400000) {
   bench.reset(3);
   wired.expect.reset();
   TxnPtr doorbell = bench.doorbell(slot + 1, 5);
-  TxnPtr top = bench.rg_read(slot + 1, reg::TOP);
-  bench.apb_post(false, cfg::STATUS);
+  TxnPtr top = bench.rg_read(slot + 1, BC_RG_TOP);
+  bench.apb_post(false, BC_CFG_STATUS);
   bench.wait_init();
   bench.wait(doorbell);
   bench.wait(top);
@@ -478,7 +478,7 @@ BC_TEST(q_swap_race, 300000) {
     bench.wait(bench.doorbell(bench.sb.file_in_slot(first), 30 + delay));
     bench.drain();
     bench.step(40);
-    bench.check(bench.apb_write(0x2800, first | second << 16), "SWAP refused");
+    bench.check(bench.apb_write(BC_CFG_SWAP, first | second << 16), "SWAP refused");
     bench.step(delay);
     uint64_t before = wired.qchannel.accepted;
     wired.qchannel.request();
@@ -487,7 +487,7 @@ BC_TEST(q_swap_race, 300000) {
     outcomes += was_accepted ? 'A' : 'D';
     if (delay == 0)
       bench.check(!was_accepted, "request sampled in the cycle after the SWAP transfer accepted");
-    bench.run_until([&] { return (bench.apb_read(cfg::STATUS) & 2) == 0; }, 500,
+    bench.run_until([&] { return (bench.apb_read(BC_CFG_STATUS) & 2) == 0; }, 500,
                     "swap not finished");
     bench.step(30);
     bench.check(bench.irq(second) && !bench.irq(first),
@@ -505,8 +505,8 @@ BC_TEST(q_count_window, 300000) {
   const unsigned file = fold(90);
   enable_slots(bench, {file});
   wired.qchannel.hold_cycles = 30;
-  bench.apb_write(0x050, 2000);
-  bench.apb_write(uint16_t(0x1000 + 4 * file), 4u << 12);
+  bench.apb_write(BC_CFG_MOD_PRESCALE, 2000);
+  bench.apb_write(uint16_t(BC_CFG_MODERATION(file)), 4u << 12);
   bench.wait(bench.doorbell(file, 300));
   bench.step(40);
   bench.check(!bench.irq(file), "held file asserted its line");
@@ -514,7 +514,7 @@ BC_TEST(q_count_window, 300000) {
   quiet_request(bench, wired.qchannel);
   finish_request(bench, wired.qchannel);
 
-  bench.apb_write(uint16_t(0x1000 + 4 * file), 4u << 12 | 8u << 16);
+  bench.apb_write(uint16_t(BC_CFG_MODERATION(file)), 4u << 12 | 8u << 16);
   bench.step(40);
   uint64_t denied = wired.qchannel.denied;
   wired.qchannel.request();
@@ -524,8 +524,8 @@ BC_TEST(q_count_window, 300000) {
   for (uint32_t identity : {301u, 302u, 303u}) bench.wait(bench.doorbell(file, identity));
   bench.check(wait_line(bench, file, true, 32), "line not released at the count");
   for (int n = 0; n < 4; ++n) claim_now(bench, file);
-  bench.apb_write(uint16_t(0x1000 + 4 * file), 0);
-  bench.apb_write(0x050, 0);
+  bench.apb_write(uint16_t(BC_CFG_MODERATION(file)), 0);
+  bench.apb_write(BC_CFG_MOD_PRESCALE, 0);
   bench.note("count-only window accepted, timer window denied, released at the count of 4");
 }
 
@@ -578,7 +578,7 @@ BC_TEST(idle_bank_min, 300000) {
   const unsigned identities[4] = {3, 64 * 7 + 9, 64 * 2 + 40, 64 * 15 + 1};
   for (unsigned source = 0; source < 4; ++source)
     wired.route(10 + source, Route::fixed(files[source / 2], identities[source]));
-  bench.apb_write(cfg::BANK_IDLE, 1);
+  bench.apb_write(BC_CFG_BANK_IDLE, 1);
   for (int round = 0; round < 16; ++round) {
     unsigned pair = round % 2;
     unsigned file = files[pair];
@@ -594,7 +594,7 @@ BC_TEST(idle_bank_min, 300000) {
     bench.step(20);
     wired.claim(file);
   }
-  bench.apb_write(cfg::BANK_IDLE, cfg::BANK_IDLE_RESET);
+  bench.apb_write(BC_CFG_BANK_IDLE, BC_BANK_IDLE_RESET);
   bench.note("16 rounds of two wired messages and three claims with BANK_IDLE 1");
 }
 
@@ -615,7 +615,7 @@ BC_TEST(idle_all_units, 600000) {
                                   : Route::fixed(slots[source], identity, source % 4 == 0);
     wired.route(source, entry);
   }
-  bench.apb_write(uint16_t(0x1000 + 4 * slots[5]), 2u << 12);
+  bench.apb_write(uint16_t(BC_CFG_MODERATION(slots[5])), 2u << 12);
 
   MeshMaster mesh(bench);
   mesh.enabled = true;
@@ -631,7 +631,7 @@ BC_TEST(idle_all_units, 600000) {
   wired.wake.wake_latency = 25;
   bench.agents = {&wired.devices, &wired.wake, &wired.qchannel, &mesh, &cores};
   for (int n = 0; n < 6000; ++n) {
-    if (n == 2000) bench.apb_post(true, 0x2800, slots[1] | slots[6] << 16);
+    if (n == 2000) bench.apb_post(true, BC_CFG_SWAP, slots[1] | slots[6] << 16);
     if (n % 500 == 0) wired.devices.set(unsigned(4 * (n / 500 % 3)), true);
     bench.step();
   }
@@ -650,9 +650,9 @@ BC_TEST(idle_all_units, 600000) {
   wired.qchannel.hold_cycles = 50;
 
   bench.step(power::IDLE_CYCLES);
-  uint32_t reads = bench.apb_read(cfg::SRAM_READS);
-  uint32_t writes = bench.apb_read(cfg::SRAM_WRITES);
-  uint32_t stopped = bench.apb_read(cfg::BANK_STATUS);
+  uint32_t reads = bench.apb_read(BC_CFG_SRAM_READS);
+  uint32_t writes = bench.apb_read(BC_CFG_SRAM_WRITES);
+  uint32_t stopped = bench.apb_read(BC_CFG_BANK_STATUS);
   unsigned active = 0, waking = 0;
   bench.monitors.push_back([&](uint64_t) {
     active += bench.top->o_qactive;
@@ -660,9 +660,9 @@ BC_TEST(idle_all_units, 600000) {
   });
   bench.step(500);
   bench.monitors.pop_back();
-  uint32_t reads_later = bench.apb_read(cfg::SRAM_READS);
-  uint32_t writes_later = bench.apb_read(cfg::SRAM_WRITES);
-  uint32_t stopped_later = bench.apb_read(cfg::BANK_STATUS);
+  uint32_t reads_later = bench.apb_read(BC_CFG_SRAM_READS);
+  uint32_t writes_later = bench.apb_read(BC_CFG_SRAM_WRITES);
+  uint32_t stopped_later = bench.apb_read(BC_CFG_BANK_STATUS);
   bench.measure("SRAM accesses in 500 idle cycles, every unit present",
                 double(reads_later - reads + writes_later - writes), 0, true);
   bench.measure("banks running after 128 idle cycles, every unit present",
@@ -794,14 +794,14 @@ BC_TEST(q_stopped_gap, 400000) {
     uint32_t offset;
     uint32_t value;
     const char *what;
-  } writes[] = {{reg::THRESHOLD, 100, "THRESHOLD 100"}, {reg::THRESHOLD, 0, "THRESHOLD 0"},
-                {reg::THRESHOLD, 301, "THRESHOLD 301"}, {reg::THRESHOLD, 300, "THRESHOLD 300"},
-                {reg::THRESHOLD, 0, "THRESHOLD 0"},     {reg::DELIVER, 0, "DELIVER 0"},
-                {reg::DELIVER, 1, "DELIVER 1"}};
+  } writes[] = {{BC_RG_THRESHOLD, 100, "THRESHOLD 100"}, {BC_RG_THRESHOLD, 0, "THRESHOLD 0"},
+                {BC_RG_THRESHOLD, 301, "THRESHOLD 301"}, {BC_RG_THRESHOLD, 300, "THRESHOLD 300"},
+                {BC_RG_THRESHOLD, 0, "THRESHOLD 0"},     {BC_RG_DELIVER, 0, "DELIVER 0"},
+                {BC_RG_DELIVER, 1, "DELIVER 1"}};
   for (const auto &write : writes) {
     bool before = wired.expect.line(threshold_slot);
     wired.expect.register_write(
-        AddrPhase{threshold_slot * PAGE_BYTES + write.offset, 0, 2, BURST_INCR},
+        AddrPhase{threshold_slot * BC_PAGE_BYTES + write.offset, 0, 2, BURST_INCR},
         {WriteBeat{write.value, 0x0F}});
     bool after = wired.expect.line(threshold_slot);
     trace.watch(threshold_slot, [&bench] { return rg_valid(bench); });
@@ -819,7 +819,7 @@ BC_TEST(q_stopped_gap, 400000) {
   // count release of a moderated file by its third doorbell
   ModerationSettings settings;
   settings.count = 3;
-  uint16_t moderation = uint16_t(cfg::MODERATION + 4 * moderated);
+  uint16_t moderation = uint16_t(BC_CFG_MODERATION(moderated));
   bench.check(bench.apb_write(moderation, settings.to_register()), "MODERATION write refused");
   wired.expect.apb_write(moderation, settings.to_register());
   bench.step(int(MODERATION_WRITE_CYCLES) + 2);
