@@ -61,7 +61,7 @@ class RegisterStorm : public Agent {
     while (bench_.rg.writes_open() - bench_.rg.writes_unanswered() < 4) {
       const unsigned file = files_[sent_ % files_.size()];
       const unsigned word = unsigned(sent_ / files_.size() + 7) % WORDS;
-      bench_.rg_write32(file, reg::SET_PEND, 64 * word + 2 + unsigned(sent_ % 59));
+      bench_.rg_write32(file, BC_RG_SET_PEND, 64 * word + 2 + unsigned(sent_ % 59));
       ++sent_;
     }
   }
@@ -107,7 +107,7 @@ BC_TEST(router_register_wait, 400000) {
   uint64_t worst = 0;
   unsigned claims = 0;
   for (; claims < 150; ++claims) {
-    TxnPtr claim = bench.rg_read(quiet, reg::CLAIM);
+    TxnPtr claim = bench.rg_read(quiet, BC_RG_CLAIM);
     bench.wait(claim);
     const uint64_t cycles = claim->first_resp_cycle - claim->addr_cycle;
     worst = std::max(worst, cycles);
@@ -181,7 +181,8 @@ BC_TEST(router_wired_wait, 400000) {
     fired = 0;
     wired.settle(wired.scoring.settle_after);
     const uint32_t result = wired.claim(watched);
-    bench.check((result & 0x3FF) == identity, "CLAIM of file %u returned 0x%08x", watched, result);
+    bench.check(BC_CLAIM_ID(result) == identity, "CLAIM of file %u returned 0x%08x", watched,
+                result);
     bench.step(LINE_BOUND_CYCLES + unsigned(bench.rng() % 16));
   }
 
@@ -224,11 +225,11 @@ BC_TEST(init_queue_wait, 300000) {
   bench.step(8);
   for (unsigned n = 0; n < messages; ++n) wired.devices.pulse(20 + n, 2);
   bench.step(60);
-  const bool in_init = (bench.apb_read(cfg::STATUS) & cfg::STATUS_INIT_DONE) == 0;
+  const bool in_init = (bench.apb_read(BC_CFG_STATUS) & BC_STATUS_INIT_DONE) == 0;
   bench.check(in_init, "initialization ended before every message had reached its bank");
 
   tight(bench);
-  TxnPtr claim = bench.rg_read(quiet, reg::CLAIM);
+  TxnPtr claim = bench.rg_read(quiet, BC_RG_CLAIM);
   bench.wait_init();
   bench.wait(claim);
   const uint64_t bound = CLAIM_BOUND_CYCLES + OPERATION_CYCLES * messages;
@@ -244,7 +245,7 @@ BC_TEST(init_queue_wait, 300000) {
   while (bench.cycle <= executed_by) bench.step();
   std::vector<TxnPtr> reads;
   for (const Target &target : targets)
-    reads.push_back(bench.rg_read(target.file, reg::PENDING + 8 * (target.identity / 64), 0, 3));
+    reads.push_back(bench.rg_read(target.file, BC_RG_PENDING((target.identity / 64)), 0, 3));
   for (size_t n = 0; n < reads.size(); ++n) {
     bench.wait(reads[n]);
     const uint64_t bit = 1ull << (targets[n].identity % 64);
