@@ -12,42 +12,64 @@ void random_register_op(Bench &bench, unsigned slot) {
   unsigned word = unsigned(rng() % WORDS);
   unsigned count = 1 + unsigned(rng() % (WORDS - word));
   switch (rng() % 16) {
-    case 0: bench.rg_write32(slot, 0x010, rng() % 4 ? 0 : uint32_t(rng() % 1024)); break;
-    case 1: bench.rg_write32(slot, 0x018, uint32_t(rng() % 4 != 0)); break;
-    case 2: bench.rg_write32(slot, 0x020, identity); break;
-    case 3: bench.rg_write32(slot, 0x028, identity); break;
-    case 4: bench.rg_write32(slot, 0x030, identity); break;
-    case 5: bench.rg_write32(slot, 0x038, identity); break;
-    case 6: bench.rg_read(slot, 0x008); break;
+    case 0:
+      bench.rg_write32(slot, BC_RG_THRESHOLD, rng() % 4 ? 0 : uint32_t(rng() % 1024));
+      break;
+    case 1:
+      bench.rg_write32(slot, BC_RG_DELIVER, uint32_t(rng() % 4 != 0));
+      break;
+    case 2:
+      bench.rg_write32(slot, BC_RG_SET_PEND, identity);
+      break;
+    case 3:
+      bench.rg_write32(slot, BC_RG_CLEAR_PEND, identity);
+      break;
+    case 4:
+      bench.rg_write32(slot, BC_RG_SET_EN, identity);
+      break;
+    case 5:
+      bench.rg_write32(slot, BC_RG_CLEAR_EN, identity);
+      break;
+    case 6:
+      bench.rg_read(slot, BC_RG_TOP);
+      break;
     case 7: bench.rg_read(slot, uint32_t(rng() % 4) * 8 + 0x000); break;
     case 8: {
       std::vector<uint64_t> data(count);
       for (auto &value : data) value = rng() & rng() & rng();
-      bench.rg_write(slot, 0x100 + 8 * word, data, 3);
+      bench.rg_write(slot, BC_RG_PENDING(word), data, 3);
       break;
     }
     case 9: {
       std::vector<uint64_t> data(count);
       for (auto &value : data) value = ~(rng() & rng());
-      bench.rg_write(slot, 0x180 + 8 * word, data, 3);
+      bench.rg_write(slot, BC_RG_ENABLE(word), data, 3);
       break;
     }
     case 10: {
       std::vector<uint64_t> data(count);
       for (auto &value : data) value = rng() & rng() & rng();
-      bench.rg_write(slot, 0x280 + 8 * word, data, 3);
+      bench.rg_write(slot, BC_RG_RESTORE(word), data, 3);
       break;
     }
-    case 11: bench.rg_read(slot, 0x100 + 8 * word, uint8_t(count - 1), 3); break;
-    case 12: bench.rg_read(slot, 0x180 + 8 * word, uint8_t(count - 1), 3); break;
-    case 13: bench.rg_read(slot, 0x200 + 8 * word, uint8_t(count - 1), 3); break;
-    case 14: bench.rg_write32(slot, 0x040, (slot << 16) | identity); break;
+    case 11:
+      bench.rg_read(slot, BC_RG_PENDING(word), uint8_t(count - 1), 3);
+      break;
+    case 12:
+      bench.rg_read(slot, BC_RG_ENABLE(word), uint8_t(count - 1), 3);
+      break;
+    case 13:
+      bench.rg_read(slot, BC_RG_TAKE(word), uint8_t(count - 1), 3);
+      break;
+    case 14:
+      bench.rg_write32(slot, BC_RG_COMPLETE, (slot << 16) | identity);
+      break;
     default: {
       // an access the port must refuse
       auto txn = std::make_shared<AxiTxn>();
       txn->id = uint8_t(rng());
-      txn->addr = rng() % 8 ? (slot * PAGE_BYTES + uint32_t(rng() % 0x1000)) & ~3u
-                            : NUM_FILES * PAGE_BYTES + uint32_t(rng() % 0x10000);
+      txn->addr = rng() % 8 ? (slot * BC_PAGE_BYTES + uint32_t(rng() % 0x1000)) & ~3u
+                            : NUM_FILES * BC_PAGE_BYTES + uint32_t(rng() % 0x10000);
       txn->len = uint8_t(rng() % 3);
       txn->size = uint8_t(2 + rng() % 2);
       txn->burst = uint8_t(rng() % 3);
@@ -73,7 +95,7 @@ void random_traffic(Bench &bench, unsigned cycles, bool inject) {
   // on one file. The rates are scaled down to the load of one hot file.
   const unsigned share = std::min(NUM_FILES, hot_count);
   enable_slots(bench, hot);
-  bench.apb_write(cfg::ERR_CTRL, 1);
+  bench.apb_write(BC_CFG_ERR_CTRL, 1);
 
   MeshMaster mesh(bench);
   mesh.enabled = true;
@@ -93,9 +115,9 @@ void random_traffic(Bench &bench, unsigned cycles, bool inject) {
   cores.complete_pct = 30;
   bench.agents = {&mesh, &cores};
 
-  static const uint16_t counters[] = {cfg::STATUS,        cfg::ERR_STATUS,    cfg::DB_DROP_COUNT,
-                                      cfg::DB_ERR_COUNT,  cfg::REG_ERR_COUNT, cfg::BANK_STATUS,
-                                      cfg::ERR_CE_COUNT,  cfg::ERR_LOC};
+  static const uint16_t counters[] = {
+      BC_CFG_STATUS,        BC_CFG_ERR_STATUS,  BC_CFG_DB_DROP_COUNT, BC_CFG_DB_ERR_COUNT,
+      BC_CFG_REG_ERR_COUNT, BC_CFG_BANK_STATUS, BC_CFG_ERR_CE_COUNT,  BC_CFG_ERR_LOC};
   uint64_t end = bench.cycle + cycles;
   unsigned ops = 0;
   while (bench.cycle < end) {
@@ -106,10 +128,10 @@ void random_traffic(Bench &bench, unsigned cycles, bool inject) {
     }
     if (bench.apb.idle() && bench.rng() % 50 == 0) {
       if (inject && bench.rng() % 40 == 0)
-        bench.apb_post(true, cfg::INJECT,
+        bench.apb_post(true, BC_CFG_INJECT,
                        unsigned(bench.rng() % 64) | (unsigned(bench.rng() % 8) << 16) | (1u << 31));
       else if (bench.rng() % 20 == 0)
-        bench.apb_post(true, cfg::BANK_IDLE, unsigned(bench.rng() % 40));
+        bench.apb_post(true, BC_CFG_BANK_IDLE, unsigned(bench.rng() % 40));
       else
         bench.apb_post(false, counters[bench.rng() % 8]);
     }
@@ -120,7 +142,7 @@ void random_traffic(Bench &bench, unsigned cycles, bool inject) {
   bench.drain(50000);
   bench.agents.clear();
   bench.step(100);
-  for (unsigned slot : hot) bench.rg_read(slot, 0x100, 15, 3);
+  for (unsigned slot : hot) bench.rg_read(slot, BC_RG_PENDING(0), 15, 3);
   bench.drain();
   bench.note("%llu doorbells (%llu illegal), %llu claims, %u register operations in %u cycles",
              (unsigned long long)mesh.doorbells, (unsigned long long)mesh.illegal,
