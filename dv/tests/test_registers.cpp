@@ -30,37 +30,37 @@ BC_TEST(reg_map, 200000) {
   SaveRestore save(bench);
 
   for (unsigned slot : slots) {
-    bench.rg_write_now(slot, 0x010, 0x3FF | (bench.rng() & ~0x3FFull));
-    bench.rg_read_now(slot, 0x010);
-    bench.rg_write_now(slot, 0x010, 0);
-    bench.rg_write_now(slot, 0x018, 0xFFFFFFFF);
-    bench.rg_read_now(slot, 0x018);
+    bench.rg_write_now(slot, BC_RG_THRESHOLD, 0x3FF | (bench.rng() & ~0x3FFull));
+    bench.rg_read_now(slot, BC_RG_THRESHOLD);
+    bench.rg_write_now(slot, BC_RG_THRESHOLD, 0);
+    bench.rg_write_now(slot, BC_RG_DELIVER, 0xFFFFFFFF);
+    bench.rg_read_now(slot, BC_RG_DELIVER);
 
     for (uint32_t identity : {0u, 1u, 63u, 64u, 700u, 1023u, 1024u, 4096u, 0xFFFFFFFFu}) {
-      bench.rg_write32(slot, 0x020, identity);
-      bench.rg_write32(slot, 0x030, identity);
+      bench.rg_write32(slot, BC_RG_SET_PEND, identity);
+      bench.rg_write32(slot, BC_RG_SET_EN, identity);
     }
     bench.drain();
-    bench.rg_read_now(slot, 0x008);
+    bench.rg_read_now(slot, BC_RG_TOP);
     for (unsigned word = 0; word < WORDS; ++word) {
-      bench.rg_read(slot, 0x100 + 8 * word, 0, 3);
-      bench.rg_read(slot, 0x180 + 8 * word, 0, 3);
+      bench.rg_read(slot, BC_RG_PENDING(word), 0, 3);
+      bench.rg_read(slot, BC_RG_ENABLE(word), 0, 3);
     }
-    bench.rg_write32(slot, 0x038, 63);
-    bench.rg_write32(slot, 0x028, 1);
-    bench.rg_write32(slot, 0x040, claim_value(slot, 700));
-    bench.rg_write_now(slot, 0x100, ~0ull);
-    bench.rg_write_now(slot, 0x180 + 8 * 15, 0x8000000000000001ull);
-    bench.rg_write_now(slot, 0x280 + 8 * 3, 0x00F0F0F0F0F0F0F0ull);
-    bench.rg_read_now(slot, 0x100);
-    bench.rg_read_now(slot, 0x200 + 8 * 3);
-    bench.rg_read_now(slot, 0x200 + 8 * 3);
-    for (int claims = 0; claims < 4; ++claims) bench.rg_read_now(slot, 0x000);
+    bench.rg_write32(slot, BC_RG_CLEAR_EN, 63);
+    bench.rg_write32(slot, BC_RG_CLEAR_PEND, 1);
+    bench.rg_write32(slot, BC_RG_COMPLETE, claim_value(slot, 700));
+    bench.rg_write_now(slot, BC_RG_PENDING(0), ~0ull);
+    bench.rg_write_now(slot, BC_RG_ENABLE(15), 0x8000000000000001ull);
+    bench.rg_write_now(slot, BC_RG_RESTORE(3), 0x00F0F0F0F0F0F0F0ull);
+    bench.rg_read_now(slot, BC_RG_PENDING(0));
+    bench.rg_read_now(slot, BC_RG_TAKE(3));
+    bench.rg_read_now(slot, BC_RG_TAKE(3));
+    for (int claims = 0; claims < 4; ++claims) bench.rg_read_now(slot, BC_RG_CLAIM);
     bench.drain();
     save.restore(slot, save.save(slot));
   }
   bench.drain();
-  bench.apb_read(0x038);
+  bench.apb_read(BC_CFG_REG_ERR_COUNT);
   bench.note("threshold, deliver, set, clear, complete, arrays, take and restore on %zu slots",
              slots.size());
 }
@@ -69,7 +69,7 @@ BC_TEST(reg_map, 200000) {
 BC_TEST(reg_errors, 200000) {
   start(bench, 60);
   const unsigned slot = fold(9);
-  const uint32_t beyond = NUM_FILES * PAGE_BYTES;
+  const uint32_t beyond = NUM_FILES * BC_PAGE_BYTES;
   unsigned cases = 0;
   std::vector<TxnPtr> issued;
 
@@ -102,7 +102,7 @@ BC_TEST(reg_errors, 200000) {
     ++cases;
     return txn;
   };
-  const uint32_t page = slot * PAGE_BYTES;
+  const uint32_t page = slot * BC_PAGE_BYTES;
 
   // address space
   read(beyond, 0, 2, BURST_INCR);
@@ -166,9 +166,9 @@ BC_TEST(reg_errors, 200000) {
                   (unsigned long long)txn->rdata[beat], txn->rresp[beat]);
   }
 
-  bench.apb_read(0x038);
-  bench.apb_write(0x038, 0);
-  bench.apb_read(0x038);
+  bench.apb_read(BC_CFG_REG_ERR_COUNT);
+  bench.apb_write(BC_CFG_REG_ERR_COUNT, 0);
+  bench.apb_read(BC_CFG_REG_ERR_COUNT);
   bench.note("%u erroneous register port accesses answered and counted", cases);
 }
 
@@ -203,13 +203,14 @@ BC_TEST(apb_map, 50000) {
 
   // unit windows at both ends of their index range
   const uint16_t last = uint16_t(4 * (NUM_FILES - 1));
-  for (uint16_t addr : {uint16_t(cfg::MODERATION), uint16_t(cfg::MODERATION + last)}) {
+  for (uint16_t addr : {uint16_t(BC_CFG_MODERATION(0)), uint16_t(BC_CFG_MODERATION(0) + last)}) {
     bench.apb_write(addr, 0xFFFFFFFF);
     bench.apb_read(addr);
     bench.apb_write(addr, 0);
     bench.apb_read(addr);
   }
-  for (uint16_t addr : {uint16_t(cfg::SLOT_FILE), uint16_t(cfg::SLOT_FILE + last), uint16_t(cfg::SWAP)})
+  for (uint16_t addr :
+       {uint16_t(BC_CFG_SLOT_FILE(0)), uint16_t(BC_CFG_SLOT_FILE(0) + last), uint16_t(BC_CFG_SWAP)})
     bench.apb_read(addr);
 
   // BANK_IDLE 0 is left to perf_idle, which sets it only while every bank runs
@@ -222,11 +223,11 @@ BC_TEST(apb_map, 50000) {
   }
 
   // INJECT read back with a bit number that flips nothing
-  bench.apb_write(0x024, 0x00FFFFFF);
-  bench.apb_read(0x024);
-  bench.apb_write(0x024, 0);
-  bench.apb_write(0x040, 32);
-  bench.apb_read(0x040);
+  bench.apb_write(BC_CFG_INJECT, 0x00FFFFFF);
+  bench.apb_read(BC_CFG_INJECT);
+  bench.apb_write(BC_CFG_INJECT, 0);
+  bench.apb_write(BC_CFG_BANK_IDLE, 32);
+  bench.apb_read(BC_CFG_BANK_IDLE);
   bench.note("%zu mapped, 7 window and %zu unmapped configuration addresses", mapped.size(),
              unmapped.size());
 }
@@ -260,8 +261,8 @@ BC_TEST(array_bursts, 400000) {
   }
   bench.drain();
   for (unsigned slot : slots) {
-    bench.rg_read(slot, 0x100, 15, 3);
-    bench.rg_read(slot, 0x180, 15, 3);
+    bench.rg_read(slot, BC_RG_PENDING(0), 15, 3);
+    bench.rg_read(slot, BC_RG_ENABLE(0), 15, 3);
   }
   bench.drain();
   bench.note("%u array bursts of 1 to 16 beats on %zu slots", bursts, slots.size());
