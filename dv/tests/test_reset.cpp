@@ -15,9 +15,9 @@ struct EarlyAccess {
 EarlyAccess post_early(Bench &bench, unsigned slot) {
   EarlyAccess early;
   early.doorbell = bench.doorbell(slot, 1 + bench.rng() % 1023);
-  early.claim = bench.rg_read(slot, 0x000);
-  early.write = bench.rg_write32(slot, 0x030, 1 + bench.rng() % 1023);
-  early.array = bench.rg_read(slot, 0x100, 3, 3);
+  early.claim = bench.rg_read(slot, BC_RG_CLAIM);
+  early.write = bench.rg_write32(slot, BC_RG_SET_EN, 1 + bench.rng() % 1023);
+  early.array = bench.rg_read(slot, BC_RG_PENDING(0), 3, 3);
   return early;
 }
 
@@ -66,8 +66,9 @@ BC_TEST(reset_traffic, 600000) {
   for (int round = 0; round < 5; ++round) {
     bench.step(300 + unsigned(bench.rng() % 700));
     for (int n = 0; n < 4; ++n) {
-      bench.rg_read(unsigned(bench.rng() % NUM_FILES), 0x200, uint8_t(bench.rng() % 16), 3);
-      bench.apb_post(true, cfg::INJECT, unsigned(bench.rng() % 144) | (unsigned(bench.rng() % 8) << 16) | (1u << 31));
+      bench.rg_read(unsigned(bench.rng() % NUM_FILES), BC_RG_TAKE(0), uint8_t(bench.rng() % 16), 3);
+      bench.apb_post(true, BC_CFG_INJECT,
+                     unsigned(bench.rng() % 144) | (unsigned(bench.rng() % 8) << 16) | (1u << 31));
     }
     bench.step(unsigned(bench.rng() % 20));
     bench.reset(2 + unsigned(bench.rng() % 10));
