@@ -43,15 +43,15 @@ class AccessSteps {
 
   void begin() {
     bench_.step(settle_);
-    bench_.apb_write(cfg::SRAM_READS, 0);
-    bench_.apb_write(cfg::SRAM_WRITES, 0);
+    bench_.apb_write(BC_CFG_SRAM_READS, 0);
+    bench_.apb_write(BC_CFG_SRAM_WRITES, 0);
     reads_ = writes_ = 0;
   }
 
   void expect(const std::string &what, unsigned reads, unsigned writes) {
     bench_.step(settle_);
-    const uint32_t seen_reads = bench_.apb_read(cfg::SRAM_READS);
-    const uint32_t seen_writes = bench_.apb_read(cfg::SRAM_WRITES);
+    const uint32_t seen_reads = bench_.apb_read(BC_CFG_SRAM_READS);
+    const uint32_t seen_writes = bench_.apb_read(BC_CFG_SRAM_WRITES);
     bench_.check(seen_reads - reads_ == reads && seen_writes - writes_ == writes,
                  "%s: %u SRAM reads and %u writes, expected %u and %u", what.c_str(),
                  seen_reads - reads_, seen_writes - writes_, reads, writes);
@@ -62,8 +62,8 @@ class AccessSteps {
 
   void skip() {
     bench_.step(settle_);
-    reads_ = bench_.apb_read(cfg::SRAM_READS);
-    writes_ = bench_.apb_read(cfg::SRAM_WRITES);
+    reads_ = bench_.apb_read(BC_CFG_SRAM_READS);
+    writes_ = bench_.apb_read(BC_CFG_SRAM_WRITES);
   }
 
   unsigned steps = 0;
@@ -84,58 +84,59 @@ void access_round(Bench &bench, unsigned settle) {
 
   // enables stay 0, so no file has a best identity and nothing rescans
   for (unsigned word = 0; word < 5; ++word) bench.wait(bench.doorbell(other, 64 * word + 1));
-  bench.apb_write(cfg::ERR_STATUS, 3);
-  bench.apb_write(cfg::ERR_CE_COUNT, 0);
+  bench.apb_write(BC_CFG_ERR_STATUS, 3);
+  bench.apb_write(BC_CFG_ERR_CE_COUNT, 0);
   steps.begin();
 
   bench.wait(bench.doorbell(file, 3));
   steps.expect("doorbell to a new row", 1, 1);
   bench.wait(bench.doorbell(file, 3));
   steps.expect("doorbell of a pending identity in the window", 0, 0);
-  bench.rg_write_now(file, reg::SET_PEND, 4);
+  bench.rg_write_now(file, BC_RG_SET_PEND, 4);
   steps.expect("SET_PEND in the window", 0, 1);
-  bench.rg_write_now(file, reg::CLEAR_PEND, 9);
+  bench.rg_write_now(file, BC_RG_CLEAR_PEND, 9);
   steps.expect("CLEAR_PEND of a clear identity in the window", 0, 0);
   for (unsigned word = 1; word <= 4; ++word) bench.wait(bench.doorbell(file, 64 * word + 3));
   steps.expect("doorbells to four new rows", 4, 4);
-  bench.check(bench.rg_read_now(file, reg::PENDING) == 0x18,
+  bench.check(bench.rg_read_now(file, BC_RG_PENDING(0)) == 0x18,
               "PENDING[0] of file %u does not hold identities 3 and 4", file);
   steps.expect("PENDING read of a row pushed out of the window", 1, 0);
 
   // operations that leave their row as it is
-  bench.rg_write_now(file, reg::RESTORE + 8 * 6, 0);
-  bench.check(bench.rg_read_now(file, reg::TAKE + 8 * 7) == 0, "TAKE[7] of file %u not empty",
-              file);
-  bench.rg_write_now(file, reg::CLEAR_EN, 64 * 8 + 5);
-  bench.rg_read_now(file, reg::ENABLE + 8 * 9);
+  bench.rg_write_now(file, BC_RG_RESTORE(6), 0);
+  bench.check(bench.rg_read_now(file, BC_RG_TAKE(7)) == 0, "TAKE[7] of file %u not empty", file);
+  bench.rg_write_now(file, BC_RG_CLEAR_EN, 64 * 8 + 5);
+  bench.rg_read_now(file, BC_RG_ENABLE(9));
   steps.expect("RESTORE of 0, TAKE of an empty word, CLEAR_EN and ENABLE read", 4, 0);
 
   // a corrected error is written back and found once
-  bench.apb_write(cfg::INJECT, inject_word(bank, 20));
+  bench.apb_write(BC_CFG_INJECT, inject_word(bank, 20));
   bench.wait(bench.doorbell(file, 64 * 10 + 1));
   bench.step(30);
-  bench.check((bench.apb_read(cfg::INJECT) >> 31) == 0, "INJECT still armed after a write to bank %u",
-              bank);
+  bench.check((bench.apb_read(BC_CFG_INJECT) >> 31) == 0,
+              "INJECT still armed after a write to bank %u", bank);
   steps.expect("doorbell that takes the injection", 1, 1);
   for (unsigned word = 11; word <= 14; ++word) bench.wait(bench.doorbell(file, 64 * word + 3));
   steps.expect("doorbells to four more new rows", 4, 4);
   bench.wait(bench.doorbell(file, 64 * 10 + 1));
   steps.expect("doorbell that finds the single-bit error", 1, 1);
-  bench.check(bench.apb_read(cfg::ERR_CE_COUNT) == 1, "ERR_CE_COUNT is not 1 after the first read");
-  const uint32_t loc = bench.apb_read(cfg::ERR_LOC);
+  bench.check(bench.apb_read(BC_CFG_ERR_CE_COUNT) == 1,
+              "ERR_CE_COUNT is not 1 after the first read");
+  const uint32_t loc = bench.apb_read(BC_CFG_ERR_LOC);
   bench.check(loc == err_loc_word(bank, row(file, 10), false, false),
               "ERR_LOC 0x%08x, expected 0x%08x", loc, err_loc_word(bank, row(file, 10), false, false));
   for (unsigned word = 5; word <= 8; ++word) bench.wait(bench.doorbell(other, 64 * word + 1));
   steps.expect("doorbells to four rows of another file", 4, 4);
-  bench.check(bench.rg_read_now(file, reg::PENDING + 8 * 10) == 2,
+  bench.check(bench.rg_read_now(file, BC_RG_PENDING(10)) == 2,
               "PENDING[10] of file %u does not hold identity 641 alone", file);
   steps.expect("PENDING read of the repaired row", 1, 0);
-  bench.check(bench.apb_read(cfg::ERR_CE_COUNT) == 1, "repaired error counted again");
+  bench.check(bench.apb_read(BC_CFG_ERR_CE_COUNT) == 1, "repaired error counted again");
 
   // claims read their own row, and a rescan reads the next word only when the claim empties one
   const unsigned third = files_in_bank(bank, 2);
   enable_slots(bench, {third});
-  for (unsigned identity : {64 * 2 + 3, 64 * 2 + 9, 64 * 5 + 1}) bench.rg_write_now(third, reg::SET_PEND, identity);
+  for (unsigned identity : {64 * 2 + 3, 64 * 2 + 9, 64 * 5 + 1})
+    bench.rg_write_now(third, BC_RG_SET_PEND, identity);
   for (unsigned word = 9; word <= 13; ++word) bench.wait(bench.doorbell(other, 64 * word + 1));
   steps.skip();
   bench.check(claim_now(bench, third) == claim_value(third, 131), "first claim of file %u", third);
@@ -157,15 +158,15 @@ void access_round(Bench &bench, unsigned settle) {
 BC_TEST(sram_counts, 400000) {
   start(bench, 100);
   tight(bench);
-  bench.apb_write(cfg::BANK_IDLE, 255);
+  bench.apb_write(BC_CFG_BANK_IDLE, 255);
   access_round(bench, 24);
 
   // the rule names no exception for a stopped bank
   bench.reset(4);
   bench.wait_init();
-  bench.apb_write(cfg::BANK_IDLE, 1);
+  bench.apb_write(BC_CFG_BANK_IDLE, 1);
   access_round(bench, 48);
-  bench.check(bench.apb_read(cfg::BANK_STATUS) != 0, "no bank stopped with BANK_IDLE 1");
+  bench.check(bench.apb_read(BC_CFG_BANK_STATUS) != 0, "no bank stopped with BANK_IDLE 1");
 }
 
 // settings written while the banks initialize
@@ -177,46 +178,47 @@ BC_TEST(init_settings, 300000) {
   const unsigned target = second;
   const unsigned bank = bank_of(target);
 
-  bench.check((bench.apb_read(cfg::STATUS) & cfg::STATUS_INIT_DONE) == 0,
+  bench.check((bench.apb_read(BC_CFG_STATUS) & BC_STATUS_INIT_DONE) == 0,
               "STATUS.INIT_DONE set right after reset");
-  bench.apb_write(cfg::MOD_PRESCALE, 7);
-  bench.apb_write(uint16_t(cfg::MODERATION + 4 * host), moderation_word(0, 2, 0));
-  bench.apb_write(cfg::INJECT, inject_word(bank, 33));
-  bench.apb_write(cfg::ERR_CTRL, 1);
-  ApbPtr swap = bench.apb_post(true, cfg::SWAP, first | (second << 16));
+  bench.apb_write(BC_CFG_MOD_PRESCALE, 7);
+  bench.apb_write(uint16_t(BC_CFG_MODERATION(host)), moderation_word(0, 2, 0));
+  bench.apb_write(BC_CFG_INJECT, inject_word(bank, 33));
+  bench.apb_write(BC_CFG_ERR_CTRL, 1);
+  ApbPtr swap = bench.apb_post(true, BC_CFG_SWAP, first | (second << 16));
   bench.wait(swap);
   bench.check(!swap->slverr, "SWAP of slots %u and %u refused during initialization", first, second);
 
   uint64_t last_busy = 0;
   for (unsigned polls = 0; polls < 60; ++polls) {
-    const uint32_t status = bench.apb_read(cfg::STATUS);
-    if (!(status & cfg::STATUS_SWAP_BUSY)) break;
+    const uint32_t status = bench.apb_read(BC_CFG_STATUS);
+    if (!(status & BC_STATUS_SWAP_BUSY)) break;
     last_busy = bench.cycle;
   }
   bench.check(last_busy == 0 || last_busy <= swap->done_cycle + 64,
               "swap during initialization busy until cycle %llu, transfer at %llu",
               (unsigned long long)last_busy, (unsigned long long)swap->done_cycle);
-  bench.check(bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * first)) == second &&
-                  bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * second)) == first,
+  bench.check(bench.apb_read(uint16_t(BC_CFG_SLOT_FILE(first))) == second &&
+                  bench.apb_read(uint16_t(BC_CFG_SLOT_FILE(second))) == first,
               "SLOT_FILE does not show the swap made during initialization");
-  const uint32_t still_armed = bench.apb_read(cfg::INJECT);
+  const uint32_t still_armed = bench.apb_read(BC_CFG_INJECT);
   bench.wait_init();
   tight(bench);
-  const uint32_t after_init = bench.apb_read(cfg::INJECT);
+  const uint32_t after_init = bench.apb_read(BC_CFG_INJECT);
   bench.check(still_armed == inject_word(bank, 33) && after_init == inject_word(bank, 33),
               "INJECT read 0x%08x during and 0x%08x after initialization, armed 0x%08x",
               still_armed, after_init, inject_word(bank, 33));
-  bench.check(bench.apb_read(cfg::MOD_PRESCALE) == 7, "MOD_PRESCALE lost over initialization");
+  bench.check(bench.apb_read(BC_CFG_MOD_PRESCALE) == 7, "MOD_PRESCALE lost over initialization");
 
   // the first write of the bank takes the flip, and a read out of the SRAM finds it
   bench.wait(bench.doorbell(target, 64 * 3 + 5));
   bench.step(30);
-  bench.check((bench.apb_read(cfg::INJECT) >> 31) == 0, "INJECT still armed after the first write");
+  bench.check((bench.apb_read(BC_CFG_INJECT) >> 31) == 0,
+              "INJECT still armed after the first write");
   for (unsigned word = 5; word <= 9; ++word) bench.wait(bench.doorbell(target, 64 * word + 2));
-  bench.check(bench.rg_read_now(first, reg::PENDING + 8 * 3) == (1ull << 5),
+  bench.check(bench.rg_read_now(first, BC_RG_PENDING(3)) == (1ull << 5),
               "PENDING[3] through slot %u does not hold identity 197 alone", first);
-  bench.check(bench.apb_read(cfg::ERR_CE_COUNT) == 1, "ERR_CE_COUNT is not 1");
-  const uint32_t loc = bench.apb_read(cfg::ERR_LOC);
+  bench.check(bench.apb_read(BC_CFG_ERR_CE_COUNT) == 1, "ERR_CE_COUNT is not 1");
+  const uint32_t loc = bench.apb_read(BC_CFG_ERR_LOC);
   const uint32_t row = built_size().row_of(target, 3);
   bench.check(loc == err_loc_word(bank, row, false, false), "ERR_LOC 0x%08x, expected 0x%08x", loc,
               err_loc_word(bank, row, false, false));
@@ -262,7 +264,7 @@ BC_TEST(mod_set_kinds, 800000) {
   start(bench, 100);
   tight(bench);
   const unsigned slot = fold(40);
-  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  const uint16_t moderation = uint16_t(BC_CFG_MODERATION(slot));
   const unsigned bound = 15 + NUM_FILES / NUM_BANKS;
   struct Kind {
     const char *name;
@@ -285,8 +287,8 @@ BC_TEST(mod_set_kinds, 800000) {
 
   for (unsigned kind = 0; kind < sizeof(kinds) / sizeof(kinds[0]); ++kind) {
     enable_all(bench, slot);
-    bench.rg_write_now(slot, reg::CLEAR_EN, 900);
-    bench.rg_write_now(slot, reg::THRESHOLD, kind == 6 ? 500 : 0);
+    bench.rg_write_now(slot, BC_RG_CLEAR_EN, 900);
+    bench.rg_write_now(slot, BC_RG_THRESHOLD, kind == 6 ? 500 : 0);
     bench.apb_write(moderation, moderation_word(0, kind == 7 ? 4 : 2, 0));
     bench.drain();
     bench.step(20);
@@ -298,17 +300,29 @@ BC_TEST(mod_set_kinds, 800000) {
 
     TxnPtr set;
     switch (kind) {
-      case 0: set = bench.rg_write(slot, reg::RESTORE + 8 * 5, {0}, 3); break;
+      case 0:
+        set = bench.rg_write(slot, BC_RG_RESTORE(5), {0}, 3);
+        break;
       case 1: set = bench.doorbell(slot, 100); break;
-      case 2: set = bench.rg_write32(slot, reg::SET_PEND, 100); break;
-      case 3: set = bench.rg_write(slot, reg::RESTORE + 8, {1ull << 36}, 3); break;
-      case 4: set = bench.rg_write(slot, reg::RESTORE, {1}, 3); break;
+      case 2:
+        set = bench.rg_write32(slot, BC_RG_SET_PEND, 100);
+        break;
+      case 3:
+        set = bench.rg_write(slot, BC_RG_RESTORE(1), {1ull << 36}, 3);
+        break;
+      case 4:
+        set = bench.rg_write(slot, BC_RG_RESTORE(0), {1}, 3);
+        break;
       case 5: set = bench.doorbell(slot, 900); break;
       case 6: set = bench.doorbell(slot, 700); break;
-      case 7: set = bench.rg_write(slot, reg::RESTORE + 8 * 2, {0, 0, 0}, 3); break;
+      case 7:
+        set = bench.rg_write(slot, BC_RG_RESTORE(2), {0, 0, 0}, 3);
+        break;
       case 8: set = bench.doorbell(slot, 0); break;
       case 9: set = bench.doorbell(slot, NUM_IDS); break;
-      default: set = bench.rg_write32(slot, reg::SET_PEND, 0); break;
+      default:
+        set = bench.rg_write32(slot, BC_RG_SET_PEND, 0);
+        break;
     }
     bench.wait(set);
     bench.check(set->resp == RESP_OKAY, "%s answered %u", kinds[kind].name, set->resp);
@@ -327,7 +341,7 @@ BC_TEST(mod_set_kinds, 800000) {
     const uint32_t seen = claim_now(bench, slot);
     bench.check(seen == claim_value(slot, 100), "%s: CLAIM returned 0x%08x", kinds[kind].name,
                 seen);
-    bench.rg_write(slot, reg::PENDING, std::vector<uint64_t>(WORDS, 0), 3);
+    bench.rg_write(slot, BC_RG_PENDING(0), std::vector<uint64_t>(WORDS, 0), 3);
     bench.apb_write(moderation, 0);
     bench.drain();
     bench.step(40);
@@ -341,7 +355,7 @@ BC_TEST(mod_urgency_edges, 400000) {
   start(bench, 100);
   tight(bench);
   const unsigned slot = fold(42);
-  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  const uint16_t moderation = uint16_t(BC_CFG_MODERATION(slot));
   struct Case {
     unsigned best;
     unsigned urgency;
@@ -382,19 +396,27 @@ BC_TEST(mod_urgency_edges, 400000) {
 BC_TEST(outstanding_errors, 200000) {
   start(bench, 100);
   tight(bench);
-  const uint32_t beyond = NUM_FILES * PAGE_BYTES;
-  bench.apb_write(cfg::DB_ERR_COUNT, 0);
-  bench.apb_write(cfg::REG_ERR_COUNT, 0);
+  const uint32_t beyond = NUM_FILES * BC_PAGE_BYTES;
+  bench.apb_write(BC_CFG_DB_ERR_COUNT, 0);
+  bench.apb_write(BC_CFG_REG_ERR_COUNT, 0);
 
   bench.db.knobs.bready_pct = 0;
   unsigned db_errors = 0;
   for (unsigned n = 0; n < 40; ++n) {
     const unsigned file = unsigned(bench.rng() % NUM_FILES);
     switch (n % 4) {
-      case 0: bench.db_write(file * PAGE_BYTES + 4, {5}, {0xF0}, 0, 2, BURST_INCR); break;
-      case 1: bench.db_write(beyond + file * PAGE_BYTES, {5}, {0x0F}, 0, 2, BURST_INCR); break;
-      case 2: bench.db_write(file * PAGE_BYTES, {5}, {0x03}, 0, 2, BURST_INCR); break;
-      default: bench.db_write(file * PAGE_BYTES, {5, 6}, {0x0F, 0x0F}, 1, 2, BURST_INCR); break;
+      case 0:
+        bench.db_write(file * BC_PAGE_BYTES + 4, {5}, {0xF0}, 0, 2, BURST_INCR);
+        break;
+      case 1:
+        bench.db_write(beyond + file * BC_PAGE_BYTES, {5}, {0x0F}, 0, 2, BURST_INCR);
+        break;
+      case 2:
+        bench.db_write(file * BC_PAGE_BYTES, {5}, {0x03}, 0, 2, BURST_INCR);
+        break;
+      default:
+        bench.db_write(file * BC_PAGE_BYTES, {5, 6}, {0x0F, 0x0F}, 1, 2, BURST_INCR);
+        break;
     }
     ++db_errors;
   }
@@ -410,8 +432,8 @@ BC_TEST(outstanding_errors, 200000) {
   unsigned rg_errors = 0;
   for (unsigned n = 0; n < 12; ++n) {
     const unsigned slot = unsigned(bench.rng() % NUM_FILES);
-    bench.rg_read(slot, n % 2 ? 0x048 : reg::SET_PEND);
-    bench.rg_write32(slot, n % 2 ? 0x048 : reg::TOP, 1);
+    bench.rg_read(slot, n % 2 ? 0x048 : BC_RG_SET_PEND);
+    bench.rg_write32(slot, n % 2 ? 0x048 : BC_RG_TOP, 1);
     rg_errors += 2;
   }
   bench.step(300);
@@ -424,8 +446,8 @@ BC_TEST(outstanding_errors, 200000) {
   bench.drain();
   bench.step(10);
 
-  const uint32_t db_count = bench.apb_read(cfg::DB_ERR_COUNT);
-  const uint32_t rg_count = bench.apb_read(cfg::REG_ERR_COUNT);
+  const uint32_t db_count = bench.apb_read(BC_CFG_DB_ERR_COUNT);
+  const uint32_t rg_count = bench.apb_read(BC_CFG_REG_ERR_COUNT);
   bench.check(db_count == db_errors && rg_count == rg_errors,
               "DB_ERR_COUNT %u and REG_ERR_COUNT %u, expected %u and %u", db_count, rg_count,
               db_errors, rg_errors);
@@ -439,7 +461,7 @@ BC_TEST(mod_released_rescans, 800000) {
   start(bench, 100);
   tight(bench);
   const unsigned slot = fold(37);
-  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  const uint16_t moderation = uint16_t(BC_CFG_MODERATION(slot));
   const char *names[] = {"CLAIM", "CLEAR_PEND", "CLEAR_EN", "PENDING write", "ENABLE write",
                          "TAKE"};
   struct Hold {
@@ -465,12 +487,24 @@ BC_TEST(mod_released_rescans, 800000) {
 
       TxnPtr op;
       switch (kind) {
-        case 0: op = bench.rg_read(slot, reg::CLAIM); break;
-        case 1: op = bench.rg_write32(slot, reg::CLEAR_PEND, 100); break;
-        case 2: op = bench.rg_write32(slot, reg::CLEAR_EN, 100); break;
-        case 3: op = bench.rg_write(slot, reg::PENDING + 8, {0}, 3); break;
-        case 4: op = bench.rg_write(slot, reg::ENABLE + 8, {0}, 3); break;
-        default: op = bench.rg_read(slot, reg::TAKE + 8, 0, 3); break;
+        case 0:
+          op = bench.rg_read(slot, BC_RG_CLAIM);
+          break;
+        case 1:
+          op = bench.rg_write32(slot, BC_RG_CLEAR_PEND, 100);
+          break;
+        case 2:
+          op = bench.rg_write32(slot, BC_RG_CLEAR_EN, 100);
+          break;
+        case 3:
+          op = bench.rg_write(slot, BC_RG_PENDING(1), {0}, 3);
+          break;
+        case 4:
+          op = bench.rg_write(slot, BC_RG_ENABLE(1), {0}, 3);
+          break;
+        default:
+          op = bench.rg_read(slot, BC_RG_TAKE(1), 0, 3);
+          break;
       }
       uint64_t first_low = 0, low_cycles = 0;
       for (unsigned n = 0; n < 200; ++n) {
@@ -497,7 +531,7 @@ BC_TEST(mod_released_rescans, 800000) {
       const uint32_t seen = claim_now(bench, slot);
       bench.check(seen == claim_value(slot, 300), "%s, %s: CLAIM returned 0x%08x", hold.name,
                   names[kind], seen);
-      bench.rg_write(slot, reg::PENDING, std::vector<uint64_t>(WORDS, 0), 3);
+      bench.rg_write(slot, BC_RG_PENDING(0), std::vector<uint64_t>(WORDS, 0), 3);
       bench.apb_write(moderation, 0);
       bench.drain();
       bench.step(40);
@@ -519,15 +553,15 @@ BC_TEST(reset_during_init, 600000) {
     bench.doorbell(slot, 77);
     bench.step(3);
     bench.reset(2 + rounds % 4);
-    bench.apb_write(uint16_t(cfg::MODERATION + 4 * slot), moderation_word(0, 3, 0));
-    bench.apb_write(cfg::BANK_IDLE, 5);
+    bench.apb_write(uint16_t(BC_CFG_MODERATION(slot)), moderation_word(0, 3, 0));
+    bench.apb_write(BC_CFG_BANK_IDLE, 5);
     bench.step(offset > 4 ? offset - 4 : 0);
-    const bool done_before = bench.apb_read(cfg::STATUS) & cfg::STATUS_INIT_DONE;
+    const bool done_before = bench.apb_read(BC_CFG_STATUS) & BC_STATUS_INIT_DONE;
 
     // the second reset lands while the rows are still being cleared, except in the last round
     bench.reset(2 + rounds % 3);
     const TxnPtr early_doorbell = bench.doorbell(slot, 5);
-    const TxnPtr early_claim = bench.rg_read(slot, reg::TOP);
+    const TxnPtr early_claim = bench.rg_read(slot, BC_RG_TOP);
     bench.wait_init();
     bench.check(offset + 16 > ROWS_PER_BANK || !done_before,
                 "STATUS.INIT_DONE read 1 %u cycles after reset", offset);
@@ -539,15 +573,15 @@ BC_TEST(reset_during_init, 600000) {
                 (unsigned long long)early_doorbell->addr_cycle,
                 (unsigned long long)early_claim->addr_cycle,
                 (unsigned long long)bench.init_done_cycle());
-    bench.check(bench.apb_read(uint16_t(cfg::MODERATION + 4 * slot)) == 0 &&
-                    bench.apb_read(cfg::BANK_IDLE) == cfg::BANK_IDLE_RESET,
+    bench.check(bench.apb_read(uint16_t(BC_CFG_MODERATION(slot))) == 0 &&
+                    bench.apb_read(BC_CFG_BANK_IDLE) == BC_BANK_IDLE_RESET,
                 "settings written before the second reset survived it");
 
     // every row reads 0 but for the doorbell after the reset
     for (unsigned file = 0; file < NUM_FILES; ++file) {
       if (NUM_FILES > 64 && file % 7 != 0 && file != slot) continue;
-      const TxnPtr pending = bench.rg_read(file, reg::PENDING, uint8_t(WORDS - 1), 3);
-      const TxnPtr enable = bench.rg_read(file, reg::ENABLE, uint8_t(WORDS - 1), 3);
+      const TxnPtr pending = bench.rg_read(file, BC_RG_PENDING(0), uint8_t(WORDS - 1), 3);
+      const TxnPtr enable = bench.rg_read(file, BC_RG_ENABLE(0), uint8_t(WORDS - 1), 3);
       bench.wait(pending);
       bench.wait(enable);
       for (unsigned word = 0; word < WORDS; ++word) {
@@ -558,8 +592,9 @@ BC_TEST(reset_during_init, 600000) {
                     (unsigned long long)enable->rdata.at(word));
       }
     }
-    bench.check(bench.apb_read(cfg::ERR_CE_COUNT) == 0 && bench.apb_read(cfg::ERR_UE_COUNT) == 0,
-                "memory errors counted after a reset during initialization");
+    bench.check(
+        bench.apb_read(BC_CFG_ERR_CE_COUNT) == 0 && bench.apb_read(BC_CFG_ERR_UE_COUNT) == 0,
+        "memory errors counted after a reset during initialization");
     enable_slots(bench, {slot});
     bench.check(claim_now(bench, slot) == claim_value(slot, 5), "claim after the reset");
     bench.check(claim_now(bench, slot) == 0, "second claim after the reset");
@@ -573,7 +608,7 @@ BC_TEST(mod_line_steady, 800000) {
   start(bench, 100);
   tight(bench);
   const unsigned slot = fold(26);
-  const uint16_t moderation = uint16_t(cfg::MODERATION + 4 * slot);
+  const uint16_t moderation = uint16_t(BC_CFG_MODERATION(slot));
   const char *names[] = {"THRESHOLD above the best",  "SET_EN of a better pending identity",
                          "CLEAR_EN of the best",      "doorbell of a better identity",
                          "CLAIM with the next in its word", "RESTORE of a better identity",
@@ -593,7 +628,7 @@ BC_TEST(mod_line_steady, 800000) {
   for (const Hold &hold : holds) {
     for (unsigned kind = 0; kind < kinds; ++kind) {
       enable_slots(bench, {slot});
-      bench.rg_write_now(slot, reg::CLEAR_EN, 80);
+      bench.rg_write_now(slot, BC_RG_CLEAR_EN, 80);
       bench.apb_write(moderation, hold.setting);
       bench.drain();
       bench.wait(bench.doorbell(slot, 80));
@@ -608,18 +643,37 @@ BC_TEST(mod_line_steady, 800000) {
       TxnPtr op;
       ApbPtr write;
       switch (kind) {
-        case 0: op = bench.rg_write32(slot, reg::THRESHOLD, 301); break;
-        case 1: op = bench.rg_write32(slot, reg::SET_EN, 80); left = {80, 300, 310}; break;
-        case 2: op = bench.rg_write32(slot, reg::CLEAR_EN, 300); break;
+        case 0:
+          op = bench.rg_write32(slot, BC_RG_THRESHOLD, 301);
+          break;
+        case 1:
+          op = bench.rg_write32(slot, BC_RG_SET_EN, 80);
+          left = {80, 300, 310};
+          break;
+        case 2:
+          op = bench.rg_write32(slot, BC_RG_CLEAR_EN, 300);
+          break;
         case 3: op = bench.doorbell(slot, 60); left = {60, 300, 310}; break;
-        case 4: op = bench.rg_read(slot, reg::CLAIM); left = {310}; break;
-        case 5: op = bench.rg_write(slot, reg::RESTORE + 8 * 4, {1ull << 2}, 3); left = {258, 300, 310}; break;
+        case 4:
+          op = bench.rg_read(slot, BC_RG_CLAIM);
+          left = {310};
+          break;
+        case 5:
+          op = bench.rg_write(slot, BC_RG_RESTORE(4), {1ull << 2}, 3);
+          left = {258, 300, 310};
+          break;
         case 6:
-          op = bench.rg_write(slot, reg::PENDING + 8 * 4, {(1ull << 1) | (1ull << 44) | (1ull << 54)}, 3);
+          op = bench.rg_write(slot, BC_RG_PENDING(4), {(1ull << 1) | (1ull << 44) | (1ull << 54)},
+                              3);
           left = {257, 300, 310};
           break;
-        case 7: op = bench.rg_write(slot, reg::ENABLE + 8 * 4, {~(1ull << 44)}, 3); break;
-        case 8: op = bench.rg_write32(slot, reg::SET_PEND, 200); left = {200, 300, 310}; break;
+        case 7:
+          op = bench.rg_write(slot, BC_RG_ENABLE(4), {~(1ull << 44)}, 3);
+          break;
+        case 8:
+          op = bench.rg_write32(slot, BC_RG_SET_PEND, 200);
+          left = {200, 300, 310};
+          break;
         default: write = bench.apb_post(true, moderation, hold.setting ? hold.setting + 100 : 0); break;
       }
       uint64_t first_low = 0, low_cycles = 0;
@@ -642,16 +696,16 @@ BC_TEST(mod_line_steady, 800000) {
       dropped += first_low != 0;
 
       // claims run with every identity but 80 enabled again
-      bench.rg_write_now(slot, reg::THRESHOLD, 0);
-      bench.rg_write_now(slot, reg::ENABLE + 8 * 4, ~0ull);
-      bench.rg_write_now(slot, reg::CLEAR_EN, 80);
+      bench.rg_write_now(slot, BC_RG_THRESHOLD, 0);
+      bench.rg_write_now(slot, BC_RG_ENABLE(4), ~0ull);
+      bench.rg_write_now(slot, BC_RG_CLEAR_EN, 80);
       for (unsigned identity : left) {
         if (identity == 80) continue;
         const uint32_t seen = claim_now(bench, slot);
         bench.check(seen == claim_value(slot, identity), "%s, %s: CLAIM returned 0x%08x, expected %u",
                     hold.name, names[kind], seen, identity);
       }
-      bench.rg_write(slot, reg::PENDING, std::vector<uint64_t>(WORDS, 0), 3);
+      bench.rg_write(slot, BC_RG_PENDING(0), std::vector<uint64_t>(WORDS, 0), 3);
       bench.apb_write(moderation, 0);
       bench.drain();
       bench.step(40);
@@ -675,7 +729,7 @@ BC_TEST(merge_order, 800000) {
                          "doorbell after an answered PENDING write",
                          "SET_PEND, CLEAR_PEND and SET_PEND on one channel"};
   unsigned rounds = 0, overlapped = 0;
-  bench.rg_write_now(target, reg::PENDING + 8 * word, 1ull << (late % 64));
+  bench.rg_write_now(target, BC_RG_PENDING(word), 1ull << (late % 64));
   bench.drain();
 
   for (unsigned round = 0; round < 45; ++round) {
@@ -685,19 +739,20 @@ BC_TEST(merge_order, 800000) {
 
     // reads of one file behind each other hold the queue of the bank
     std::vector<TxnPtr> held;
-    for (unsigned n = 0; n < reads; ++n) held.push_back(bench.rg_read(slow, reg::PENDING, 0, 3));
+    for (unsigned n = 0; n < reads; ++n)
+      held.push_back(bench.rg_read(slow, BC_RG_PENDING(0), 0, 3));
     bench.step(gap);
 
     TxnPtr last;
     if (variant == 2) {
-      bench.rg_write32(target, reg::SET_PEND, early);
-      bench.rg_write32(target, reg::CLEAR_PEND, late);
-      last = bench.rg_write32(target, reg::SET_PEND, late);
+      bench.rg_write32(target, BC_RG_SET_PEND, early);
+      bench.rg_write32(target, BC_RG_CLEAR_PEND, late);
+      last = bench.rg_write32(target, BC_RG_SET_PEND, late);
     } else {
       TxnPtr first = bench.doorbell(target, early);
       bench.run_until([&] { return first->done; }, 2000, "first doorbell");
-      TxnPtr middle = variant == 0 ? bench.rg_write32(target, reg::CLEAR_PEND, late)
-                                   : bench.rg_write(target, reg::PENDING + 8 * word, {0}, 3);
+      TxnPtr middle = variant == 0 ? bench.rg_write32(target, BC_RG_CLEAR_PEND, late)
+                                   : bench.rg_write(target, BC_RG_PENDING(word), {0}, 3);
       bench.run_until([&] { return middle->done; }, 2000, "clear of the row");
       last = bench.doorbell(target, late);
     }
@@ -706,11 +761,11 @@ BC_TEST(merge_order, 800000) {
     overlapped += last->addr_cycle < held.back()->first_resp_cycle;
 
     const uint64_t expected = (variant == 1 ? 0 : 1ull << (early % 64)) | (1ull << (late % 64));
-    const uint64_t seen = bench.rg_read_now(target, reg::PENDING + 8 * word);
+    const uint64_t seen = bench.rg_read_now(target, BC_RG_PENDING(word));
     bench.check(seen == expected, "round %u, %s behind %u reads: PENDING[%u] of file %u is "
                 "0x%016llx, expected 0x%016llx", round, names[variant], reads, word, target,
                 (unsigned long long)seen, (unsigned long long)expected);
-    bench.rg_write_now(target, reg::PENDING + 8 * word, 1ull << (late % 64));
+    bench.rg_write_now(target, BC_RG_PENDING(word), 1ull << (late % 64));
     bench.step(20);
     ++rounds;
   }
@@ -740,31 +795,32 @@ BC_TEST(err_loc_both_words, 600000) {
       {"two bits of the enable word", 80, 131, 0, 1, true, true},
       {"one bit named twice", 20, 20, 1, 0, false, false},
   };
-  bench.apb_write(cfg::ERR_CTRL, 1);
+  bench.apb_write(BC_CFG_ERR_CTRL, 1);
   unsigned rounds = 0, evictions = 0;
 
   for (const Case &round : cases) {
     const unsigned word = 2 + rounds;
     const unsigned row = built_size().row_of(target, word);
-    bench.apb_write(cfg::ERR_STATUS, 3);
-    bench.apb_write(cfg::ERR_CE_COUNT, 0);
-    bench.apb_write(cfg::ERR_UE_COUNT, 0);
-    bench.rg_write_now(target, reg::ENABLE + 8 * word, 0xF0F0F0F0F0F0F0F0ull);
+    bench.apb_write(BC_CFG_ERR_STATUS, 3);
+    bench.apb_write(BC_CFG_ERR_CE_COUNT, 0);
+    bench.apb_write(BC_CFG_ERR_UE_COUNT, 0);
+    bench.rg_write_now(target, BC_RG_ENABLE(word), 0xF0F0F0F0F0F0F0F0ull);
     bench.step(20);
 
-    bench.apb_write(cfg::INJECT, round.first | (round.second << 8) | (bank << 16) | (1u << 24) |
-                                     (1u << 31));
+    bench.apb_write(BC_CFG_INJECT,
+                    round.first | (round.second << 8) | (bank << 16) | (1u << 24) | (1u << 31));
     bench.wait(bench.doorbell(target, 64 * word + 7));
     bench.step(30);
-    bench.check((bench.apb_read(cfg::INJECT) >> 31) == 0, "%s: INJECT still armed", round.name);
+    bench.check((bench.apb_read(BC_CFG_INJECT) >> 31) == 0, "%s: INJECT still armed", round.name);
     for (unsigned n = 0; n < 5; ++n) bench.wait(bench.doorbell(other, 64 * ((evictions + n) % WORDS) + 1 + rounds));
     evictions += 5;
     bench.step(30);
 
-    const uint64_t pending = bench.rg_read_now(target, reg::PENDING + 8 * word);
+    const uint64_t pending = bench.rg_read_now(target, BC_RG_PENDING(word));
     bench.step(30);
-    const uint32_t ce = bench.apb_read(cfg::ERR_CE_COUNT), ue = bench.apb_read(cfg::ERR_UE_COUNT);
-    const uint32_t loc = bench.apb_read(cfg::ERR_LOC);
+    const uint32_t ce = bench.apb_read(BC_CFG_ERR_CE_COUNT),
+                   ue = bench.apb_read(BC_CFG_ERR_UE_COUNT);
+    const uint32_t loc = bench.apb_read(BC_CFG_ERR_LOC);
     const uint32_t expected_loc = err_loc_word(bank, row, round.enable_word, round.double_bit);
     bench.check(ce == round.ce && ue == round.ue, "%s: ERR_CE_COUNT %u and ERR_UE_COUNT %u, "
                 "expected %u and %u", round.name, ce, ue, round.ce, round.ue);
@@ -772,7 +828,7 @@ BC_TEST(err_loc_both_words, 600000) {
                 expected_loc);
     bench.check(pending == (1ull << 7), "%s: PENDING[%u] read 0x%016llx", round.name, word,
                 (unsigned long long)pending);
-    const uint64_t enable = bench.rg_read_now(target, reg::ENABLE + 8 * word);
+    const uint64_t enable = bench.rg_read_now(target, BC_RG_ENABLE(word));
     const uint64_t expected_enable = round.ue ? 0 : 0xF0F0F0F0F0F0F0F0ull;
     bench.check(enable == expected_enable, "%s: ENABLE[%u] read 0x%016llx, expected 0x%016llx",
                 round.name, word, (unsigned long long)enable, (unsigned long long)expected_enable);
@@ -780,7 +836,7 @@ BC_TEST(err_loc_both_words, 600000) {
                 unsigned(bench.top->o_err_irq));
     ++rounds;
   }
-  bench.apb_write(cfg::ERR_STATUS, 3);
+  bench.apb_write(BC_CFG_ERR_STATUS, 3);
   bench.note("%u rows with errors in both words or bit numbers past the row", rounds);
 }
 
@@ -791,20 +847,21 @@ BC_TEST(inject_missing_bank, 200000) {
   unsigned rounds = 0;
   for (unsigned bank = NUM_BANKS; bank < 8; ++bank) {
     const uint32_t value = 12 | (bank << 16) | (1u << 31);
-    bench.apb_write(cfg::INJECT, value);
+    bench.apb_write(BC_CFG_INJECT, value);
     for (unsigned file = 0; file < NUM_FILES; ++file) bench.wait(bench.doorbell(file, 64 + bank));
     bench.step(40);
-    const uint32_t seen = bench.apb_read(cfg::INJECT);
+    const uint32_t seen = bench.apb_read(BC_CFG_INJECT);
     bench.check(seen == value, "INJECT of bank %u read 0x%08x after a write to every bank", bank,
                 seen);
-    bench.apb_write(cfg::INJECT, 0);
+    bench.apb_write(BC_CFG_INJECT, 0);
     ++rounds;
   }
   for (unsigned file = 0; file < NUM_FILES; ++file) {
-    bench.check(bench.rg_read_now(file, reg::PENDING + 8) == (NUM_BANKS < 8 ? ((~0ull << NUM_BANKS) & 0xFF) : 0),
+    bench.check(bench.rg_read_now(file, BC_RG_PENDING(1)) ==
+                    (NUM_BANKS < 8 ? ((~0ull << NUM_BANKS) & 0xFF) : 0),
                 "PENDING[1] of file %u", file);
   }
-  bench.check(bench.apb_read(cfg::ERR_CE_COUNT) == 0, "an error was counted");
+  bench.check(bench.apb_read(BC_CFG_ERR_CE_COUNT) == 0, "an error was counted");
   bench.note("%u banks past the last one named in INJECT", rounds);
 }
 
@@ -815,8 +872,8 @@ BC_TEST(swap_ecc_random, 4000000) {
   std::vector<unsigned> slots, guests;
   core_slots({1u, 4u, 9u, 14u}, slots, guests);
   enable_slots(bench, slots);
-  bench.apb_write(cfg::MOD_PRESCALE, 2);
-  bench.apb_write(cfg::ERR_CTRL, 1);
+  bench.apb_write(BC_CFG_MOD_PRESCALE, 2);
+  bench.apb_write(BC_CFG_ERR_CTRL, 1);
 
   MeshMaster mesh(bench);
   mesh.enabled = true;
@@ -839,28 +896,29 @@ BC_TEST(swap_ecc_random, 4000000) {
     if (bench.cycle >= next_swap && bench.apb.idle()) {
       const unsigned first = guests[bench.rng() % guests.size()];
       const unsigned second = guests[bench.rng() % guests.size()];
-      bench.apb_post(true, cfg::SWAP, first | (second << 16));
+      bench.apb_post(true, BC_CFG_SWAP, first | (second << 16));
       const unsigned file = slots[bench.rng() % slots.size()];
       const unsigned timer = bench.rng() % 2 ? unsigned(1 + bench.rng() % 60) : 0;
-      bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file),
-                     moderation_word(unsigned(bench.rng() % 700), unsigned(bench.rng() % 6), timer));
-      bench.apb_post(false, cfg::STATUS);
+      bench.apb_post(
+          true, uint16_t(BC_CFG_MODERATION(file)),
+          moderation_word(unsigned(bench.rng() % 700), unsigned(bench.rng() % 6), timer));
+      bench.apb_post(false, BC_CFG_STATUS);
       next_swap = bench.cycle + 150 + bench.rng() % 300;
       ++swaps;
     }
     // the scoreboard follows up to 64 injections from reset
     if (bench.cycle >= next_inject && bench.apb.idle() && injections < 56) {
       const unsigned file = slots[bench.rng() % slots.size()];
-      bench.apb_post(true, cfg::INJECT, inject_word(bank_of(file), unsigned(bench.rng() % 150)));
-      bench.apb_post(false, bench.rng() % 2 ? cfg::ERR_CE_COUNT : cfg::ERR_LOC);
-      if (bench.rng() % 4 == 0) bench.apb_post(true, cfg::ERR_STATUS, 3);
+      bench.apb_post(true, BC_CFG_INJECT, inject_word(bank_of(file), unsigned(bench.rng() % 150)));
+      bench.apb_post(false, bench.rng() % 2 ? BC_CFG_ERR_CE_COUNT : BC_CFG_ERR_LOC);
+      if (bench.rng() % 4 == 0) bench.apb_post(true, BC_CFG_ERR_STATUS, 3);
       next_inject = bench.cycle + 200 + bench.rng() % 400;
       ++injections;
     }
     if (bench.cycle >= next_idle && bench.apb.idle()) {
       static const uint32_t limits[] = {1, 2, 5, 32};
-      bench.apb_post(true, cfg::BANK_IDLE, limits[bench.rng() % 4]);
-      bench.apb_post(false, cfg::BANK_STATUS);
+      bench.apb_post(true, BC_CFG_BANK_IDLE, limits[bench.rng() % 4]);
+      bench.apb_post(false, BC_CFG_BANK_STATUS);
       next_idle = bench.cycle + 800 + bench.rng() % 1200;
       ++idle_writes;
     }
@@ -876,8 +934,8 @@ BC_TEST(swap_ecc_random, 4000000) {
 
   mesh.enabled = false;
   bench.drain(50000);
-  for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, cfg::STATUS);
-  for (unsigned slot : slots) bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * slot), 0);
+  for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, BC_CFG_STATUS);
+  for (unsigned slot : slots) bench.apb_post(true, uint16_t(BC_CFG_MODERATION(slot)), 0);
   bench.drain(50000);
   bench.step(400);
   cores.per_mille = 500;
@@ -885,7 +943,8 @@ BC_TEST(swap_ecc_random, 4000000) {
   cores.enabled = false;
   bench.drain(50000);
   bench.step(200);
-  for (uint16_t addr : {cfg::ERR_CE_COUNT, cfg::ERR_UE_COUNT, cfg::ERR_LOC, cfg::ERR_STATUS, cfg::INJECT})
+  for (uint16_t addr :
+       {BC_CFG_ERR_CE_COUNT, BC_CFG_ERR_UE_COUNT, BC_CFG_ERR_LOC, BC_CFG_ERR_STATUS, BC_CFG_INJECT})
     bench.apb_read(addr);
   bench.agents.clear();
   bench.note("%u swap writes, %u single-bit injections, %u BANK_IDLE writes and %u quiet "
@@ -917,25 +976,27 @@ BC_TEST(apb_strobes, 300000) {
     uint16_t addr;
     uint32_t mask;
   };
-  const Plain plain[] = {{cfg::ERR_CTRL, 0x1}, {cfg::BANK_IDLE, 0xFF}, {cfg::MOD_PRESCALE, 0xFFFF},
-                         {cfg::INJECT, 0x0107FFFF}};
+  const Plain plain[] = {{BC_CFG_ERR_CTRL, 0x1},
+                         {BC_CFG_BANK_IDLE, 0xFF},
+                         {BC_CFG_MOD_PRESCALE, 0xFFFF},
+                         {BC_CFG_INJECT, 0x0107FFFF}};
   for (const Plain &reg_entry : plain)
     for (unsigned n = 0; n < 6; ++n) {
       uint32_t value = uint32_t(bench.rng()) & reg_entry.mask;
-      if (reg_entry.addr == cfg::BANK_IDLE) value |= 1u << (n % 8);
+      if (reg_entry.addr == BC_CFG_BANK_IDLE) value |= 1u << (n % 8);
       const uint8_t bytes = strobe();
       write(reg_entry.addr, value, bytes);
       const uint32_t seen = bench.apb_read(reg_entry.addr);
       bench.check(seen == value, "0x%03x written 0x%08x with PSTRB 0x%x, read 0x%08x",
                   reg_entry.addr, value, bytes, seen);
     }
-  write(cfg::INJECT, 0, 0);
-  write(cfg::BANK_IDLE, cfg::BANK_IDLE_RESET, 0);
+  write(BC_CFG_INJECT, 0, 0);
+  write(BC_CFG_BANK_IDLE, BC_BANK_IDLE_RESET, 0);
 
   // moderation, routes and core sets
   for (unsigned n = 0; n < 12; ++n) {
     const unsigned file = unsigned(bench.rng() % NUM_FILES);
-    const uint16_t addr = uint16_t(cfg::MODERATION + 4 * file);
+    const uint16_t addr = uint16_t(BC_CFG_MODERATION(file));
     const uint32_t value = uint32_t(bench.rng()) & cfg::MODERATION_MASK & ~0xF000u;
     const uint8_t bytes = strobe();
     write(addr, value, bytes);
@@ -946,7 +1007,7 @@ BC_TEST(apb_strobes, 300000) {
   }
   for (unsigned n = 0; n < 12; ++n) {
     const unsigned source = unsigned(bench.rng() % NUM_WIRED);
-    const uint16_t addr = uint16_t(cfg::ROUTE + 4 * source);
+    const uint16_t addr = uint16_t(BC_CFG_ROUTE(source));
     const uint32_t value = (unsigned(bench.rng() % NUM_FILES) << 16) |
                            (unsigned(1 + bench.rng() % (NUM_IDS - 1)) << 4) | (n % 2 ? 2u : 4u);
     const uint8_t bytes = strobe();
@@ -959,7 +1020,7 @@ BC_TEST(apb_strobes, 300000) {
   const uint32_t core_mask = NUM_CORES >= 32 ? ~0u : (1u << NUM_CORES) - 1;
   for (unsigned n = 0; n < 8; ++n) {
     const unsigned set = unsigned(bench.rng() % NUM_CORE_SETS);
-    const uint16_t addr = uint16_t(cfg::CORE_SET + 16 * set);
+    const uint16_t addr = uint16_t(BC_CFG_CORE_SET(set, 0));
     const uint32_t value = uint32_t(bench.rng()) | 1u;
     const uint8_t bytes = strobe();
     write(addr, value, bytes);
@@ -973,13 +1034,13 @@ BC_TEST(apb_strobes, 300000) {
   bench.doorbell(0, 0);
   bench.drain();
   bench.step(10);
-  write(cfg::DB_DROP_COUNT, 0, 0);
-  bench.check(bench.apb_read(cfg::DB_DROP_COUNT) == 0, "DB_DROP_COUNT not cleared with PSTRB 0");
-  write(cfg::SWAP, 1 | (2u << 16), 0x1);
-  bench.run_until([&] { return !(bench.apb_read(cfg::STATUS) & cfg::STATUS_SWAP_BUSY); }, 2000,
+  write(BC_CFG_DB_DROP_COUNT, 0, 0);
+  bench.check(bench.apb_read(BC_CFG_DB_DROP_COUNT) == 0, "DB_DROP_COUNT not cleared with PSTRB 0");
+  write(BC_CFG_SWAP, 1 | (2u << 16), 0x1);
+  bench.run_until([&] { return !(bench.apb_read(BC_CFG_STATUS) & BC_STATUS_SWAP_BUSY); }, 2000,
                   "swap written with PSTRB 1");
-  const uint32_t first = bench.apb_read(uint16_t(cfg::SLOT_FILE + 4));
-  const uint32_t second = bench.apb_read(uint16_t(cfg::SLOT_FILE + 8));
+  const uint32_t first = bench.apb_read(uint16_t(BC_CFG_SLOT_FILE(1)));
+  const uint32_t second = bench.apb_read(uint16_t(BC_CFG_SLOT_FILE(2)));
   bench.check(first == 2 && second == 1, "SWAP of slots 1 and 2 with PSTRB 1 left SLOT_FILE %u and %u",
               first, second);
   bench.note("%u configuration writes with strobes other than 0xF", writes);
@@ -991,7 +1052,7 @@ BC_TEST(swap_save_random, 4000000) {
   std::vector<unsigned> slots, guests;
   core_slots({3u, 6u, 11u, 13u}, slots, guests);
   enable_slots(bench, slots);
-  bench.apb_write(cfg::MOD_PRESCALE, 1);
+  bench.apb_write(BC_CFG_MOD_PRESCALE, 1);
 
   MeshMaster mesh(bench);
   mesh.enabled = true;
@@ -1012,14 +1073,15 @@ BC_TEST(swap_save_random, 4000000) {
     const unsigned slot = guests[bench.rng() % guests.size()];
     const unsigned partner = guests[bench.rng() % guests.size()];
     if (bench.rng() % 2) {
-      bench.apb_post(true, cfg::SWAP, slot | (partner << 16));
+      bench.apb_post(true, BC_CFG_SWAP, slot | (partner << 16));
       ++swaps;
     }
     if (bench.rng() % 2) {
       const unsigned file = slots[bench.rng() % slots.size()];
       const unsigned timer = bench.rng() % 2 ? unsigned(1 + bench.rng() % 50) : 0;
-      bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file),
-                     moderation_word(unsigned(bench.rng() % 700), unsigned(bench.rng() % 6), timer));
+      bench.apb_post(
+          true, uint16_t(BC_CFG_MODERATION(file)),
+          moderation_word(unsigned(bench.rng() % 700), unsigned(bench.rng() % 6), timer));
     }
     bench.step(unsigned(bench.rng() % 8));
     SaveRestore::Image image = hypervisor.save(slot);
@@ -1027,14 +1089,14 @@ BC_TEST(swap_save_random, 4000000) {
     const unsigned target = bench.rng() % 3 ? slot : partner;
     moved += target != slot;
     hypervisor.restore(target, image);
-    bench.apb_post(false, cfg::STATUS);
+    bench.apb_post(false, BC_CFG_STATUS);
     ++saves;
   }
 
   mesh.enabled = false;
   bench.drain(50000);
-  for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, cfg::STATUS);
-  for (unsigned slot : slots) bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * slot), 0);
+  for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, BC_CFG_STATUS);
+  for (unsigned slot : slots) bench.apb_post(true, uint16_t(BC_CFG_MODERATION(slot)), 0);
   bench.drain(50000);
   bench.step(400);
   cores.per_mille = 500;
@@ -1085,13 +1147,21 @@ BC_TEST(q_race_claim, 600000) {
       while (bench.cycle <= std::max(request, launch)) {
         if (bench.cycle == launch) {
           switch (kind) {
-            case 0: op = bench.rg_read(slot, reg::CLAIM); break;
-            case 1: op = bench.rg_write32(slot, reg::SET_PEND, identity); break;
-            case 2: op = bench.rg_read(slot, reg::TAKE, 3, 3); break;
-            case 3: read = bench.apb_post(false, uint16_t(cfg::MODERATION + 4 * slot)); break;
+            case 0:
+              op = bench.rg_read(slot, BC_RG_CLAIM);
+              break;
+            case 1:
+              op = bench.rg_write32(slot, BC_RG_SET_PEND, identity);
+              break;
+            case 2:
+              op = bench.rg_read(slot, BC_RG_TAKE(0), 3, 3);
+              break;
+            case 3:
+              read = bench.apb_post(false, uint16_t(BC_CFG_MODERATION(slot)));
+              break;
             default:
               op = bench.doorbell(slot, identity);
-              second = bench.rg_read(slot, reg::CLAIM);
+              second = bench.rg_read(slot, BC_RG_CLAIM);
               break;
           }
         }
@@ -1143,7 +1213,7 @@ BC_TEST(everything_random, 6000000) {
   core_slots({2u, 5u, 10u, 15u}, slots, guests);
   for (unsigned slot : slots) wired.enable(slot);
   bench.drain();
-  bench.apb_write(cfg::MOD_PRESCALE, 1);
+  bench.apb_write(BC_CFG_MOD_PRESCALE, 1);
 
   // fixed-file sources to the guest files, and one steered source to host slots where the
   // set has two cores
@@ -1238,26 +1308,27 @@ BC_TEST(everything_random, 6000000) {
     if (loaded && bench.cycle >= next_swap && bench.apb.idle()) {
       const unsigned first = guests[bench.rng() % guests.size()];
       const unsigned second = guests[bench.rng() % guests.size()];
-      bench.apb_post(true, cfg::SWAP, first | (second << 16));
+      bench.apb_post(true, BC_CFG_SWAP, first | (second << 16));
       if (bench.rng() % 2) {
         const unsigned file = slots[bench.rng() % slots.size()];
         const unsigned timer = bench.rng() % 2 ? unsigned(1 + bench.rng() % 40) : 0;
-        bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file),
-                       moderation_word(unsigned(bench.rng() % 600), unsigned(bench.rng() % 6), timer));
+        bench.apb_post(
+            true, uint16_t(BC_CFG_MODERATION(file)),
+            moderation_word(unsigned(bench.rng() % 600), unsigned(bench.rng() % 6), timer));
       }
-      bench.apb_post(false, cfg::STATUS);
+      bench.apb_post(false, BC_CFG_STATUS);
       next_swap = bench.cycle + 150 + bench.rng() % 300;
       ++swaps;
     }
     if (loaded && bench.cycle >= next_inject && bench.apb.idle() && injections < 50) {
       const unsigned file = slots[bench.rng() % slots.size()];
-      bench.apb_post(true, cfg::INJECT, inject_word(bank_of(file), unsigned(bench.rng() % 150)));
+      bench.apb_post(true, BC_CFG_INJECT, inject_word(bank_of(file), unsigned(bench.rng() % 150)));
       next_inject = bench.cycle + 300 + bench.rng() % 400;
       ++injections;
     }
     if (loaded && bench.cycle >= next_idle && bench.apb.idle()) {
       static const uint32_t limits[] = {1, 3, 32};
-      bench.apb_post(true, cfg::BANK_IDLE, limits[bench.rng() % 3]);
+      bench.apb_post(true, BC_CFG_BANK_IDLE, limits[bench.rng() % 3]);
       next_idle = bench.cycle + 1000 + bench.rng() % 1000;
       ++idle_writes;
     }
@@ -1297,9 +1368,9 @@ BC_TEST(everything_random, 6000000) {
   bench.step(wired::FALL_BEFORE_COMPLETE + 4);
 
   bench.drain(50000);
-  for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, cfg::STATUS);
-  for (unsigned slot : slots) bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * slot), 0);
-  for (uint16_t addr : {cfg::ERR_CE_COUNT, cfg::ERR_UE_COUNT, cfg::ERR_LOC, cfg::INJECT})
+  for (unsigned n = 0; n < 8; ++n) bench.apb_post(false, BC_CFG_STATUS);
+  for (unsigned slot : slots) bench.apb_post(true, uint16_t(BC_CFG_MODERATION(slot)), 0);
+  for (uint16_t addr : {BC_CFG_ERR_CE_COUNT, BC_CFG_ERR_UE_COUNT, BC_CFG_ERR_LOC, BC_CFG_INJECT})
     bench.apb_post(false, addr);
   bench.drain(50000);
   bench.step(800);
@@ -1446,13 +1517,13 @@ BC_TEST(bank_idle_edges, 400000) {
   unsigned rounds = 0;
 
   for (uint32_t limit : {255u, 128u, 2u, 1u}) {
-    bench.apb_write(cfg::BANK_IDLE, limit);
+    bench.apb_write(BC_CFG_BANK_IDLE, limit);
     bench.step(300);
     TxnPtr set = bench.doorbell(file, 100 + rounds);
     bench.wait(set);
     uint64_t stopped = 0;
     while (bench.cycle < set->resp_cycle + limit + 60) {
-      ApbPtr read = bench.apb_post(false, cfg::BANK_STATUS);
+      ApbPtr read = bench.apb_post(false, BC_CFG_BANK_STATUS);
       bench.wait(read);
       if (read->rdata & bit) {
         if (!stopped) stopped = read->done_cycle;
@@ -1472,19 +1543,20 @@ BC_TEST(bank_idle_edges, 400000) {
   }
 
   // 0 leaves a stopped bank stopped, and the next operation restarts it for good
-  bench.apb_write(cfg::BANK_IDLE, 0);
+  bench.apb_write(BC_CFG_BANK_IDLE, 0);
   bench.step(100);
-  bench.check(bench.apb_read(cfg::BANK_STATUS) & bit, "BANK_IDLE 0 restarted bank %u", bank);
+  bench.check(bench.apb_read(BC_CFG_BANK_STATUS) & bit, "BANK_IDLE 0 restarted bank %u", bank);
   bench.wait(bench.doorbell(file, 200));
   bench.step(20);
   for (unsigned n = 0; n < 40; ++n) {
-    bench.check(!(bench.apb_read(cfg::BANK_STATUS) & bit), "bank %u stopped with BANK_IDLE 0", bank);
+    bench.check(!(bench.apb_read(BC_CFG_BANK_STATUS) & bit), "bank %u stopped with BANK_IDLE 0",
+                bank);
     bench.step(20);
   }
-  bench.apb_write(cfg::BANK_IDLE, cfg::BANK_IDLE_RESET);
+  bench.apb_write(BC_CFG_BANK_IDLE, BC_BANK_IDLE_RESET);
   bench.step(100);
-  bench.check(bench.apb_read(cfg::BANK_STATUS) & bit, "bank %u running 100 cycles after BANK_IDLE 32",
-              bank);
+  bench.check(bench.apb_read(BC_CFG_BANK_STATUS) & bit,
+              "bank %u running 100 cycles after BANK_IDLE 32", bank);
   bench.note("bank %u stopped after BANK_IDLE 255, 128, 2 and 1 idle cycles, and kept running "
              "under 0", bank);
 }
@@ -1529,13 +1601,13 @@ BC_TEST(stopped_bank_bounds, 400000) {
   const unsigned slot = fold(22);
   const uint32_t bit = 1u << bank_of(slot);
   enable_slots(bench, {slot});
-  bench.apb_write(cfg::BANK_IDLE, 1);
+  bench.apb_write(BC_CFG_BANK_IDLE, 1);
   unsigned worst_claim = 0, worst_line = 0, rounds = 0;
 
   for (unsigned round = 0; round < 24; ++round) {
     const auto stopped = [&] {
       for (unsigned polls = 0; polls < 50; ++polls)
-        if (bench.apb_read(cfg::BANK_STATUS) & bit) return true;
+        if (bench.apb_read(BC_CFG_BANK_STATUS) & bit) return true;
       return false;
     };
 
@@ -1550,7 +1622,7 @@ BC_TEST(stopped_bank_bounds, 400000) {
 
     // a claim that empties the file answers within 10 cycles
     bench.check(stopped(), "round %u: bank of slot %u never stopped after the doorbell", round, slot);
-    TxnPtr claim = bench.rg_read(slot, reg::CLAIM);
+    TxnPtr claim = bench.rg_read(slot, BC_RG_CLAIM);
     bench.wait(claim);
     const unsigned latency = unsigned(claim->first_resp_cycle - claim->addr_cycle);
     worst_claim = std::max(worst_claim, latency);
@@ -1560,7 +1632,7 @@ BC_TEST(stopped_bank_bounds, 400000) {
                 latency);
     ++rounds;
   }
-  bench.apb_write(cfg::BANK_IDLE, cfg::BANK_IDLE_RESET);
+  bench.apb_write(BC_CFG_BANK_IDLE, BC_BANK_IDLE_RESET);
   bench.note("%u doorbells and claims that found their bank stopped: line within %u cycles, "
              "claims within %u", rounds, worst_line, worst_claim);
 }
