@@ -33,13 +33,13 @@ struct Swapper {
   explicit Swapper(Bench &bench_in) : bench(bench_in), model(built_size()) {}
 
   ApbPtr post(unsigned first, unsigned second) {
-    return bench.apb_post(true, uint16_t(cfg::SWAP), SwapRequest{first, second}.to_register());
+    return bench.apb_post(true, uint16_t(BC_CFG_SWAP), SwapRequest{first, second}.to_register());
   }
 
   // the model decides whether the design must accept the write
   bool settle(const ApbPtr &txn) {
     bench.wait(txn);
-    const bool accepted = model.apb_write(cfg::SWAP, txn->wdata);
+    const bool accepted = model.apb_write(BC_CFG_SWAP, txn->wdata);
     const SwapRequest request = SwapRequest::from_register(txn->wdata);
     bench.check(txn->slverr == !accepted, "SWAP of slots %u and %u at cycle %llu: PSLVERR %d, %s",
                 request.first, request.second, (unsigned long long)txn->done_cycle, txn->slverr,
@@ -53,9 +53,9 @@ struct Swapper {
     SwapEnd end;
     const uint64_t start = bench.cycle;
     while (bench.cycle - start < limit) {
-      ApbPtr txn = bench.apb_post(false, uint16_t(cfg::STATUS));
+      ApbPtr txn = bench.apb_post(false, uint16_t(BC_CFG_STATUS));
       bench.wait(txn);
-      if (txn->rdata & cfg::STATUS_SWAP_BUSY) {
+      if (txn->rdata & BC_STATUS_SWAP_BUSY) {
         end.last_busy = txn->done_cycle;
         continue;
       }
@@ -71,8 +71,8 @@ struct Swapper {
   void prepare(unsigned slot) {
     const unsigned file = model.file_in_slot(slot);
     std::vector<uint64_t> ones(WORDS, ~0ull);
-    bench.wait(bench.rg_write(slot, reg::ENABLE, ones, 3));
-    bench.wait(bench.rg_write32(slot, reg::DELIVER, 1));
+    bench.wait(bench.rg_write(slot, BC_RG_ENABLE(0), ones, 3));
+    bench.wait(bench.rg_write32(slot, BC_RG_DELIVER, 1));
     for (unsigned word = 0; word < WORDS; ++word)
       model.execute(file, FileOp{OpKind::WriteEn, word, ~0ull});
     model.execute(file, FileOp{OpKind::WriteDeliver, 0, 1});
@@ -86,10 +86,10 @@ struct Swapper {
   // claims until the file in the slot is empty, each result checked against the model
   void empty(unsigned slot) {
     for (int n = 0; n < 64; ++n) {
-      TxnPtr txn = bench.rg_read(slot, reg::CLAIM);
+      TxnPtr txn = bench.rg_read(slot, BC_RG_CLAIM);
       bench.wait(txn);
       std::vector<uint64_t> expected;
-      model.register_read(AddrPhase{slot * PAGE_BYTES, 0, 2, 1}, expected);
+      model.register_read(AddrPhase{slot * BC_PAGE_BYTES, 0, 2, 1}, expected);
       bench.check(txn->rdata[0] == expected[0], "slot %u: CLAIM 0x%08llx, the model expects 0x%08llx",
                   slot, (unsigned long long)txn->rdata[0], (unsigned long long)expected[0]);
       if (expected[0] == 0) return;
@@ -98,7 +98,7 @@ struct Swapper {
 
   void check_map(unsigned slot) {
     bool slverr = false;
-    const uint32_t value = bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * slot), &slverr);
+    const uint32_t value = bench.apb_read(uint16_t(BC_CFG_SLOT_FILE(slot)), &slverr);
     bench.check(!slverr && value == model.file_in_slot(slot),
                 "SLOT_FILE[%u] read %u (PSLVERR %d), expected %u", slot, value, slverr,
                 model.file_in_slot(slot));
@@ -110,7 +110,7 @@ TxnPtr stalled_write(Bench &bench, unsigned slot, uint64_t release) {
   auto txn = std::make_shared<AxiTxn>();
   txn->write = true;
   txn->id = uint8_t(bench.rng());
-  txn->addr = slot * PAGE_BYTES + reg::THRESHOLD;
+  txn->addr = slot * BC_PAGE_BYTES + BC_RG_THRESHOLD;
   txn->size = 2;
   txn->data = {0};
   txn->strb = {0x0F};
@@ -141,16 +141,16 @@ BC_TEST(swap_errors, 1000000) {
     ++refused;
   }
   bool slverr = false;
-  bench.check(bench.apb_read(uint16_t(cfg::SWAP), &slverr) == 0 && !slverr,
+  bench.check(bench.apb_read(uint16_t(BC_CFG_SWAP), &slverr) == 0 && !slverr,
               "SWAP reads non-zero after refused writes");
 
   // bits outside the slot fields are ignored
   const unsigned wide_first = fold(5), wide_second = fold(11);
   const uint32_t wide_value = SwapRequest{wide_first, wide_second}.to_register() | 0x7E007E00u;
-  ApbPtr wide = bench.apb_post(true, uint16_t(cfg::SWAP), wide_value);
+  ApbPtr wide = bench.apb_post(true, uint16_t(BC_CFG_SWAP), wide_value);
   bench.check(test.settle(wide), "SWAP with extra bits set refused");
   test.wait_end();
-  uint32_t value = bench.apb_read(uint16_t(cfg::SWAP), &slverr);
+  uint32_t value = bench.apb_read(uint16_t(BC_CFG_SWAP), &slverr);
   bench.check(value == SwapRequest{wide_first, wide_second}.to_register(),
               "SWAP read 0x%08x after a swap of %u and %u", value, wide_first, wide_second);
   test.check_map(wide_first);
@@ -162,20 +162,20 @@ BC_TEST(swap_errors, 1000000) {
   TxnPtr stalled = stalled_write(bench, fold(20), release);
   ApbPtr first = test.post(slot_a, slot_b);
   bench.check(test.settle(first), "SWAP of %u and %u refused", slot_a, slot_b);
-  value = bench.apb_read(uint16_t(cfg::STATUS));
-  bench.check(value == (cfg::STATUS_INIT_DONE | cfg::STATUS_SWAP_BUSY),
-              "STATUS 0x%08x during a swap", value);
-  value = bench.apb_read(uint16_t(cfg::SWAP));
-  bench.check(value == (cfg::SWAP_BUSY | SwapRequest{slot_a, slot_b}.to_register()),
+  value = bench.apb_read(uint16_t(BC_CFG_STATUS));
+  bench.check(value == (BC_STATUS_INIT_DONE | BC_STATUS_SWAP_BUSY), "STATUS 0x%08x during a swap",
+              value);
+  value = bench.apb_read(uint16_t(BC_CFG_SWAP));
+  bench.check(value == (BC_SWAP_BUSY | SwapRequest{slot_a, slot_b}.to_register()),
               "SWAP 0x%08x during a swap", value);
-  TxnPtr blocked = bench.rg_read(fold(30), reg::TOP);
+  TxnPtr blocked = bench.rg_read(fold(30), BC_RG_TOP);
   for (auto &pair : {std::array<unsigned, 2>{1, 2}, std::array<unsigned, 2>{slot_a, slot_b}}) {
     bench.check(!test.settle(test.post(pair[0], pair[1])), "SWAP of %u and %u accepted while busy",
                 pair[0], pair[1]);
     ++refused;
   }
-  value = bench.apb_read(uint16_t(cfg::SWAP));
-  bench.check(value == (cfg::SWAP_BUSY | SwapRequest{slot_a, slot_b}.to_register()),
+  value = bench.apb_read(uint16_t(BC_CFG_SWAP));
+  bench.check(value == (BC_SWAP_BUSY | SwapRequest{slot_a, slot_b}.to_register()),
               "SWAP 0x%08x after a refused write", value);
   bench.check(!blocked->addr_done, "register port accepted an address during the swap");
   const SwapEnd end = test.wait_end();
@@ -189,7 +189,7 @@ BC_TEST(swap_errors, 1000000) {
   test.check_map(slot_a);
   test.check_map(slot_b);
   for (unsigned slot : {1u, 2u, 3u, NUM_FILES - 1}) test.check_map(slot);
-  bench.check(bench.apb_write(uint16_t(cfg::SLOT_FILE + 4 * slot_a), 0), "SLOT_FILE write refused");
+  bench.check(bench.apb_write(uint16_t(BC_CFG_SLOT_FILE(slot_a)), 0), "SLOT_FILE write refused");
   test.check_map(slot_a);
   bench.drain();
   bench.note("%u refused swaps with PSLVERR, busy for %llu cycles behind late write data, "
@@ -226,7 +226,7 @@ BC_TEST(swap_lines, 2000000) {
       bench.wait(swap);
       const bool accepted = !swap->slverr;
       bench.check(accepted, "SWAP of %u and %u refused", slot_a, slot_b);
-      test.model.apb_write(cfg::SWAP, swap->wdata);
+      test.model.apb_write(BC_CFG_SWAP, swap->wdata);
 
       // both lines keep their levels from the fourth cycle after the transfer
       const uint64_t frozen = swap->done_cycle + 4;
@@ -297,9 +297,9 @@ BC_TEST(swap_queued, 2000000) {
 
     // register operations on both slots just ahead of the swap
     const unsigned file_first = test.model.file_in_slot(first);
-    bench.rg_write32(first, reg::SET_PEND, 300 + round);
+    bench.rg_write32(first, BC_RG_SET_PEND, 300 + round);
     test.model.set(file_first, 300 + round);
-    TxnPtr top = bench.rg_read(second, reg::TOP);
+    TxnPtr top = bench.rg_read(second, BC_RG_TOP);
     ApbPtr swap = test.post(first, second);
     bench.check(test.settle(swap), "SWAP of %u and %u refused", first, second);
     test.wait_end();
@@ -346,7 +346,7 @@ BC_TEST(swap_claims, 2000000) {
     const uint64_t at = bench.cycle + 2;
     std::vector<TxnPtr> claims;
     for (unsigned n = 0; n < 6; ++n)
-      claims.push_back(bench.rg_read(slot_a, reg::CLAIM, 0, 2, BURST_INCR, at + 2 * n));
+      claims.push_back(bench.rg_read(slot_a, BC_RG_CLAIM, 0, 2, BURST_INCR, at + 2 * n));
     ApbPtr swap = test.post(slot_a, slot_b);
     bench.wait(swap);
     bench.check(!swap->slverr, "SWAP of %u and %u refused", slot_a, slot_b);
@@ -357,11 +357,11 @@ BC_TEST(swap_claims, 2000000) {
     std::vector<uint32_t> results;
     for (auto &claim : claims) {
       if (!swapped && claim->addr_cycle > swap->done_cycle) {
-        test.model.apb_write(cfg::SWAP, swap->wdata);
+        test.model.apb_write(BC_CFG_SWAP, swap->wdata);
         swapped = true;
       }
       std::vector<uint64_t> expected;
-      test.model.register_read(AddrPhase{slot_a * PAGE_BYTES, 0, 2, 1}, expected);
+      test.model.register_read(AddrPhase{slot_a * BC_PAGE_BYTES, 0, 2, 1}, expected);
       const uint32_t result = uint32_t(claim->rdata[0]);
       bench.check(result == expected[0],
                   "CLAIM of slot %u accepted at %llu (SWAP at %llu) returned 0x%08x, expected "
@@ -372,14 +372,14 @@ BC_TEST(swap_claims, 2000000) {
       results.push_back(result);
       ++checked;
     }
-    if (!swapped) test.model.apb_write(cfg::SWAP, swap->wdata);
+    if (!swapped) test.model.apb_write(BC_CFG_SWAP, swap->wdata);
     test.wait_end();
 
     // the completion names the file, written through the slot that now holds it
     for (uint32_t result : results) {
-      if ((result & 0x3FF) == 0) continue;
-      const unsigned file = (result >> CLAIM_FILE_LSB) & 0x1FF;
-      TxnPtr complete = bench.rg_write32(test.model.slot_of(file), reg::COMPLETE, result);
+      if (BC_CLAIM_ID(result) == 0) continue;
+      const unsigned file = BC_CLAIM_FILE(result);
+      TxnPtr complete = bench.rg_write32(test.model.slot_of(file), BC_RG_COMPLETE, result);
       bench.wait(complete);
       bench.check(complete->resp == RESP_OKAY, "COMPLETE 0x%08x answered %u", result,
                   complete->resp);
@@ -420,13 +420,13 @@ BC_TEST(swap_duration, 2000000) {
       const unsigned slot = bench.rng() % 2 ? first : second;
       const unsigned beats = round % 2 ? 2 + unsigned(bench.rng() % (WORDS - 1)) : 1;
       if (n % 2)
-        traffic.push_back(beats > 1 ? bench.rg_read(slot, reg::PENDING, uint8_t(beats - 1), 3)
-                                    : bench.rg_read(slot, reg::THRESHOLD));
+        traffic.push_back(beats > 1 ? bench.rg_read(slot, BC_RG_PENDING(0), uint8_t(beats - 1), 3)
+                                    : bench.rg_read(slot, BC_RG_THRESHOLD));
       else if (beats > 1)
         traffic.push_back(
-            bench.rg_write(slot, reg::RESTORE, std::vector<uint64_t>(beats, 0), 3));
+            bench.rg_write(slot, BC_RG_RESTORE(0), std::vector<uint64_t>(beats, 0), 3));
       else
-        traffic.push_back(bench.rg_write32(slot, reg::SET_EN, 1 + unsigned(bench.rng() % 1023)));
+        traffic.push_back(bench.rg_write32(slot, BC_RG_SET_EN, 1 + unsigned(bench.rng() % 1023)));
     }
     ApbPtr swap = test.post(first, second);
     bench.check(test.settle(swap), "SWAP of %u and %u refused", first, second);
@@ -457,8 +457,8 @@ BC_TEST(swap_moderation, 2000000) {
   tight(bench);
   Swapper test(bench);
   const uint32_t prescale = 3;
-  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), prescale);
-  test.model.apb_write(cfg::MOD_PRESCALE, prescale);
+  bench.apb_write(uint16_t(BC_CFG_MOD_PRESCALE), prescale);
+  test.model.apb_write(BC_CFG_MOD_PRESCALE, prescale);
   unsigned rounds = 0;
 
   for (unsigned round = 0; round < 16; ++round) {
@@ -473,9 +473,9 @@ BC_TEST(swap_moderation, 2000000) {
     const unsigned timer = 20;
     const uint32_t timer_value = ModerationSettings{0, 0, timer}.to_register();
     for (auto &entry : {std::make_pair(file_a, count_value), std::make_pair(file_b, timer_value)}) {
-      bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * entry.first), entry.second),
+      bench.check(bench.apb_write(uint16_t(BC_CFG_MODERATION(entry.first)), entry.second),
                   "MODERATION[%u] write refused", entry.first);
-      test.model.apb_write(cfg::MODERATION + 4 * entry.first, entry.second);
+      test.model.apb_write(BC_CFG_MODERATION(entry.first), entry.second);
     }
 
     // file a held with two of three sets, file b with its timer running
@@ -515,15 +515,15 @@ BC_TEST(swap_moderation, 2000000) {
                 "file %u in slot %u: third set at %llu, line still low at %llu", file_a, slot_b,
                 (unsigned long long)accepted, (unsigned long long)bench.cycle);
     bool slverr = false;
-    const uint32_t value = bench.apb_read(uint16_t(cfg::MODERATION + 4 * file_a), &slverr);
+    const uint32_t value = bench.apb_read(uint16_t(BC_CFG_MODERATION(file_a)), &slverr);
     bench.check(!slverr && value == count_value, "MODERATION[%u] read 0x%08x after the swap",
                 file_a, value);
 
     test.empty(slot_a);
     test.empty(slot_b);
     for (unsigned file : {file_a, file_b}) {
-      bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * file), 0), "MODERATION refused");
-      test.model.apb_write(cfg::MODERATION + 4 * file, 0);
+      bench.check(bench.apb_write(uint16_t(BC_CFG_MODERATION(file)), 0), "MODERATION refused");
+      test.model.apb_write(BC_CFG_MODERATION(file), 0);
     }
     bench.check(test.swap(slot_a, slot_b), "swap back refused");
     test.wait_end();
@@ -561,7 +561,7 @@ BC_TEST(swap_reset, 2000000) {
     ++resets;
 
     // the first accesses see the reset map
-    TxnPtr top = bench.rg_read(slot_a, reg::TOP);
+    TxnPtr top = bench.rg_read(slot_a, BC_RG_TOP);
     TxnPtr set = bench.doorbell(slot_b, 5);
     bench.wait_init();
     bench.wait(top);
@@ -573,14 +573,14 @@ BC_TEST(swap_reset, 2000000) {
                 (unsigned long long)top->addr_cycle, (unsigned long long)bench.init_done_cycle());
     bool slverr = false;
     for (unsigned slot : {slot_a, slot_b}) {
-      const uint32_t value = bench.apb_read(uint16_t(cfg::SLOT_FILE + 4 * slot), &slverr);
+      const uint32_t value = bench.apb_read(uint16_t(BC_CFG_SLOT_FILE(slot)), &slverr);
       bench.check(value == slot, "SLOT_FILE[%u] read %u after reset", slot, value);
     }
-    const uint32_t status = bench.apb_read(uint16_t(cfg::STATUS));
-    bench.check(status == cfg::STATUS_INIT_DONE, "STATUS 0x%08x after reset", status);
-    bench.check(bench.apb_read(uint16_t(cfg::SWAP)) == 0, "SWAP not 0 after reset");
-    bench.wait(bench.rg_write32(slot_b, reg::SET_EN, 5));
-    bench.wait(bench.rg_write32(slot_b, reg::DELIVER, 1));
+    const uint32_t status = bench.apb_read(uint16_t(BC_CFG_STATUS));
+    bench.check(status == BC_STATUS_INIT_DONE, "STATUS 0x%08x after reset", status);
+    bench.check(bench.apb_read(uint16_t(BC_CFG_SWAP)) == 0, "SWAP not 0 after reset");
+    bench.wait(bench.rg_write32(slot_b, BC_RG_SET_EN, 5));
+    bench.wait(bench.rg_write32(slot_b, BC_RG_DELIVER, 1));
     const uint32_t claim = claim_now(bench, slot_b);
     bench.check(claim == claim_value(slot_b, 5), "CLAIM of slot %u after reset 0x%08x, expected 0x%08x",
                 slot_b, claim, claim_value(slot_b, 5));
@@ -598,7 +598,7 @@ BC_TEST(swap_random, 4000000) {
   slots.push_back(0);
   slots.push_back(64);
   enable_slots(bench, slots);
-  bench.apb_write(uint16_t(cfg::MOD_PRESCALE), 1);
+  bench.apb_write(uint16_t(BC_CFG_MOD_PRESCALE), 1);
 
   MeshMaster mesh(bench);
   mesh.enabled = true;
@@ -616,26 +616,27 @@ BC_TEST(swap_random, 4000000) {
     bench.step(150 + unsigned(bench.rng() % 300));
     const unsigned first = slots[bench.rng() % slots.size()];
     const unsigned second = slots[bench.rng() % slots.size()];
-    bench.apb_post(true, uint16_t(cfg::SWAP), SwapRequest{first, second}.to_register());
+    bench.apb_post(true, uint16_t(BC_CFG_SWAP), SwapRequest{first, second}.to_register());
     if (round % 3 == 0) {
       const unsigned file = slots[bench.rng() % slots.size()];
       const unsigned timer = bench.rng() % 2 ? unsigned(1 + bench.rng() % 30) : 0;
-      bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * file),
-                     ModerationSettings{unsigned(bench.rng() % 64), unsigned(bench.rng() % 8), timer}
-                         .to_register());
+      bench.apb_post(
+          true, uint16_t(BC_CFG_MODERATION(file)),
+          ModerationSettings{unsigned(bench.rng() % 64), unsigned(bench.rng() % 8), timer}
+              .to_register());
     }
     for (unsigned n = 0; n < 4; ++n) {
-      bench.apb_post(false, uint16_t(cfg::STATUS));
-      bench.apb_post(false, uint16_t(cfg::SWAP));
+      bench.apb_post(false, uint16_t(BC_CFG_STATUS));
+      bench.apb_post(false, uint16_t(BC_CFG_SWAP));
     }
-    if (round % 5 == 0) bench.apb_post(false, uint16_t(cfg::SLOT_FILE + 4 * first));
+    if (round % 5 == 0) bench.apb_post(false, uint16_t(BC_CFG_SLOT_FILE(first)));
     ++written;
   }
   mesh.enabled = false;
   cores.enabled = false;
   bench.drain();
-  for (unsigned n = 0; n < 20; ++n) bench.apb_post(false, uint16_t(cfg::STATUS));
-  for (unsigned slot : slots) bench.apb_post(true, uint16_t(cfg::MODERATION + 4 * slot), 0);
+  for (unsigned n = 0; n < 20; ++n) bench.apb_post(false, uint16_t(BC_CFG_STATUS));
+  for (unsigned slot : slots) bench.apb_post(true, uint16_t(BC_CFG_MODERATION(slot)), 0);
   bench.drain();
   bench.step(400);
   cores.enabled = true;
@@ -667,13 +668,13 @@ Load load_before(const std::vector<TxnPtr> &traffic, uint64_t transfer) {
   Load load;
   for (const TxnPtr &txn : traffic) {
     if (!txn->addr_done || txn->addr_cycle > transfer) continue;
-    const uint32_t offset = txn->addr % PAGE_BYTES;
-    if (offset >= reg::PENDING) load.array_beats += txn->beats();
+    const uint32_t offset = txn->addr % BC_PAGE_BYTES;
+    if (offset >= BC_RG_PENDING(0)) load.array_beats += txn->beats();
     if (txn->write && (!txn->data_done || txn->last_data_cycle > transfer)) load.data_given = false;
-    if (txn->write || (offset != reg::CLAIM && offset != reg::TOP)) continue;
+    if (txn->write || (offset != BC_RG_CLAIM && offset != BC_RG_TOP)) continue;
     for (const TxnPtr &other : traffic) {
       if (other == txn || !other->addr_done || other->addr_cycle > txn->addr_cycle) continue;
-      if (other->addr / PAGE_BYTES != txn->addr / PAGE_BYTES) continue;
+      if (other->addr / BC_PAGE_BYTES != txn->addr / BC_PAGE_BYTES) continue;
       ++load.claims;
       break;
     }
@@ -686,9 +687,9 @@ TxnPtr post_write(Bench &bench, unsigned slot, uint32_t offset, const std::vecto
   auto txn = std::make_shared<AxiTxn>();
   txn->write = true;
   txn->id = uint8_t(bench.rng());
-  txn->addr = slot * PAGE_BYTES + offset;
+  txn->addr = slot * BC_PAGE_BYTES + offset;
   txn->len = uint8_t(data.size() - 1);
-  txn->size = offset >= reg::PENDING ? 3 : 2;
+  txn->size = offset >= BC_RG_PENDING(0) ? 3 : 2;
   txn->data = data;
   txn->strb.assign(data.size(), txn->size == 3 ? 0xFF : 0x0F);
   txn->addr_not_before = addr_at;
@@ -731,7 +732,7 @@ void replay(Bench &bench, Swapper &test, std::vector<TxnPtr> traffic, const ApbP
   bool swapped = false;
   for (const TxnPtr &txn : traffic) {
     if (!swapped && txn->addr_cycle > swap->done_cycle) {
-      test.model.apb_write(cfg::SWAP, swap->wdata);
+      test.model.apb_write(BC_CFG_SWAP, swap->wdata);
       swapped = true;
     }
     const AddrPhase phase{txn->addr, txn->len, txn->size, txn->burst};
@@ -753,7 +754,7 @@ void replay(Bench &bench, Swapper &test, std::vector<TxnPtr> traffic, const ApbP
                 (unsigned long long)(txn->rdata.empty() ? 0 : txn->rdata[0]),
                 (unsigned long long)expected[0]);
   }
-  if (!swapped) test.model.apb_write(cfg::SWAP, swap->wdata);
+  if (!swapped) test.model.apb_write(BC_CFG_SWAP, swap->wdata);
   test.model.swap_end();
 }
 
@@ -827,9 +828,9 @@ BC_TEST(swap_bound_load, 3000000) {
     std::vector<TxnPtr> traffic;
     std::vector<TxnPtr> writes;
     for (unsigned n = 0; n < 8; ++n) {
-      writes.push_back(n % 4 == 0 ? post_write(bench, slot_c, reg::ENABLE,
+      writes.push_back(n % 4 == 0 ? post_write(bench, slot_c, BC_RG_ENABLE(0),
                                                std::vector<uint64_t>(WORDS, ~0ull), 0, 0)
-                                  : post_write(bench, n % 2 ? slot_a : slot_d, reg::RESTORE,
+                                  : post_write(bench, n % 2 ? slot_a : slot_d, BC_RG_RESTORE(0),
                                                restore_words(bench), 0, 0));
       traffic.push_back(writes.back());
     }
@@ -844,20 +845,21 @@ BC_TEST(swap_bound_load, 3000000) {
     };
     if (variant == 0) {
       for (unsigned n = 0; n < 8; ++n)
-        array(n % 2 ? slot_a : slot_c,
-              n % 2 == 0 ? reg::TAKE : n % 4 < 2 ? reg::PENDING : reg::ENABLE);
+        array(n % 2 ? slot_a : slot_c, n % 2 == 0  ? BC_RG_TAKE(0)
+                                       : n % 4 < 2 ? BC_RG_PENDING(0)
+                                                   : BC_RG_ENABLE(0));
     } else if (variant == 1) {
-      single(slot_b, reg::TOP);
-      for (unsigned n = 0; n < 7; ++n) single(slot_b, reg::CLAIM);
+      single(slot_b, BC_RG_TOP);
+      for (unsigned n = 0; n < 7; ++n) single(slot_b, BC_RG_CLAIM);
     } else {
-      single(slot_b, reg::TOP);
-      single(slot_b, reg::CLAIM);
-      array(slot_a, reg::PENDING);
-      single(slot_b, reg::CLAIM);
-      array(slot_c, reg::TAKE);
-      single(slot_b, reg::CLAIM);
-      array(slot_a, reg::PENDING);
-      single(slot_b, reg::CLAIM);
+      single(slot_b, BC_RG_TOP);
+      single(slot_b, BC_RG_CLAIM);
+      array(slot_a, BC_RG_PENDING(0));
+      single(slot_b, BC_RG_CLAIM);
+      array(slot_c, BC_RG_TAKE(0));
+      single(slot_b, BC_RG_CLAIM);
+      array(slot_a, BC_RG_PENDING(0));
+      single(slot_b, BC_RG_CLAIM);
     }
     traffic.insert(traffic.end(), reads.begin(), reads.end());
     auto beats_left = [&] {
@@ -969,19 +971,19 @@ BC_TEST(swap_bound_stretch, 3000000) {
     for (unsigned n = 0; n < write_count; ++n) {
       std::vector<uint64_t> data = restore_words(bench);
       data.resize(WORDS / 2);
-      TxnPtr txn = n % 4 == 2 ? post_write(bench, slot_c, reg::ENABLE,
+      TxnPtr txn = n % 4 == 2 ? post_write(bench, slot_c, BC_RG_ENABLE(0),
                                            std::vector<uint64_t>(WORDS / 2, ~0ull), 0, withheld)
-                              : post_write(bench, n % 2 ? slot_d : slot_a, reg::RESTORE, data, 0,
-                                           withheld);
+                              : post_write(bench, n % 2 ? slot_d : slot_a, BC_RG_RESTORE(0), data,
+                                           0, withheld);
       traffic.push_back(txn);
       writes.push_back(txn);
     }
     if (kind == 1) {
-      TxnPtr top = bench.rg_read(slot_b, reg::TOP);
+      TxnPtr top = bench.rg_read(slot_b, BC_RG_TOP);
       top->tag = 1;
       traffic.push_back(top);
       for (unsigned n = 0; n < 7; ++n) {
-        TxnPtr claim = bench.rg_read(slot_b, reg::CLAIM);
+        TxnPtr claim = bench.rg_read(slot_b, BC_RG_CLAIM);
         claim->tag = 1;
         traffic.push_back(claim);
       }
@@ -989,7 +991,9 @@ BC_TEST(swap_bound_stretch, 3000000) {
       const unsigned reads = kind == 0 ? 8 : 2;
       for (unsigned n = 0; n < reads; ++n)
         traffic.push_back(bench.rg_read(n % 2 ? slot_c : slot_a,
-                                        n % 2 ? reg::TAKE : n % 4 < 2 ? reg::PENDING : reg::ENABLE,
+                                        n % 2       ? BC_RG_TAKE(0)
+                                        : n % 4 < 2 ? BC_RG_PENDING(0)
+                                                    : BC_RG_ENABLE(0),
                                         WORDS / 2 - 1, 3));
     }
 
@@ -1211,8 +1215,8 @@ BC_TEST(swap_line_backlog, 3000000) {
     if (bank_of(file) == bank_x || bank_of(file) == bank_y) files.push_back(file);
   for (unsigned file : files) {
     const unsigned slot = test.model.slot_of(file);
-    bench.rg_write(slot, reg::ENABLE, std::vector<uint64_t>(WORDS, ~0ull), 3);
-    bench.rg_write32(slot, reg::DELIVER, 1);
+    bench.rg_write(slot, BC_RG_ENABLE(0), std::vector<uint64_t>(WORDS, ~0ull), 3);
+    bench.rg_write32(slot, BC_RG_DELIVER, 1);
     for (unsigned word = 0; word < WORDS; ++word)
       test.model.execute(file, FileOp{OpKind::WriteEn, word, ~0ull});
     test.model.execute(file, FileOp{OpKind::WriteDeliver, 0, 1});
@@ -1252,7 +1256,7 @@ BC_TEST(swap_line_backlog, 3000000) {
     const uint32_t threshold = round % 2 ? 0 : 1;
     std::vector<TxnPtr> writes;
     for (unsigned slot : toggled)
-      writes.push_back(post_write(bench, slot, reg::THRESHOLD, {threshold}, 0, UINT64_MAX));
+      writes.push_back(post_write(bench, slot, BC_RG_THRESHOLD, {threshold}, 0, UINT64_MAX));
     bench.step(24);
     for (const TxnPtr &txn : writes) accepted_early += txn->addr_done;
     ApbPtr swap = test.post(slot_a, slot_b);
@@ -1315,7 +1319,7 @@ BC_TEST(swap_line_backlog, 3000000) {
         }
     });
     const SwapEnd end = test.wait_end(3000);
-    test.model.apb_write(cfg::SWAP, swap->wdata);
+    test.model.apb_write(BC_CFG_SWAP, swap->wdata);
     test.model.swap_end();
     if (end.last_busy >= release) ++held_open;
     bench.check(freeze.changed == 0 || freeze.changed + 1 >= end.last_busy,
@@ -1367,12 +1371,13 @@ BC_TEST(swap_line_backlog, 3000000) {
     bench.drain();
     std::vector<std::pair<unsigned, TxnPtr>> claims;
     for (auto &entry : rung)
-      claims.emplace_back(entry.first, bench.rg_read(test.model.slot_of(entry.first), reg::CLAIM));
+      claims.emplace_back(entry.first, bench.rg_read(test.model.slot_of(entry.first), BC_RG_CLAIM));
     bench.drain();
     for (auto &entry : claims) {
       std::vector<uint64_t> expected;
       test.model.register_read(
-          AddrPhase{test.model.slot_of(entry.first) * PAGE_BYTES + reg::CLAIM, 0, 2, 1}, expected);
+          AddrPhase{test.model.slot_of(entry.first) * BC_PAGE_BYTES + BC_RG_CLAIM, 0, 2, 1},
+          expected);
       bench.check(entry.second->rdata[0] == expected[0],
                   "file %u: CLAIM 0x%08llx after the burst, expected 0x%08llx", entry.first,
                   (unsigned long long)entry.second->rdata[0], (unsigned long long)expected[0]);
@@ -1450,11 +1455,11 @@ BC_TEST(swap_claim_clear, 3000000) {
       for (unsigned slot : pattern_slots) {
         const unsigned file = test.model.file_in_slot(slot);
         const uint64_t at = base + 2 * pair;
-        TxnPtr claim = bench.rg_read(slot, reg::CLAIM, 0, 2, BURST_INCR, at);
+        TxnPtr claim = bench.rg_read(slot, BC_RG_CLAIM, 0, 2, BURST_INCR, at);
         claims.emplace_back(file, claim);
         traffic.push_back(claim);
         const uint32_t identity = planted[file][2 * pair + 1];
-        traffic.push_back(post_write(bench, slot, reg::CLEAR_PEND, {identity}, at + 1, at + 1));
+        traffic.push_back(post_write(bench, slot, BC_RG_CLEAR_PEND, {identity}, at + 1, at + 1));
         cleared[file].push_back(identity);
       }
 
@@ -1470,7 +1475,7 @@ BC_TEST(swap_claim_clear, 3000000) {
     bench.monitors.push_back([&](uint64_t cycle) { freeze(cycle); });
     const SwapEnd end = test.wait_end(4000);
     bench.monitors.pop_back();
-    test.model.apb_write(cfg::SWAP, swap->wdata);
+    test.model.apb_write(BC_CFG_SWAP, swap->wdata);
     test.model.swap_end();
     for (const TxnPtr &txn : traffic) bench.wait(txn);
 
@@ -1507,7 +1512,7 @@ BC_TEST(swap_claim_clear, 3000000) {
       bench.check(result == 0 || result >> 16 == expected,
                   "claim on slot %u accepted at %llu (SWAP at %llu) returned 0x%08x, expected a "
                   "result of file %u",
-                  claim.second->addr / PAGE_BYTES, (unsigned long long)claim.second->addr_cycle,
+                  claim.second->addr / BC_PAGE_BYTES, (unsigned long long)claim.second->addr_cycle,
                   (unsigned long long)transfer, result, expected);
       ++claims_seen;
     }
@@ -1608,20 +1613,20 @@ BC_TEST(swap_line_queue, 4000000) {
   }
   for (unsigned file : files_x) {
     const unsigned slot = test.model.slot_of(file);
-    bench.rg_write(slot, reg::ENABLE, std::vector<uint64_t>(WORDS, ~0ull), 3);
-    bench.rg_write32(slot, reg::DELIVER, 1);
+    bench.rg_write(slot, BC_RG_ENABLE(0), std::vector<uint64_t>(WORDS, ~0ull), 3);
+    bench.rg_write32(slot, BC_RG_DELIVER, 1);
   }
   for (unsigned file : {partner_y, parked}) {
-    bench.rg_write(file, reg::ENABLE, std::vector<uint64_t>(WORDS, ~0ull), 3);
-    bench.rg_write32(file, reg::DELIVER, 1);
+    bench.rg_write(file, BC_RG_ENABLE(0), std::vector<uint64_t>(WORDS, ~0ull), 3);
+    bench.rg_write32(file, BC_RG_DELIVER, 1);
   }
   bench.drain();
   ModerationSettings held;
   held.timer = timer;
   for (unsigned file : timed)
-    bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * file), held.to_register()),
+    bench.check(bench.apb_write(uint16_t(BC_CFG_MODERATION(file)), held.to_register()),
                 "MODERATION of file %u refused", file);
-  bench.check(bench.apb_write(cfg::MOD_PRESCALE, 0), "MOD_PRESCALE refused");
+  bench.check(bench.apb_write(BC_CFG_MOD_PRESCALE, 0), "MOD_PRESCALE refused");
   bench.step(40);
 
   unsigned most_ahead = 0, most_earlier = 0, rounds = 0;
@@ -1642,7 +1647,7 @@ BC_TEST(swap_line_queue, 4000000) {
     for (unsigned file : timed) test.ring(file, 7);
 
     // the swap is held open by late write data until the middle of the release sweep
-    TxnPtr stalled = post_write(bench, parked, reg::THRESHOLD, {0}, 0, UINT64_MAX);
+    TxnPtr stalled = post_write(bench, parked, BC_RG_THRESHOLD, {0}, 0, UINT64_MAX);
     bench.run_until([&] { return stalled->addr_done; }, 200, "stalled write address");
     ApbPtr swap = test.post(slot_high, slot_partner);
     bench.wait(swap);
@@ -1654,7 +1659,7 @@ BC_TEST(swap_line_queue, 4000000) {
     LineLog log(bench);
     bench.monitors.push_back([&](uint64_t cycle) { log(cycle); });
     const SwapEnd end = test.wait_end(4000);
-    test.model.apb_write(cfg::SWAP, swap->wdata);
+    test.model.apb_write(BC_CFG_SWAP, swap->wdata);
     test.model.swap_end();
     const uint64_t settled = end.first_idle + LINE_BOUND_CYCLES + 2 * NUM_FILES / NUM_BANKS + 40;
     bench.run_until([&] { return bench.cycle > settled; }, 400, "line queue");
@@ -1698,7 +1703,7 @@ BC_TEST(swap_line_queue, 4000000) {
     bench.step(80);
     ++rounds;
   }
-  bench.check(bench.apb_write(cfg::MOD_PRESCALE, 0), "MOD_PRESCALE refused");
+  bench.check(bench.apb_write(BC_CFG_MOD_PRESCALE, 0), "MOD_PRESCALE refused");
   bench.note("%u swaps, %zu held files and %zu rung files below file %u in bank %u; up to %u files "
              "taken ahead of a moved file in its pass and %u changes of earlier passes left out; "
              "the line showed up to %llu cycles after the swap ended (%llu past 16)",
