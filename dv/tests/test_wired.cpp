@@ -137,8 +137,9 @@ BC_TEST(wired_model_selftest, 10000) {
 
   // landing sets the pending bit in the core model
   std::vector<WriteBeat> ones(WORDS, WriteBeat{~0ull, 0xFF});
-  core.register_write(AddrPhase{42 * PAGE_BYTES + reg::ENABLE, WORDS - 1, 3, BURST_INCR}, ones);
-  core.register_write(AddrPhase{42 * PAGE_BYTES + reg::DELIVER, 0, 2, BURST_INCR},
+  core.register_write(AddrPhase{42 * BC_PAGE_BYTES + BC_RG_ENABLE(0), WORDS - 1, 3, BURST_INCR},
+                      ones);
+  core.register_write(AddrPhase{42 * BC_PAGE_BYTES + BC_RG_DELIVER, 0, 2, BURST_INCR},
                       {WriteBeat{1, 0x0F}});
   WiredMessage landed;
   landed.file = 42;
@@ -781,10 +782,11 @@ BC_TEST(wired_swap_complete, 300000) {
 
   // the files trade slots, and the old core completes on its own page
   uint32_t swap = first | (second << 16);
-  bool accepted = bench.apb_write(0x2800, swap);
-  bool expected = wired.expect.apb_write(0x2800, swap);
+  bool accepted = bench.apb_write(BC_CFG_SWAP, swap);
+  bool expected = wired.expect.apb_write(BC_CFG_SWAP, swap);
   bench.check(accepted && expected, "SWAP refused");
-  bench.run_until([&] { return (bench.apb_read(0x004) & 2) == 0; }, 2000, "swap not finished");
+  bench.run_until([&] { return (bench.apb_read(BC_CFG_STATUS) & 2) == 0; }, 2000,
+                  "swap not finished");
   wired.complete(first, result);
   wired.settle(100);
   bench.check(bench.irq(second), "the slot now holding file %u has no line", first);
@@ -793,7 +795,7 @@ BC_TEST(wired_swap_complete, 300000) {
   bench.check(after == claim_value(first, identity), "claim after the swap 0x%08x", after);
   wired.devices.set(source, false);
   bench.step(wired::FALL_BEFORE_COMPLETE + 2);
-  TxnPtr txn = bench.rg_write32(first, reg::COMPLETE, after);
+  TxnPtr txn = bench.rg_write32(first, BC_RG_COMPLETE, after);
   bench.wait(txn);
   bench.step(100);
   bench.check(!bench.irq(first) && !bench.irq(second), "a line asserted after the last COMPLETE");
@@ -912,7 +914,7 @@ void edge_releases(Bench &bench, bool steered) {
   for (unsigned file : others) enable_all(bench, file);
   bench.drain();
   const unsigned prescale = 3;
-  bench.check(bench.apb_write(uint16_t(cfg::MOD_PRESCALE), prescale), "MOD_PRESCALE refused");
+  bench.check(bench.apb_write(uint16_t(BC_CFG_MOD_PRESCALE), prescale), "MOD_PRESCALE refused");
   const unsigned source = 1;
   const unsigned core_set = 0;
   if (steered) wired.core_set(core_set, {held / FILES_PER_CORE});
@@ -939,7 +941,7 @@ void edge_releases(Bench &bench, bool steered) {
     ModerationSettings settings{0, 2, 0};
     if (kind == 0) settings = {urgency, 15, 0};
     if (kind == 1) settings = {0, 0, timer};
-    bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * held), settings.to_register()),
+    bench.check(bench.apb_write(uint16_t(BC_CFG_MODERATION(held)), settings.to_register()),
                 "MODERATION of file %u refused", held);
 
     // one edge, or two far enough apart for each to be alone in the gateway
@@ -995,7 +997,7 @@ void edge_releases(Bench &bench, bool steered) {
   }
   mesh.enabled = false;
   bench.drain();
-  bench.check(bench.apb_write(uint16_t(cfg::MODERATION + 4 * held), 0), "MODERATION refused");
+  bench.check(bench.apb_write(uint16_t(BC_CFG_MODERATION(held)), 0), "MODERATION refused");
   for (unsigned kind = 0; kind < 3; ++kind) {
     bench.note("6 %s releases by edges, the line up to %llu cycles after the last edge, %.0f "
                "cycles from its bound",
