@@ -22,7 +22,7 @@ class LineClaimer : public Agent {
       ++in_flight_;
       ++claims;
       next_ = (index + 1) % slots.size();
-      TxnPtr claim = bench_.rg_read(slot, reg::CLAIM);
+      TxnPtr claim = bench_.rg_read(slot, BC_RG_CLAIM);
       claim->on_done = [this, slot](AxiTxn &done) {
         busy_[slot] = false;
         --in_flight_;
@@ -117,13 +117,13 @@ BC_TEST(wired_wait_bound, 100000) {
   // a busy file holds one identity only, so a claim that returns it proves a set
   // ordered after the address handshake of the previous claim of that file
   cores.on_claim = [&](unsigned slot, uint32_t result, uint64_t accepted, uint64_t answered) {
-    if (slot == watched_file && fired != UINT64_MAX && (result & 0x3FF) != 0)
+    if (slot == watched_file && fired != UINT64_MAX && BC_CLAIM_ID(result) != 0)
       arrived = std::min(arrived, answered);
     auto found = identity_of_file.find(slot);
     if (found == identity_of_file.end()) return;
     uint64_t previous = last_accepted.count(slot) ? last_accepted[slot] : 0;
     last_accepted[slot] = accepted;
-    if ((result & 0x3FF) != found->second || fired == UINT64_MAX || previous < fired) return;
+    if (BC_CLAIM_ID(result) != found->second || fired == UINT64_MAX || previous < fired) return;
     ++since_fired;
     if (arrived != UINT64_MAX && answered >= arrived) return;
     ++during_wait;
@@ -247,7 +247,7 @@ BC_TEST(wired_level_to_edge, 100000) {
     bench.step(wired::EDGE_SPACING);
     for (const Source &entry : levels) wired.devices.set(entry.source, true);
     bench.step(4);
-    uint32_t status = bench.apb_read(cfg::STATUS);
+    uint32_t status = bench.apb_read(BC_CFG_STATUS);
     bench.check((status & 1) == 0,
                 "%u filling messages: initialization ended before the edges, %llu cycles after "
                 "reset",
@@ -316,7 +316,7 @@ BC_TEST(wired_level_complete_bready, 50000) {
     TxnPtr complete = wired.complete(file, value, false);
     complete->data_not_before = bench.cycle + 4 + 4 * (round % 3);
     bench.run_until([&] { return complete->addr_done; }, 200, "COMPLETE address not accepted");
-    TxnPtr early = bench.rg_read(file, reg::CLAIM);
+    TxnPtr early = bench.rg_read(file, BC_RG_CLAIM);
     bench.run_until([&] { return complete->data_done && early->done; }, 200,
                     "COMPLETE data not accepted");
     ++early_claims;
@@ -324,7 +324,7 @@ BC_TEST(wired_level_complete_bready, 50000) {
 
     taken = false;
     while (bench.cycle < release) {
-      TxnPtr claim = bench.rg_read(file, reg::CLAIM);
+      TxnPtr claim = bench.rg_read(file, BC_RG_CLAIM);
       bench.run_until([&] { return claim->done; }, 200, "CLAIM not answered");
       ++window_claims;
       uint32_t result = claim->rdata.empty() ? 0 : uint32_t(claim->rdata[0]);
