@@ -1,3 +1,5 @@
+#include <array>
+
 #include "common.h"
 
 namespace bc {
@@ -172,19 +174,69 @@ BC_TEST(reg_errors, 200000) {
   bench.note("%u erroneous register port accesses answered and counted", cases);
 }
 
+// The counters and access bits of the remote doorbell port, which no test
+// here drives. The counters stay 0 and REMOTE_EN keeps the bits of the files
+// built.
+class RemoteRegisters : public CfgMonitor {
+ public:
+  explicit RemoteRegisters(Bench &bench) : bench_(bench) { bench_.sb.set_cfg_monitor(this); }
+  ~RemoteRegisters() override { bench_.sb.set_cfg_monitor(nullptr); }
+
+  bool apb(uint64_t cycle, bool write, uint32_t addr, uint32_t wdata, uint32_t rdata,
+           bool slverr) override {
+    const bool counter = addr == BC_CFG_REMOTE_DROP_COUNT || addr == BC_CFG_REMOTE_ERR_COUNT;
+    const bool access =
+        addr >= BC_CFG_REMOTE_EN(0) && addr < BC_CFG_REMOTE_EN(BC_REMOTE_EN_REGS) && addr % 4 == 0;
+    if (!counter && !access) return false;
+    ++checked;
+    bench_.check(!slverr, "cycle %llu: %s of 0x%04x answered PSLVERR", (unsigned long long)cycle,
+                 write ? "write" : "read", addr);
+    const unsigned reg = (addr - BC_CFG_REMOTE_EN(0)) / 4;
+    if (write) {
+      if (access) enable_[reg] = wdata & files_of(reg);
+      return true;
+    }
+    const uint32_t expected = access ? enable_[reg] : 0;
+    bench_.check(rdata == expected, "cycle %llu: read of 0x%04x gave 0x%08x, expected 0x%08x",
+                 (unsigned long long)cycle, addr, rdata, expected);
+    return true;
+  }
+
+  void reset() override { enable_.fill(0); }
+
+  unsigned checked = 0;
+
+ private:
+  // bits of the files built in register reg
+  static uint32_t files_of(unsigned reg) {
+    uint32_t bits = 0;
+    for (unsigned file = 32 * reg; file < 32 * reg + 32 && file < NUM_FILES; ++file)
+      bits |= BC_REMOTE_EN_BIT(file);
+    return bits;
+  }
+
+  Bench &bench_;
+  std::array<uint32_t, BC_REMOTE_EN_REGS> enable_{};
+};
+
 // every response of the doorbell port
 BC_TEST(db_errors, 200000) {
   start(bench, 60);
+  RemoteRegisters remote(bench);
   MeshMaster mesh(bench);
   for (int n = 0; n < 300; ++n) mesh.submit_illegal();
   for (uint32_t identity : {0u, 1024u, 1025u, 0x10000u, 0xFFFFFFFFu}) bench.doorbell(12, identity);
   for (int n = 0; n < 50; ++n) bench.doorbell(unsigned(bench.rng() % NUM_FILES), 1 + bench.rng() % 1023);
   bench.drain();
-  for (uint16_t addr : {0x030, 0x034}) {
+  for (uint16_t addr : {BC_CFG_DB_DROP_COUNT, BC_CFG_DB_ERR_COUNT}) {
     bench.apb_read(addr);
     bench.apb_write(addr, 0x12345678);
     bench.apb_read(addr);
   }
+
+  // the doorbell port's drops and errors count in its own counters only
+  for (uint16_t addr : {BC_CFG_REMOTE_DROP_COUNT, BC_CFG_REMOTE_ERR_COUNT}) bench.apb_read(addr);
+  bench.check(remote.checked == 2, "%u remote counter reads checked", remote.checked);
   bench.note("%llu illegal accesses, 5 dropped and 50 legal doorbells",
              (unsigned long long)mesh.illegal);
 }
@@ -192,33 +244,55 @@ BC_TEST(db_errors, 200000) {
 // every configuration register
 BC_TEST(apb_map, 50000) {
   start(bench, 100);
-  std::vector<uint16_t> mapped = {0x000, 0x004, 0x010, 0x014, 0x018, 0x01C, 0x020, 0x024, 0x030,
-                                  0x034, 0x038, 0x03C, 0x040, 0x044, 0x048, 0x04C, 0x050};
-  const std::vector<uint16_t> unmapped = {0x008, 0x00C, 0x028, 0x02C, 0x054, 0x100,
-                                          0x1002, 0x1800, 0x2804, 0x3100, 0x4400, 0x7FFC,
-                                          0xFFFC, 0x002};
+  RemoteRegisters remote(bench);
+  std::vector<uint16_t> mapped = {BC_CFG_ID,
+                                  BC_CFG_STATUS,
+                                  BC_CFG_ERR_CTRL,
+                                  BC_CFG_ERR_STATUS,
+                                  BC_CFG_ERR_LOC,
+                                  BC_CFG_ERR_CE_COUNT,
+                                  BC_CFG_ERR_UE_COUNT,
+                                  BC_CFG_INJECT,
+                                  BC_CFG_DB_DROP_COUNT,
+                                  BC_CFG_DB_ERR_COUNT,
+                                  BC_CFG_REG_ERR_COUNT,
+                                  BC_CFG_WIRED_DROP_COUNT,
+                                  BC_CFG_BANK_IDLE,
+                                  BC_CFG_BANK_STATUS,
+                                  BC_CFG_SRAM_READS,
+                                  BC_CFG_SRAM_WRITES,
+                                  BC_CFG_MOD_PRESCALE,
+                                  BC_CFG_REMOTE_DROP_COUNT,
+                                  BC_CFG_REMOTE_ERR_COUNT};
+  for (unsigned reg = 0; reg < BC_REMOTE_EN_REGS; ++reg)
+    mapped.push_back(uint16_t(BC_CFG_REMOTE_EN(reg)));
+  const std::vector<uint16_t> unmapped = {0x008,  0x00C,  0x028,  0x02C,  0x05C,  0x07C,
+                                          0x0C0,  0x100,  0x1002, 0x1800, 0x2804, 0x3100,
+                                          0x4400, 0x7FFC, 0xFFFC, 0x002,  0x082};
   for (uint16_t addr : mapped) bench.apb_read(addr);
   for (uint16_t addr : unmapped) bench.apb_read(addr);
-  for (uint16_t addr : {0x008, 0x054, 0x1800, 0xFFFC}) bench.apb_write(addr, 0xFFFFFFFF);
+  for (uint16_t addr : {0x008, 0x05C, 0x0C0, 0x1800, 0xFFFC}) bench.apb_write(addr, 0xFFFFFFFF);
+  const uint32_t status = bench.apb_read(BC_CFG_STATUS);
+  bench.check(!(status & BC_STATUS_REMOTE_BUSY), "STATUS.REMOTE_BUSY set with no remote doorbell");
 
   // unit windows at both ends of their index range
-  const uint16_t last = uint16_t(4 * (NUM_FILES - 1));
-  for (uint16_t addr : {uint16_t(BC_CFG_MODERATION(0)), uint16_t(BC_CFG_MODERATION(0) + last)}) {
+  for (uint16_t addr :
+       {uint16_t(BC_CFG_MODERATION(0)), uint16_t(BC_CFG_MODERATION(NUM_FILES - 1))}) {
     bench.apb_write(addr, 0xFFFFFFFF);
     bench.apb_read(addr);
     bench.apb_write(addr, 0);
     bench.apb_read(addr);
   }
-  for (uint16_t addr :
-       {uint16_t(BC_CFG_SLOT_FILE(0)), uint16_t(BC_CFG_SLOT_FILE(0) + last), uint16_t(BC_CFG_SWAP)})
+  for (uint16_t addr : {uint16_t(BC_CFG_SLOT_FILE(0)), uint16_t(BC_CFG_SLOT_FILE(NUM_FILES - 1)),
+                        uint16_t(BC_CFG_SWAP)})
     bench.apb_read(addr);
 
   // BANK_IDLE 0 is left to perf_idle, which sets it only while every bank runs
   for (uint16_t addr : mapped) {
-    if (addr == 0x024) continue;
+    if (addr == BC_CFG_INJECT) continue;
     bench.apb_write(addr, 0xFFFFFFFF);
     bench.apb_read(addr);
-    bench.apb_write(addr, addr == 0x040 ? 1 : 0);
+    bench.apb_write(addr, addr == BC_CFG_BANK_IDLE ? 1 : 0);
     bench.apb_read(addr);
   }
 
@@ -226,8 +300,10 @@ BC_TEST(apb_map, 50000) {
   bench.apb_write(BC_CFG_INJECT, 0x00FFFFFF);
   bench.apb_read(BC_CFG_INJECT);
   bench.apb_write(BC_CFG_INJECT, 0);
-  bench.apb_write(BC_CFG_BANK_IDLE, 32);
+  bench.apb_write(BC_CFG_BANK_IDLE, BC_BANK_IDLE_RESET);
   bench.apb_read(BC_CFG_BANK_IDLE);
+  bench.check(remote.checked == 4 * (2 + BC_REMOTE_EN_REGS) + 2 + BC_REMOTE_EN_REGS,
+              "%u remote register transfers checked", remote.checked);
   bench.note("%zu mapped, 7 window and %zu unmapped configuration addresses", mapped.size(),
              unmapped.size());
 }
