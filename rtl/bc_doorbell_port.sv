@@ -1,10 +1,12 @@
 module bc_doorbell_port
   import bc_pkg::*;
 #(
-    parameter int NUM_CORES      = bc_pkg::NUM_CORES,
-    parameter int FILES_PER_CORE = bc_pkg::FILES_PER_CORE,
-    parameter int NUM_IDS        = bc_pkg::NUM_IDS,
-    parameter int NUM_BANKS      = bc_pkg::NUM_BANKS
+    parameter  int NUM_CORES      = bc_pkg::NUM_CORES,
+    parameter  int FILES_PER_CORE = bc_pkg::FILES_PER_CORE,
+    parameter  int NUM_IDS        = bc_pkg::NUM_IDS,
+    parameter  int NUM_BANKS      = bc_pkg::NUM_BANKS,
+    parameter  bit REMOTE         = 1'b0,
+    localparam int NUM_FILES      = NUM_CORES * FILES_PER_CORE
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -43,10 +45,16 @@ module bc_doorbell_port
     input  logic                       i_req_ready,
     output logic                       o_drop,
     output logic                       o_error,
-    output logic                       o_busy
+    output logic                       o_busy,
+
+    // remote access check
+    input  logic [REMOTE_EN_INDEX_W-1:0] i_remote_en_index,
+    input  logic                         i_remote_en_write,
+    input  logic [       APB_DATA_W-1:0] i_remote_en_wdata,
+    output logic [        NUM_FILES-1:0] o_remote_en,
+    output logic                         o_remote_busy
 );
 
-  localparam int NUM_FILES = NUM_CORES * FILES_PER_CORE;
   localparam int BANK_BITS = $clog2(NUM_BANKS);
   localparam int PAGE_NUM_W = AXI_ADDR_W - PAGE_W;
   localparam int MAX_WRITES = 32;
@@ -118,6 +126,11 @@ module bc_doorbell_port
   txn_t skid_r;
   logic retire;
   logic main_free;
+  logic check_r;
+  logic main_closed;
+  logic skid_closed;
+  txn_t main_txn;
+  txn_t skid_txn;
 
   b_entry_t b_fifo_r[MAX_WRITES];
   logic [B_PTR_W-1:0] b_wr_ptr_r;
@@ -235,8 +248,82 @@ module bc_doorbell_port
     end
   end
 
+  // remote access check
+  // A doorbell paired in one cycle sits in the push register or in the skid
+  // entry in the next, and is checked there against the enables of that
+  // cycle. The outcome is written back into its entry, so a set that waits
+  // for its bank keeps the answer it got.
+  if (REMOTE) begin : g_check
+    localparam int PLACE_W = LOCAL_W + BANK_W;
+
+    logic [NUM_FILES-1:0] enable_r;
+    logic [2**PLACE_W-1:0] enable_by_place;
+    logic [PLACE_W-1:0] place;
+    bank_req_t check_req;
+    logic open;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        enable_r <= '0;
+        check_r  <= 1'b0;
+      end else begin
+        for (int f = 0; f < NUM_FILES; f++) begin
+          if (i_remote_en_write && f / APB_DATA_W == int'(i_remote_en_index)) begin
+            enable_r[f] <= i_remote_en_wdata[f%APB_DATA_W];
+          end
+        end
+        check_r <= complete;
+      end
+    end
+
+    // The enables are laid out by bank and local file, so that the select
+    // takes its index straight from the entry's flops.
+    always_comb begin
+      enable_by_place = '0;
+      for (int f = 0; f < NUM_FILES; f++) begin
+        enable_by_place[{
+          file_local(FILE_W'(f), BANK_BITS), file_bank(FILE_W'(f), BANK_BITS)
+        }] = enable_r[f];
+      end
+    end
+
+    // a paired doorbell goes to the skid entry only when the push register stays full
+    assign check_req = skid_valid_r ? skid_r.req : main_r.req;
+    assign place = {check_req.op.local_file, check_req.bank};
+    assign open = enable_by_place[place];
+    assign main_closed = check_r && !skid_valid_r && !open;
+    assign skid_closed = check_r && skid_valid_r && !open;
+
+    assign o_remote_en = enable_r;
+    assign o_remote_busy = (main_valid_r && main_r.is_set) || (skid_valid_r && skid_r.is_set);
+  end else begin : g_no_check
+    assign check_r = 1'b0;
+    assign main_closed = 1'b0;
+    assign skid_closed = 1'b0;
+    assign o_remote_en = '0;
+    assign o_remote_busy = 1'b0;
+
+    logic unused_remote;
+    assign unused_remote = ^{i_remote_en_index, i_remote_en_write, i_remote_en_wdata};
+  end
+
+  // a closed file refuses a legal doorbell, whatever its identity
+  function automatic txn_t refuse(input txn_t txn, input logic closed);
+    txn_t result;
+    result = txn;
+    if (closed && txn.resp == AXI_RESP_OKAY) begin
+      result.resp   = AXI_RESP_SLVERR;
+      result.is_set = 1'b0;
+      result.drop   = 1'b0;
+    end
+    return result;
+  endfunction
+
+  assign main_txn = refuse(main_r, main_closed);
+  assign skid_txn = refuse(skid_r, skid_closed);
+
   // push register with a skid entry
-  assign retire = main_valid_r && (!main_r.is_set || i_req_ready);
+  assign retire = main_valid_r && (!main_txn.is_set || i_req_ready);
   assign main_free = !main_valid_r || retire;
 
   always_ff @(posedge i_clk) begin
@@ -252,18 +339,20 @@ module bc_doorbell_port
   end
 
   always_ff @(posedge i_clk) begin
-    if (main_free) main_r <= skid_valid_r ? skid_r : txn_new;
+    if (main_free) main_r <= skid_valid_r ? skid_txn : txn_new;
+    else if (check_r) main_r <= main_txn;
     if (!main_free && complete) skid_r <= txn_new;
+    else if (check_r) skid_r <= skid_txn;
   end
 
-  assign o_req_valid = main_valid_r && main_r.is_set;
+  assign o_req_valid = main_valid_r && main_txn.is_set;
   assign o_req = main_r.req;
-  assign o_drop = main_valid_r && main_r.drop;
-  assign write_error = main_valid_r && main_r.resp != AXI_RESP_OKAY;
+  assign o_drop = main_valid_r && main_txn.drop;
+  assign write_error = main_valid_r && main_txn.resp != AXI_RESP_OKAY;
 
   // write responses in address order
   always_ff @(posedge i_clk) begin
-    if (retire) b_fifo_r[b_wr_ptr_r] <= '{id: main_r.id, resp: main_r.resp};
+    if (retire) b_fifo_r[b_wr_ptr_r] <= '{id: main_txn.id, resp: main_txn.resp};
   end
 
   always_ff @(posedge i_clk) begin
@@ -368,6 +457,34 @@ module bc_doorbell_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_req_valid |-> int'(o_req.bank) < NUM_BANKS)
   else $error("doorbell push to a missing bank");
+
+  if (REMOTE) begin : g_check_rules
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     check_r && !g_check.open |-> !o_req_valid || skid_valid_r)
+    else $error("set offered for a closed file");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     main_closed |-> main_txn.resp == AXI_RESP_SLVERR && !main_txn.is_set
+                     && !main_txn.drop)
+    else $error("closed file answered OKAY or given a set");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     skid_closed |-> skid_txn.resp == AXI_RESP_SLVERR && !skid_txn.is_set
+                     && !skid_txn.drop)
+    else $error("closed file answered OKAY or given a set");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) main_closed |-> retire)
+    else $error("refused doorbell kept back from the response queue");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (main_valid_r && main_txn.is_set) || (skid_valid_r && skid_txn.is_set)
+                     |-> o_remote_busy)
+    else $error("checked set not shown as busy");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     main_valid_r && !check_r |-> main_txn == main_r)
+    else $error("access check applied to a doorbell twice");
+  end
 `endif
 
 endmodule

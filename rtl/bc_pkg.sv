@@ -100,6 +100,7 @@ package bc_pkg;
   localparam logic [APB_ADDR_W-1:0] CFG_REMOTE_ERR_COUNT = 16'h0058;
   localparam logic [APB_ADDR_W-1:0] CFG_REMOTE_EN_BASE = 16'h0080;
   localparam int REMOTE_EN_REGS = 16;
+  localparam int REMOTE_EN_INDEX_W = $clog2(REMOTE_EN_REGS);
   localparam logic [APB_DATA_W-1:0] CFG_ID_VALUE = 32'h4243_0100;
 
   // STATUS bits
