@@ -38,6 +38,15 @@ module bc_apb_cfg
     input  logic                           i_hold,
     output logic                           o_mod_tick,
 
+    // remote doorbell port
+    input  logic                         i_remote_drop,
+    input  logic                         i_remote_error,
+    input  logic                         i_remote_busy,
+    input  logic [        NUM_FILES-1:0] i_remote_en,
+    output logic                         o_remote_en_write,
+    output logic [REMOTE_EN_INDEX_W-1:0] o_remote_en_index,
+    output logic [       APB_DATA_W-1:0] o_remote_en_wdata,
+
     // unit windows
     output cfg_req_t                  o_cfg_req,
     output logic                      o_mod_cfg_valid  [NUM_BANKS],
@@ -78,6 +87,10 @@ module bc_apb_cfg
   localparam int STATUS_CE = 0;
   localparam int STATUS_UE = 1;
 
+  // remote enable words
+  localparam int REMOTE_EN_LSB = $clog2(APB_DATA_W / 8);
+  localparam int REMOTE_EN_MSB = REMOTE_EN_LSB + REMOTE_EN_INDEX_W;
+
   typedef struct packed {
     logic [BANK_W-1:0] bank;
     logic two_bits;
@@ -102,6 +115,9 @@ module bc_apb_cfg
   logic wr_bank_idle;
   logic wr_sram_reads;
   logic wr_sram_writes;
+  logic wr_remote_drop_count;
+  logic wr_remote_err_count;
+  logic is_remote_en;
 
   logic ue_irq_en_r;
   logic [ERR_STATUS_W-1:0] err_status_r;
@@ -125,6 +141,9 @@ module bc_apb_cfg
   logic mod_tick_r;
   logic [COUNT_W-1:0] sram_reads_r;
   logic [COUNT_W-1:0] sram_writes_r;
+  logic [COUNT_W-1:0] remote_drop_count_r;
+  logic [COUNT_W-1:0] remote_err_count_r;
+  logic [REMOTE_EN_REGS*APB_DATA_W-1:0] remote_en_words;
 
   logic ecc_any_r;
   logic [APB_DATA_W-1:0] ecc_loc_r;
@@ -135,6 +154,8 @@ module bc_apb_cfg
   logic db_drop_r;
   logic db_error_r;
   logic reg_error_r;
+  logic remote_drop_r;
+  logic remote_error_r;
 
   logic ecc_any;
   logic [APB_DATA_W-1:0] ecc_loc;
@@ -253,6 +274,16 @@ module bc_apb_cfg
   assign wr_sram_writes = write && i_paddr == CFG_SRAM_WRITES;
   assign wr_wired_drop_count = write && i_paddr == CFG_WIRED_DROP_COUNT;
   assign wr_prescale = write && i_paddr == CFG_MOD_PRESCALE;
+  assign wr_remote_drop_count = write && i_paddr == CFG_REMOTE_DROP_COUNT;
+  assign wr_remote_err_count = write && i_paddr == CFG_REMOTE_ERR_COUNT;
+
+  // remote enables, held beside the remote doorbell port
+  assign is_remote_en = i_paddr[APB_ADDR_W-1:REMOTE_EN_MSB]
+      == CFG_REMOTE_EN_BASE[APB_ADDR_W-1:REMOTE_EN_MSB] && i_paddr[REMOTE_EN_LSB-1:0] == '0;
+  assign o_remote_en_write = write && is_remote_en;
+  assign o_remote_en_index = i_paddr[REMOTE_EN_LSB+:REMOTE_EN_INDEX_W];
+  assign o_remote_en_wdata = i_pwdata;
+  assign remote_en_words = (REMOTE_EN_REGS * APB_DATA_W)'(i_remote_en);
 
   // event collection
   always_comb begin
@@ -302,6 +333,8 @@ module bc_apb_cfg
       db_drop_r <= 1'b0;
       db_error_r <= 1'b0;
       reg_error_r <= 1'b0;
+      remote_drop_r <= 1'b0;
+      remote_error_r <= 1'b0;
       wired_drop_r <= 1'b0;
     end else begin
       ecc_any_r <= ecc_any;
@@ -313,6 +346,8 @@ module bc_apb_cfg
       db_drop_r <= i_db_drop;
       db_error_r <= i_db_error;
       reg_error_r <= i_reg_error;
+      remote_drop_r <= i_remote_drop;
+      remote_error_r <= i_remote_error;
       wired_drop_r <= i_wired_drop;
     end
   end
@@ -355,6 +390,8 @@ module bc_apb_cfg
       sram_reads_r <= '0;
       sram_writes_r <= '0;
       wired_drop_count_r <= '0;
+      remote_drop_count_r <= '0;
+      remote_err_count_r <= '0;
     end else begin
       ce_count_r <= wr_ce_count ? COUNT_W'(ce_events_r) : saturate_add(
           ce_count_r, COUNT_W'(ce_events_r)
@@ -375,6 +412,12 @@ module bc_apb_cfg
       sram_writes_r <= wr_sram_writes ? COUNT_W'(writes_r) : sram_writes_r + COUNT_W'(writes_r);
       wired_drop_count_r <= wr_wired_drop_count ? COUNT_W'(wired_drop_r) : saturate_add(
           wired_drop_count_r, COUNT_W'(wired_drop_r)
+      );
+      remote_drop_count_r <= wr_remote_drop_count ? COUNT_W'(remote_drop_r) : saturate_add(
+          remote_drop_count_r, COUNT_W'(remote_drop_r)
+      );
+      remote_err_count_r <= wr_remote_err_count ? COUNT_W'(remote_error_r) : saturate_add(
+          remote_err_count_r, COUNT_W'(remote_error_r)
       );
     end
   end
@@ -441,8 +484,9 @@ module bc_apb_cfg
     case (i_paddr)
       CFG_ID: read_data = CFG_ID_VALUE;
       CFG_STATUS: begin
-        read_data[STATUS_INIT_DONE] = i_init_done;
-        read_data[STATUS_SWAP_BUSY] = i_swap_busy;
+        read_data[STATUS_INIT_DONE]   = i_init_done;
+        read_data[STATUS_SWAP_BUSY]   = i_swap_busy;
+        read_data[STATUS_REMOTE_BUSY] = i_remote_busy;
       end
       CFG_ERR_CTRL: read_data[0] = ue_irq_en_r;
       CFG_ERR_STATUS: read_data[ERR_STATUS_W-1:0] = err_status_r;
@@ -465,7 +509,12 @@ module bc_apb_cfg
       CFG_SRAM_WRITES: read_data = APB_DATA_W'(sram_writes_r);
       CFG_WIRED_DROP_COUNT: read_data = APB_DATA_W'(wired_drop_count_r);
       CFG_MOD_PRESCALE: read_data[PRESCALE_W-1:0] = prescale_r;
-      default: mapped = 1'b0;
+      CFG_REMOTE_DROP_COUNT: read_data = APB_DATA_W'(remote_drop_count_r);
+      CFG_REMOTE_ERR_COUNT: read_data = APB_DATA_W'(remote_err_count_r);
+      default: begin
+        mapped = is_remote_en;
+        if (is_remote_en) read_data = remote_en_words[o_remote_en_index*APB_DATA_W+:APB_DATA_W];
+      end
     endcase
   end
 
