@@ -43,6 +43,37 @@ module bc_top
     output logic                  o_db_rvalid,
     input  logic                  i_db_rready,
 
+    // remote doorbell port
+    input  logic [  AXI_ID_W-1:0] i_rd_awid,
+    input  logic [AXI_ADDR_W-1:0] i_rd_awaddr,
+    input  logic [           7:0] i_rd_awlen,
+    input  logic [           2:0] i_rd_awsize,
+    input  logic [           1:0] i_rd_awburst,
+    input  logic                  i_rd_awvalid,
+    output logic                  o_rd_awready,
+    input  logic [AXI_DATA_W-1:0] i_rd_wdata,
+    input  logic [AXI_STRB_W-1:0] i_rd_wstrb,
+    input  logic                  i_rd_wlast,
+    input  logic                  i_rd_wvalid,
+    output logic                  o_rd_wready,
+    output logic [  AXI_ID_W-1:0] o_rd_bid,
+    output logic [           1:0] o_rd_bresp,
+    output logic                  o_rd_bvalid,
+    input  logic                  i_rd_bready,
+    input  logic [  AXI_ID_W-1:0] i_rd_arid,
+    input  logic [AXI_ADDR_W-1:0] i_rd_araddr,
+    input  logic [           7:0] i_rd_arlen,
+    input  logic [           2:0] i_rd_arsize,
+    input  logic [           1:0] i_rd_arburst,
+    input  logic                  i_rd_arvalid,
+    output logic                  o_rd_arready,
+    output logic [  AXI_ID_W-1:0] o_rd_rid,
+    output logic [AXI_DATA_W-1:0] o_rd_rdata,
+    output logic [           1:0] o_rd_rresp,
+    output logic                  o_rd_rlast,
+    output logic                  o_rd_rvalid,
+    input  logic                  i_rd_rready,
+
     // register port
     input  logic [  AXI_ID_W-1:0] i_rg_awid,
     input  logic [AXI_ADDR_W-1:0] i_rg_awaddr,
@@ -103,10 +134,11 @@ module bc_top
 );
 
   localparam int FILES_PER_BANK = NUM_FILES / NUM_BANKS;
-  localparam int NUM_SOURCES = 3;
+  localparam int NUM_SOURCES = 4;
   localparam int SOURCE_DOORBELL = 0;
-  localparam int SOURCE_REGISTER = 1;
-  localparam int SOURCE_WIRED = 2;
+  localparam int SOURCE_REMOTE = 1;
+  localparam int SOURCE_REGISTER = 2;
+  localparam int SOURCE_WIRED = 3;
 
   // source requests
   logic                             req_valid         [NUM_SOURCES];
@@ -205,6 +237,16 @@ module bc_top
     end
   end
 
+  // remote doorbell port
+  logic                         remote_drop;
+  logic                         remote_error;
+  logic                         remote_port_busy;
+  logic                         remote_set_busy;
+  logic [        NUM_FILES-1:0] remote_en;
+  logic                         remote_en_write;
+  logic [REMOTE_EN_INDEX_W-1:0] remote_en_index;
+  logic [       APB_DATA_W-1:0] remote_en_wdata;
+
   // ports
   bc_doorbell_port #(
       .NUM_CORES     (NUM_CORES),
@@ -212,44 +254,101 @@ module bc_top
       .NUM_IDS       (NUM_IDS),
       .NUM_BANKS     (NUM_BANKS)
   ) u_doorbell_port (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_awid     (i_db_awid),
-      .i_awaddr   (i_db_awaddr),
-      .i_awlen    (i_db_awlen),
-      .i_awsize   (i_db_awsize),
-      .i_awburst  (i_db_awburst),
-      .i_awvalid  (i_db_awvalid),
-      .o_awready  (o_db_awready),
-      .i_wdata    (i_db_wdata),
-      .i_wstrb    (i_db_wstrb),
-      .i_wlast    (i_db_wlast),
-      .i_wvalid   (i_db_wvalid),
-      .o_wready   (o_db_wready),
-      .o_bid      (o_db_bid),
-      .o_bresp    (o_db_bresp),
-      .o_bvalid   (o_db_bvalid),
-      .i_bready   (i_db_bready),
-      .i_arid     (i_db_arid),
-      .i_araddr   (i_db_araddr),
-      .i_arlen    (i_db_arlen),
-      .i_arsize   (i_db_arsize),
-      .i_arburst  (i_db_arburst),
-      .i_arvalid  (i_db_arvalid),
-      .o_arready  (o_db_arready),
-      .o_rid      (o_db_rid),
-      .o_rdata    (o_db_rdata),
-      .o_rresp    (o_db_rresp),
-      .o_rlast    (o_db_rlast),
-      .o_rvalid   (o_db_rvalid),
-      .i_rready   (i_db_rready),
-      .i_enable   (init_done && !power_hold),
-      .o_req_valid(req_valid[SOURCE_DOORBELL]),
-      .o_req      (req[SOURCE_DOORBELL]),
-      .i_req_ready(req_ready[SOURCE_DOORBELL]),
-      .o_drop     (db_drop),
-      .o_error    (db_error),
-      .o_busy     (db_busy)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_awid           (i_db_awid),
+      .i_awaddr         (i_db_awaddr),
+      .i_awlen          (i_db_awlen),
+      .i_awsize         (i_db_awsize),
+      .i_awburst        (i_db_awburst),
+      .i_awvalid        (i_db_awvalid),
+      .o_awready        (o_db_awready),
+      .i_wdata          (i_db_wdata),
+      .i_wstrb          (i_db_wstrb),
+      .i_wlast          (i_db_wlast),
+      .i_wvalid         (i_db_wvalid),
+      .o_wready         (o_db_wready),
+      .o_bid            (o_db_bid),
+      .o_bresp          (o_db_bresp),
+      .o_bvalid         (o_db_bvalid),
+      .i_bready         (i_db_bready),
+      .i_arid           (i_db_arid),
+      .i_araddr         (i_db_araddr),
+      .i_arlen          (i_db_arlen),
+      .i_arsize         (i_db_arsize),
+      .i_arburst        (i_db_arburst),
+      .i_arvalid        (i_db_arvalid),
+      .o_arready        (o_db_arready),
+      .o_rid            (o_db_rid),
+      .o_rdata          (o_db_rdata),
+      .o_rresp          (o_db_rresp),
+      .o_rlast          (o_db_rlast),
+      .o_rvalid         (o_db_rvalid),
+      .i_rready         (i_db_rready),
+      .i_enable         (init_done && !power_hold),
+      .o_req_valid      (req_valid[SOURCE_DOORBELL]),
+      .o_req            (req[SOURCE_DOORBELL]),
+      .i_req_ready      (req_ready[SOURCE_DOORBELL]),
+      .o_drop           (db_drop),
+      .o_error          (db_error),
+      .o_busy           (db_busy),
+      .i_remote_en_index('0),
+      .i_remote_en_write(1'b0),
+      .i_remote_en_wdata('0),
+      .o_remote_en      (),
+      .o_remote_busy    ()
+  );
+
+  bc_doorbell_port #(
+      .NUM_CORES     (NUM_CORES),
+      .FILES_PER_CORE(FILES_PER_CORE),
+      .NUM_IDS       (NUM_IDS),
+      .NUM_BANKS     (NUM_BANKS),
+      .REMOTE        (1'b1)
+  ) u_remote_port (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_awid           (i_rd_awid),
+      .i_awaddr         (i_rd_awaddr),
+      .i_awlen          (i_rd_awlen),
+      .i_awsize         (i_rd_awsize),
+      .i_awburst        (i_rd_awburst),
+      .i_awvalid        (i_rd_awvalid),
+      .o_awready        (o_rd_awready),
+      .i_wdata          (i_rd_wdata),
+      .i_wstrb          (i_rd_wstrb),
+      .i_wlast          (i_rd_wlast),
+      .i_wvalid         (i_rd_wvalid),
+      .o_wready         (o_rd_wready),
+      .o_bid            (o_rd_bid),
+      .o_bresp          (o_rd_bresp),
+      .o_bvalid         (o_rd_bvalid),
+      .i_bready         (i_rd_bready),
+      .i_arid           (i_rd_arid),
+      .i_araddr         (i_rd_araddr),
+      .i_arlen          (i_rd_arlen),
+      .i_arsize         (i_rd_arsize),
+      .i_arburst        (i_rd_arburst),
+      .i_arvalid        (i_rd_arvalid),
+      .o_arready        (o_rd_arready),
+      .o_rid            (o_rd_rid),
+      .o_rdata          (o_rd_rdata),
+      .o_rresp          (o_rd_rresp),
+      .o_rlast          (o_rd_rlast),
+      .o_rvalid         (o_rd_rvalid),
+      .i_rready         (i_rd_rready),
+      .i_enable         (init_done && !power_hold),
+      .o_req_valid      (req_valid[SOURCE_REMOTE]),
+      .o_req            (req[SOURCE_REMOTE]),
+      .i_req_ready      (req_ready[SOURCE_REMOTE]),
+      .o_drop           (remote_drop),
+      .o_error          (remote_error),
+      .o_busy           (remote_port_busy),
+      .i_remote_en_index(remote_en_index),
+      .i_remote_en_write(remote_en_write),
+      .i_remote_en_wdata(remote_en_wdata),
+      .o_remote_en      (remote_en),
+      .o_remote_busy    (remote_set_busy)
   );
 
   bc_reg_port #(
@@ -501,6 +600,13 @@ module bc_top
       .i_swap_busy      (swap_busy),
       .i_hold           (power_hold),
       .o_mod_tick       (mod_tick),
+      .i_remote_drop    (remote_drop),
+      .i_remote_error   (remote_error),
+      .i_remote_busy    (remote_set_busy),
+      .i_remote_en      (remote_en),
+      .o_remote_en_write(remote_en_write),
+      .o_remote_en_index(remote_en_index),
+      .o_remote_en_wdata(remote_en_wdata),
       .o_cfg_req        (cfg_req),
       .o_mod_cfg_valid  (mod_cfg_valid),
       .i_mod_cfg_done   (mod_cfg_done),
@@ -523,8 +629,8 @@ module bc_top
   // quiescence conditions
   always_comb begin
     reg_pending_any = 1'b0;
-    block_idle = !db_busy && !reg_busy && !swap_busy && gateway_idle && steering_idle
-        && !i_apb_psel;
+    block_idle = !db_busy && !remote_port_busy && !reg_busy && !swap_busy && gateway_idle
+        && steering_idle && !i_apb_psel;
     block_active = swap_busy || gateway_active;
     for (int b = 0; b < NUM_BANKS; b++) begin
       reg_pending_any |= reg_pending[b];
@@ -534,7 +640,8 @@ module bc_top
     end
   end
 
-  assign bus_active = i_db_awvalid || i_db_wvalid || i_db_arvalid || i_rg_awvalid
+  assign bus_active = i_db_awvalid || i_db_wvalid || i_db_arvalid || i_rd_awvalid
+      || i_rd_wvalid || i_rd_arvalid || i_rg_awvalid
       || i_rg_wvalid || i_rg_arvalid || i_apb_psel;
 
   bc_power #(

@@ -16,3 +16,7 @@ lint_off -rule VARHIDDEN -file "*rtl/bc_*.sv" -match "*upper scope: 'WINDOW_ROWS
 // The register-port mark of an operation matters only while it waits in its
 // bank queue, so the bank pipeline does not read it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bc_bank_issue.sv" -match "*'i_head_op'[0]*"
+
+// The local doorbell port has no access check, so its remote enable outputs
+// are left open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bc_top.sv" -match "*'o_remote_*'"
