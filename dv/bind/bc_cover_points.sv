@@ -19,7 +19,7 @@ module bc_cover_points #(
   localparam logic [2:0] Q_DECIDE = 3'd2;
   localparam logic [2:0] Q_STOPPED = 3'd3;
   localparam int SOURCE_DOORBELL = 0;
-  localparam int SOURCE_REGISTER = 1;
+  localparam int SOURCE_REGISTER = 2;
 
   default clocking @(posedge i_clk);
   endclocking

@@ -9,7 +9,7 @@ module bc_port_contract #(
 `ifndef SYNTHESIS
   import bc_pkg::*;
 
-  localparam int SOURCE_REGISTER = 1;
+  localparam int SOURCE_REGISTER = 2;
   localparam int TAGS = 1 << TAG_W;
 
   default clocking @(posedge i_clk);
@@ -28,6 +28,17 @@ module bc_port_contract #(
   assert property (bc_top.i_db_arvalid && !bc_top.o_db_arready |=> bc_top.i_db_arvalid
       && $stable({bc_top.i_db_arid, bc_top.i_db_araddr, bc_top.i_db_arlen, bc_top.i_db_arsize,
                   bc_top.i_db_arburst}));
+  a_rd_aw_held :
+  assert property (bc_top.i_rd_awvalid && !bc_top.o_rd_awready |=> bc_top.i_rd_awvalid
+      && $stable({bc_top.i_rd_awid, bc_top.i_rd_awaddr, bc_top.i_rd_awlen, bc_top.i_rd_awsize,
+                  bc_top.i_rd_awburst}));
+  a_rd_w_held :
+  assert property (bc_top.i_rd_wvalid && !bc_top.o_rd_wready |=> bc_top.i_rd_wvalid
+      && $stable({bc_top.i_rd_wdata, bc_top.i_rd_wstrb, bc_top.i_rd_wlast}));
+  a_rd_ar_held :
+  assert property (bc_top.i_rd_arvalid && !bc_top.o_rd_arready |=> bc_top.i_rd_arvalid
+      && $stable({bc_top.i_rd_arid, bc_top.i_rd_araddr, bc_top.i_rd_arlen, bc_top.i_rd_arsize,
+                  bc_top.i_rd_arburst}));
   a_rg_aw_held :
   assert property (bc_top.i_rg_awvalid && !bc_top.o_rg_awready |=> bc_top.i_rg_awvalid
       && $stable({bc_top.i_rg_awid, bc_top.i_rg_awaddr, bc_top.i_rg_awlen, bc_top.i_rg_awsize,
