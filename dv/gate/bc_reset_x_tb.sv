@@ -13,7 +13,7 @@ module bc_reset_x_tb #(
   localparam int NUM_FILES = NUM_CORES * FILES_PER_CORE;
   localparam int ROWS_PER_BANK = NUM_FILES * NUM_IDS / (64 * NUM_BANKS);
   localparam int INIT_CYCLES = ROWS_PER_BANK + 16;
-  localparam int CHECKS = 24;
+  localparam int CHECKS = 32;
 
   logic                 i_clk;
   logic                 i_rst_n;
@@ -48,6 +48,37 @@ module bc_reset_x_tb #(
   logic                 o_db_rlast;
   logic                 o_db_rvalid;
   logic                 i_db_rready;
+
+  // remote doorbell port
+  logic [          7:0] i_rd_awid;
+  logic [         31:0] i_rd_awaddr;
+  logic [          7:0] i_rd_awlen;
+  logic [          2:0] i_rd_awsize;
+  logic [          1:0] i_rd_awburst;
+  logic                 i_rd_awvalid;
+  logic                 o_rd_awready;
+  logic [         63:0] i_rd_wdata;
+  logic [          7:0] i_rd_wstrb;
+  logic                 i_rd_wlast;
+  logic                 i_rd_wvalid;
+  logic                 o_rd_wready;
+  logic [          7:0] o_rd_bid;
+  logic [          1:0] o_rd_bresp;
+  logic                 o_rd_bvalid;
+  logic                 i_rd_bready;
+  logic [          7:0] i_rd_arid;
+  logic [         31:0] i_rd_araddr;
+  logic [          7:0] i_rd_arlen;
+  logic [          2:0] i_rd_arsize;
+  logic [          1:0] i_rd_arburst;
+  logic                 i_rd_arvalid;
+  logic                 o_rd_arready;
+  logic [          7:0] o_rd_rid;
+  logic [         63:0] o_rd_rdata;
+  logic [          1:0] o_rd_rresp;
+  logic                 o_rd_rlast;
+  logic                 o_rd_rvalid;
+  logic                 i_rd_rready;
 
   // register port
   logic [          7:0] i_rg_awid;
@@ -136,6 +167,35 @@ module bc_reset_x_tb #(
       .o_db_rlast   (o_db_rlast),
       .o_db_rvalid  (o_db_rvalid),
       .i_db_rready  (i_db_rready),
+      .i_rd_awid    (i_rd_awid),
+      .i_rd_awaddr  (i_rd_awaddr),
+      .i_rd_awlen   (i_rd_awlen),
+      .i_rd_awsize  (i_rd_awsize),
+      .i_rd_awburst (i_rd_awburst),
+      .i_rd_awvalid (i_rd_awvalid),
+      .o_rd_awready (o_rd_awready),
+      .i_rd_wdata   (i_rd_wdata),
+      .i_rd_wstrb   (i_rd_wstrb),
+      .i_rd_wlast   (i_rd_wlast),
+      .i_rd_wvalid  (i_rd_wvalid),
+      .o_rd_wready  (o_rd_wready),
+      .o_rd_bid     (o_rd_bid),
+      .o_rd_bresp   (o_rd_bresp),
+      .o_rd_bvalid  (o_rd_bvalid),
+      .i_rd_bready  (i_rd_bready),
+      .i_rd_arid    (i_rd_arid),
+      .i_rd_araddr  (i_rd_araddr),
+      .i_rd_arlen   (i_rd_arlen),
+      .i_rd_arsize  (i_rd_arsize),
+      .i_rd_arburst (i_rd_arburst),
+      .i_rd_arvalid (i_rd_arvalid),
+      .o_rd_arready (o_rd_arready),
+      .o_rd_rid     (o_rd_rid),
+      .o_rd_rdata   (o_rd_rdata),
+      .o_rd_rresp   (o_rd_rresp),
+      .o_rd_rlast   (o_rd_rlast),
+      .o_rd_rvalid  (o_rd_rvalid),
+      .i_rd_rready  (i_rd_rready),
       .i_rg_awid    (i_rg_awid),
       .i_rg_awaddr  (i_rg_awaddr),
       .i_rg_awlen   (i_rg_awlen),
@@ -197,6 +257,14 @@ module bc_reset_x_tb #(
       "o_db_rvalid",
       "o_db_rresp",
       "o_db_rlast",
+      "o_rd_awready",
+      "o_rd_wready",
+      "o_rd_bvalid",
+      "o_rd_bresp",
+      "o_rd_arready",
+      "o_rd_rvalid",
+      "o_rd_rresp",
+      "o_rd_rlast",
       "o_rg_awready",
       "o_rg_wready",
       "o_rg_bvalid",
@@ -236,6 +304,14 @@ module bc_reset_x_tb #(
     !$isunknown(o_rg_bvalid),
     !$isunknown(o_rg_wready),
     !$isunknown(o_rg_awready),
+    !$isunknown(o_rd_rlast),
+    !$isunknown(o_rd_rresp),
+    !$isunknown(o_rd_rvalid),
+    !$isunknown(o_rd_arready),
+    !$isunknown(o_rd_bresp),
+    !$isunknown(o_rd_bvalid),
+    !$isunknown(o_rd_wready),
+    !$isunknown(o_rd_awready),
     !$isunknown(o_db_rlast),
     !$isunknown(o_db_rresp),
     !$isunknown(o_db_rvalid),
@@ -254,6 +330,10 @@ module bc_reset_x_tb #(
     {i_db_wdata, i_db_wstrb, i_db_wlast, i_db_wvalid, i_db_bready} = '0;
     {i_db_arid, i_db_araddr, i_db_arlen, i_db_arsize, i_db_arburst, i_db_arvalid} = '0;
     i_db_rready = 1'b0;
+    {i_rd_awid, i_rd_awaddr, i_rd_awlen, i_rd_awsize, i_rd_awburst, i_rd_awvalid} = '0;
+    {i_rd_wdata, i_rd_wstrb, i_rd_wlast, i_rd_wvalid, i_rd_bready} = '0;
+    {i_rd_arid, i_rd_araddr, i_rd_arlen, i_rd_arsize, i_rd_arburst, i_rd_arvalid} = '0;
+    i_rd_rready = 1'b0;
     {i_rg_awid, i_rg_awaddr, i_rg_awlen, i_rg_awsize, i_rg_awburst, i_rg_awvalid} = '0;
     {i_rg_wdata, i_rg_wstrb, i_rg_wlast, i_rg_wvalid, i_rg_bready} = '0;
     {i_rg_arid, i_rg_araddr, i_rg_arlen, i_rg_arsize, i_rg_arburst, i_rg_arvalid} = '0;
