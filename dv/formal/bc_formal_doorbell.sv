@@ -54,22 +54,22 @@ module bc_formal_doorbell
     logic [ID_W-1:0] identity;
   } data_t;
 
-  logic                  awready;
-  logic                  wready;
-  logic [  AXI_ID_W-1:0] bid;
-  logic [           1:0] bresp;
-  logic                  bvalid;
-  logic                  arready;
-  logic [  AXI_ID_W-1:0] rid;
-  logic [AXI_DATA_W-1:0] rdata;
-  logic [           1:0] rresp;
-  logic                  rlast;
-  logic                  rvalid;
-  logic                  req_valid;
-  bank_req_t             req;
-  logic                  drop;
-  logic                  error;
-  logic                  busy;
+  logic                       awready;
+  logic                       wready;
+  logic      [  AXI_ID_W-1:0] bid;
+  logic      [           1:0] bresp;
+  logic                       bvalid;
+  logic                       arready;
+  logic      [  AXI_ID_W-1:0] rid;
+  logic      [AXI_DATA_W-1:0] rdata;
+  logic      [           1:0] rresp;
+  logic                       rlast;
+  logic                       rvalid;
+  logic                       req_valid;
+  bank_req_t                  req;
+  logic                       drop;
+  logic                       error;
+  logic                       busy;
 
   bc_doorbell_port #(
       .NUM_CORES     (NUM_CORES),
@@ -223,7 +223,7 @@ module bc_formal_doorbell
       w_list[i]  = w_queue_r[i];
     end
     aw_list[SLOTS] = aw_new;
-    w_list[SLOTS]  = w_new;
+    w_list[SLOTS] = w_new;
     aw_total = int'(aw_count_r);
     w_total = int'(w_count_r);
     if (aw_hs) begin
@@ -235,18 +235,18 @@ module bc_formal_doorbell
       w_total++;
     end
 
-    aw_used = 0;
-    w_used = 0;
+    aw_used  = 0;
+    w_used   = 0;
     beat_nxt = beat_r;
-    decode = 1'b0;
-    aw_head = aw_list[0];
-    w_head = w_list[0];
+    decode   = 1'b0;
+    aw_head  = aw_list[0];
+    w_head   = w_list[0];
     for (int step = 0; step < 3; step++) begin
       if (aw_used < aw_total && w_used < w_total) begin
         if (beat_nxt == aw_list[aw_used].len) begin
-          decode = 1'b1;
+          decode  = 1'b1;
           aw_head = aw_list[aw_used];
-          w_head = w_list[w_used];
+          w_head  = w_list[w_used];
           aw_used++;
           beat_nxt = '0;
         end else begin
@@ -326,7 +326,7 @@ module bc_formal_doorbell
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_watch_r <= WATCH_IDLE;
+      write_watch_r  <= WATCH_IDLE;
       write_pushed_r <= 1'b0;
     end else if (write_watch_r == WATCH_IDLE) begin
       if (decode && pick_write) begin
@@ -370,12 +370,12 @@ module bc_formal_doorbell
       beats_owed_r <= beats_owed_r + (ar_hs ? BEATS_W'(arlen) + 1'b1 : '0) - BEATS_W'(r_hs);
       if (read_watch_r == WATCH_IDLE) begin
         if (ar_hs && pick_read) begin
-          read_watch_r  <= WATCH_ON;
-          read_id_r     <= arid;
+          read_watch_r <= WATCH_ON;
+          read_id_r <= arid;
           read_resp_r   <= 32'(araddr[AXI_ADDR_W-1:PAGE_W]) >= NUM_FILES ?
               AXI_RESP_DECERR : AXI_RESP_SLVERR;
-          read_len_r    <= arlen;
-          read_beat_r   <= '0;
+          read_len_r <= arlen;
+          read_beat_r <= '0;
           beats_ahead_r <= beats_owed_r - BEATS_W'(r_hs);
         end
       end else if (read_watch_r == WATCH_ON && r_hs) begin
@@ -429,13 +429,13 @@ module bc_formal_doorbell
     tail_count = 0;
     for (int k = 0; k < TAIL; k++) tail[k] = '0;
     if (dut.main_valid_r) begin
-      tail[tail_count] = entry_of(dut.main_r.id, dut.main_r.resp, dut.main_r.is_set,
-                                  dut.main_r.req);
+      tail[tail_count] =
+          entry_of(dut.main_r.id, dut.main_r.resp, dut.main_r.is_set, dut.main_r.req);
       tail_count++;
     end
     if (dut.skid_valid_r) begin
-      tail[tail_count] = entry_of(dut.skid_r.id, dut.skid_r.resp, dut.skid_r.is_set,
-                                  dut.skid_r.req);
+      tail[tail_count] =
+          entry_of(dut.skid_r.id, dut.skid_r.resp, dut.skid_r.is_set, dut.skid_r.req);
       tail_count++;
     end
     for (int step = 0; step < 2; step++) begin
