@@ -55,6 +55,8 @@ struct Op {
   uint64_t result = 0;
   std::vector<unsigned> injections;
   uint64_t choice = 0;
+  // its states were merged with those of a twin while both were unsettled
+  bool merged = false;
 };
 
 // picks holds, per open wired choice executed in this state, the target it
@@ -1365,8 +1367,72 @@ struct Scoreboard::Impl {
     return true;
   }
 
+  // Wired sets of one identity in one file, with no choice or injection of
+  // their own, differ only in their acceptance and settling cycles. Of two such
+  // twins, the earlier accepted one can take the place of the later one in any
+  // order that executed the later one, and once the later one has not executed,
+  // it is no more bound than the earlier one would be as long as it settles no
+  // earlier and no write that must precede it alone is still open. Within each
+  // run of twins that no such write separates, only the number executed then
+  // tells the states apart, so the earliest accepted ones are taken as executed.
+  // wired_settled() flags twins that settle out of that order.
+  void merge_twins(FileTrack& track, std::vector<Config>& configs) {
+    std::map<std::pair<uint64_t, std::vector<unsigned>>, std::vector<Op*>> groups;
+    for (Op& op : track.ops)
+      if (op.op.kind == OpKind::Set && op.chain == Chain::Wired && op.choice == 0)
+        groups[{op.op.data, op.injections}].push_back(&op);
+    std::vector<const Op*> writes;
+    for (const Op& op : track.ops)
+      if (!op_is_read(op.op.kind) && op.end != OPEN) writes.push_back(&op);
+
+    for (auto& group : groups) {
+      std::vector<Op*>& twins = group.second;
+      if (twins.size() < 2) continue;
+      std::sort(twins.begin(), twins.end(), [](const Op* a, const Op* b) {
+        return a->earliest != b->earliest ? a->earliest < b->earliest : a->uid < b->uid;
+      });
+      bool ordered = true;
+      for (size_t i = 1; i < twins.size(); ++i) ordered = ordered && twins[i - 1]->end <= twins[i]->end;
+      if (!ordered) continue;
+
+      bool changed = false;
+      for (Config& config : configs) {
+        size_t first = 0;
+        while (first < twins.size()) {
+          size_t last = first + 1;
+          while (last < twins.size()) {
+            bool split = false;
+            for (const Op* write : writes)
+              split = split || (write->end >= twins[last - 1]->earliest &&
+                                write->end < twins[last]->earliest &&
+                                !contains(config.done, write->uid));
+            if (split) break;
+            ++last;
+          }
+          size_t executed = 0;
+          for (size_t i = first; i < last; ++i) executed += contains(config.done, twins[i]->uid);
+          for (size_t i = first; i < last; ++i) {
+            const bool want = i - first < executed;
+            if (want == contains(config.done, twins[i]->uid)) continue;
+            if (want)
+              insert_sorted(config.done, twins[i]->uid);
+            else
+              config.done.erase(std::lower_bound(config.done.begin(), config.done.end(),
+                                                 twins[i]->uid));
+            changed = true;
+          }
+          first = last;
+        }
+      }
+      if (!changed) continue;
+      for (Op* twin : twins)
+        if (twin->end == OPEN) twin->merged = true;
+    }
+  }
+
   void store_configs(FileTrack& track, std::vector<Config>&& configs, unsigned file,
                      uint64_t cycle) {
+    merge_twins(track, configs);
     std::unordered_set<Config, ConfigKey, ConfigEqual> unique;
     track.configs.clear();
     for (Config& config : configs) {
@@ -2735,6 +2801,20 @@ struct Scoreboard::Impl {
     if (file >= files.size()) return;
     Op* op = find_op(files[file], uid);
     if (op == nullptr || op->end != OPEN) return;
+    if (op->merged) {
+      for (const Op& twin : files[file].ops) {
+        const bool earlier = twin.earliest < op->earliest ||
+                             (twin.earliest == op->earliest && twin.uid < op->uid);
+        if (!twin.merged || twin.end != OPEN || !earlier || twin.op.data != op->op.data ||
+            twin.injections != op->injections)
+          continue;
+        fail("capacity",
+             "file %u: a wired set of identity %" PRIu64 " settled at cycle %" PRIu64
+             " before an earlier one whose states were merged with it",
+             file, op->op.data, cycle);
+        break;
+      }
+    }
     op->end = cycle;
     note_answered(file, *op);
     note_end(file, uid, cycle);
