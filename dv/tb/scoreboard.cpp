@@ -33,7 +33,6 @@ constexpr unsigned DOORBELL_OUTSTANDING = 32;
 constexpr unsigned REGISTER_OUTSTANDING = 8;
 constexpr size_t MAX_CONFIGS = 4096;
 constexpr size_t MAX_NODES = 1u << 16;
-constexpr unsigned MAX_INJECTIONS = 64;
 constexpr uint64_t LANDING_WINDOW = 32;
 constexpr uint64_t QUEUED_WINDOW = 128;
 constexpr uint64_t INJECT_TIMEOUT = 64;
@@ -64,14 +63,17 @@ struct Op {
 struct Config {
   FileState state;
   std::vector<uint64_t> done;
-  uint64_t repaired = 0;
+  // double-bit injections whose repair this state has seen, sorted
+  std::vector<uint64_t> repaired;
   std::vector<std::pair<uint64_t, int>> picks;
   bool deliverable = false;
 };
 
 struct ConfigKey {
   size_t operator()(const Config& config) const {
-    size_t value = config.state.hash() ^ (config.repaired * 0x9E3779B97F4A7C15ull);
+    size_t value = config.state.hash();
+    for (uint64_t index : config.repaired)
+      value = (value ^ (index * 0x9E3779B97F4A7C15ull)) * 0x100000001B3ull;
     for (uint64_t uid : config.done) value = (value ^ uid) * 0x100000001B3ull;
     for (const auto& pick : config.picks)
       value = (value ^ (pick.first * 31 + uint64_t(pick.second + 1))) * 0x100000001B3ull;
@@ -1154,13 +1156,13 @@ struct Scoreboard::Impl {
     for (unsigned index = 0; index < injections.size(); ++index) {
       const InjectRecord& record = injections[index];
       if (!record.injection.pend_double() || record.cancelled || record.resolved) continue;
-      if (node.config.repaired & (uint64_t{1} << index)) continue;
+      if (contains(node.config.repaired, index)) continue;
       auto found = record.words.find(file);
       const bool candidate = found != record.words.end() && (found->second >> word) & 1;
       if (!candidate) continue;
       Node inside = next;
       inside.config.state.pending[word] = repaired_pending(word) & ~(uint64_t{1} << (claimed % 64));
-      inside.config.repaired |= uint64_t{1} << index;
+      insert_sorted(inside.config.repaired, index);
       out.push_back(inside);
     }
   }
@@ -1232,7 +1234,7 @@ struct Scoreboard::Impl {
       const bool pend = record.injection.pend_double();
       const bool en = record.injection.en_double();
       if ((!pend && !en) || record.cancelled || record.resolved) continue;
-      if (node.config.repaired & (uint64_t{1} << index)) continue;
+      if (contains(node.config.repaired, index)) continue;
       uint32_t mask = 0;
       auto found = record.words.find(file);
       if (found != record.words.end()) mask |= found->second;
@@ -1241,7 +1243,7 @@ struct Scoreboard::Impl {
         Node repaired = node;
         if (pend) repaired.config.state.pending[word] = repaired_pending(word);
         if (en) repaired.config.state.enable[word] = REPAIRED_ENABLE;
-        repaired.config.repaired |= uint64_t{1} << index;
+        insert_sorted(repaired.config.repaired, index);
         out.push_back(repaired);
       }
     }
@@ -1508,7 +1510,7 @@ struct Scoreboard::Impl {
       if (record.resolved || track.configs.empty()) continue;
       bool all = true;
       for (const Config& config : track.configs)
-        all = all && (config.repaired & (uint64_t{1} << index));
+        all = all && contains(config.repaired, index);
       if (!all) continue;
       record.resolved = true;
       record.landed = true;
@@ -1518,7 +1520,7 @@ struct Scoreboard::Impl {
         FileTrack& elsewhere = files[other];
         std::vector<Config> kept;
         for (const Config& config : elsewhere.configs)
-          if (!(config.repaired & (uint64_t{1} << index))) kept.push_back(config);
+          if (!contains(config.repaired, index)) kept.push_back(config);
         if (!kept.empty() && kept.size() != elsewhere.configs.size())
           elsewhere.configs = std::move(kept);
       }
@@ -2058,10 +2060,6 @@ struct Scoreboard::Impl {
     if (!(inject & 0x80000000u)) return;
     const Injection injection = Injection::from_register(inject);
     if (injection.bank >= geometry.num_banks || !injection.any()) return;
-    if (injections.size() >= MAX_INJECTIONS) {
-      fail("capacity", "more than %u injections since reset", MAX_INJECTIONS);
-      return;
-    }
     InjectRecord record;
     record.injection = injection;
     record.arm_cycle = cycle;
