@@ -33,7 +33,6 @@ constexpr unsigned DOORBELL_OUTSTANDING = 32;
 constexpr unsigned REGISTER_OUTSTANDING = 8;
 constexpr size_t MAX_CONFIGS = 4096;
 constexpr size_t MAX_NODES = 1u << 16;
-constexpr uint64_t LANDING_WINDOW = 32;
 constexpr uint64_t QUEUED_WINDOW = 128;
 constexpr uint64_t INJECT_TIMEOUT = 64;
 constexpr uint64_t SWAP_LINE_SLACK = 2;
@@ -218,6 +217,9 @@ struct InjectRecord {
   bool resolved = false;
   uint64_t stop_cycle = OPEN;
   uint64_t first_write = OPEN;
+  uint64_t first_write_uid = 0;
+  // the cycle by which that write has surely executed, once it is final
+  uint64_t first_write_by = OPEN;
   std::set<unsigned> rows;
   std::map<unsigned, uint32_t> words;
   size_t ue_event = SIZE_MAX;
@@ -601,14 +603,18 @@ struct Scoreboard::Impl {
     if (chain == Chain::Doorbell) op.seq = ++track.doorbell_seq;
     if (chain == Chain::RegWrite) op.seq = ++track.write_seq;
     const unsigned bank = geometry.bank_of(file);
-    // the injection lands on the first write of the bank, so only operations
-    // close behind that one can hold the flipped row
+    // The injection lands on the next write of the bank after the arming, so
+    // an operation accepted once the first operation after the arming that
+    // surely writes has executed cannot hold the flipped row.
     for (unsigned i = 0; i < injections.size(); ++i) {
       InjectRecord& record = injections[i];
       if (record.cancelled || record.injection.bank != bank || start < record.arm_cycle) continue;
       if (record.landed && start > record.stop_cycle) continue;
-      if (record.first_write != OPEN && start > record.first_write + LANDING_WINDOW) continue;
-      if (record.first_write == OPEN && surely_writes(file, fop)) record.first_write = start;
+      if (record.first_write != OPEN && start > first_write_by(record)) continue;
+      if (record.first_write == OPEN && surely_writes(file, fop)) {
+        record.first_write = start;
+        record.first_write_uid = op.uid;
+      }
       op.injections.push_back(i);
     }
 
@@ -816,6 +822,29 @@ struct Scoreboard::Impl {
   uint64_t op_end(unsigned bank, uint64_t uid) const {
     const BankStart* entry = bank_entry(bank, uid);
     return entry == nullptr ? OPEN : entry->end;
+  }
+
+  // the cycle by which an operation of the bank has surely executed, OPEN
+  // while that is not known
+  uint64_t executed_bound(unsigned bank, const BankStart& entry) const {
+    if (op_is_read(entry.op.kind) && entry.end != OPEN) return entry.end;
+    std::map<uint64_t, uint64_t> memo;
+    uint64_t by = line_by(bank, entry.uid, memo);
+    if (entry.wired) {
+      bool final = false;
+      by = std::min(by, settled_by(bank, entry, memo, final));
+    }
+    return by;
+  }
+
+  uint64_t first_write_by(InjectRecord& record) const {
+    if (record.first_write_by != OPEN) return record.first_write_by;
+    const unsigned bank = record.injection.bank;
+    const BankStart* entry = bank_entry(bank, record.first_write_uid);
+    if (entry == nullptr) return OPEN;
+    const uint64_t by = executed_bound(bank, *entry);
+    if (entry->bound != 0) record.first_write_by = by;
+    return by;
   }
 
   // The cycle by which an operation has executed and changed its file's
@@ -2069,9 +2098,9 @@ struct Scoreboard::Impl {
       settled_memo.clear();
     }
 
-    // operations still queued in the bank when it is armed can take the flip
+    // operations that may not have executed when it is armed can take the flip
     for (const BankStart& start : bank_starts[injection.bank]) {
-      if (start.start + QUEUED_WINDOW < cycle) continue;
+      if (executed_bound(injection.bank, start) < cycle) continue;
       const FileState& state = files[start.file].configs.front().state;
       for (unsigned word = 0; word < geometry.words(); ++word) {
         const bool touched =
