@@ -148,7 +148,7 @@ that each file carries the load of one hot file at full size. Without that,
 the operations racing on each of the four files of the reduced size gave the
 scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 153 tests run, and at reduced size 122. These tests run at full
+At mid size 155 tests run, and at reduced size 122. These tests run at full
 size only:
 
 .. list-table::
@@ -220,11 +220,28 @@ give the value seen are kept. The rules are applied as follows:
   same file is ordered before it. Other writes to one file may be ordered
   either way, except that the register port's write channel keeps its order
   per file, beats in address order.
-* A double-bit error injected through ``INJECT`` may land on any row that an
-  operation of the chosen bank changes after it is armed, also one that was
-  queued up to 128 cycles before, and the states before and after the repair
-  are both kept until a read tells them apart. ``INJECT`` may read 0 only
-  after such an operation.
+* An injection through ``INJECT`` may land on the row of any operation of
+  the chosen bank that may execute after it is armed, up to the late bound
+  (below) of the first operation accepted after the arming that surely
+  changes its row. An operation accepted before the arming counts unless its
+  late bound, or the response of a read, came before the arming. For a
+  double-bit error the states before and after the repair are both kept until
+  a read tells them apart. ``INJECT`` may read 0 only after an operation of
+  the bank accepted after the arming or up to 128 cycles before it.
+
+An allowed state holds the file's contents, the open writes that have
+executed in it, the injections whose repair it has seen and the picks of
+wired choices. Wired sets of one identity in one file that carry no choice
+or injection differ only in their acceptance and settling cycles. The
+earlier accepted of two such sets can stand in for the later one in any
+order that executed the later one, and it binds no less, as long as it
+settles no later and no open write must precede the later one alone. Within
+each run of such sets that no open write separates, the scoreboard therefore
+keeps only how many have executed, and takes them as the earliest accepted.
+A set that settles before an earlier one whose states were merged with it
+is flagged, because the merge no longer holds then. A run fails when a file
+has more than 4,096 allowed states or a search more than 65,536 orders.
+Injections since reset have no limit.
 
 A line may rise only within 64 cycles of an allowed state in which its file
 was deliverable, and fall likewise. Each line must equal its file's state 64
@@ -578,9 +595,10 @@ R channels of both ports are held off at random.
      - 30,000 cycles of every register operation, doorbells, dropped and
        illegal accesses, claims, completions, configuration reads and
        ``BANK_IDLE`` changes on 24 files with back-pressure
-   * - ``random_ecc_1``, ``random_ecc_2``, ``random_long``
+   * - ``random_ecc_1``, ``random_ecc_2``, ``random_long``, ``random_long_s2``
      - the same traffic with errors injected at random into the pending words
-       of random banks, for 30,000 and 120,000 cycles
+       of random banks, for 30,000 and 120,000 cycles. ``random_long_s2``
+       runs with seed 2, which arms more than 64 injections
    * - ``random_init_1``, ``random_init_2``
      - the random test from random initial state
    * - ``power_traffic``
@@ -881,11 +899,13 @@ R channels of both ports are held off at random.
      - a level message claimed from a guest slot, the files swapped, and the
        completion written on the old slot's page with the claim result. The
        source, still high, raises its next message into the moved file
-   * - ``wired_mixed_random``
+   * - ``wired_mixed_random``, ``wired_mixed_random_s1``, ``wired_mixed_random_s3``
      - 48 edge, level and steered sources with doorbells and claims on 24
        slots for 30,000 cycles with back-pressure, one steered source per
        core set. Besides the scoreboard, a ledger flags every set made after
-       the last claim of its identity that is not pending at the end
+       the last claim of its identity that is not pending at the end. With
+       seeds 1 and 3 a file holds many unsettled messages of one identity
+       across its claims
    * - ``steer_burst_wake``
      - eight steered edges in one cycle to a set of four sleeping cores. All
        reach one core and exactly one wake handshake runs
@@ -3155,6 +3175,72 @@ mid size fail in the same way on the testbench before these changes, and the
 listed seeds pass. A window of each queued operation's own late bound for
 ``INJECT`` was tried and dropped, because it took ``random_ecc_kinds_2`` at
 full size past the 4,096 allowed states of a file with its listed seed.
+
+These four runs were then added to the list as ``wired_mixed_random_s1``,
+``wired_mixed_random_s3`` and ``random_long_s2``. In
+``wired_mixed_random_s3`` at mid size, file 21 held 13 unsettled wired sets
+of identities 266 and 326 at its claim of cycle 13,202, and its 5,922
+allowed states then had the same contents and differed only in which of
+those sets had executed. ``random_long_s2`` arms more than 64 injections. With the merge of
+wired sets of one identity and the unlimited list of repaired injections
+(see Scoreboard), all four passed, and so did ``random_ecc_kinds_2`` at full
+size with the injection window taken from the late bounds. On the final
+testbench every harness run of ``make -C dv list`` passed with
+``make -C dv run`` (162 at full size, 155 at mid size and 122 at reduced
+size), as did ``model_selftest``. ``unit_bank``, coverage, the proofs and
+the mutants were not run. The four runs took these times, each run alone
+beside other work at a load average near 19 on 8 cores. Before the change
+each ran to its end with the states cut at the limit and failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - before
+     - after
+   * - ``wired_mixed_random_s1``
+     - 19.9 s, 17.8 s
+     - 16.0 s, 14.5 s
+   * - ``wired_mixed_random_s3``
+     - 24.3 s, 18.7 s
+     - 12.8 s, 14.2 s
+   * - ``wired_mixed_random_s3@mid``
+     - 7.3 s, 7.5 s
+     - 3.1 s, 4.0 s
+   * - ``random_long_s2@mid``
+     - 11.8 s, 13.4 s
+     - 12.3 s, 13.7 s
+
+``random_long`` took 51.4 s before and 45.6 s after, and
+``wired_mixed_random`` 20.0 s and 17.8 s, both at full size.
+
+The merged states and the injection window were shown to keep their checks
+on copies of the testbench with deliberate test bugs, each run with
+``make -C dv run``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - deliberate test bug
+     - run
+     - result
+   * - the model leaves the pending word unchanged on a set of an identity
+       that is 5 modulo 16
+     - ``wired_mixed_random_s3@mid``, ``random_long_s2@mid``
+     - 240 and 1,780 read mismatches. The first was a claim of file 20 at
+       cycle 904 that returned 213, a wired identity, where 1,014 was
+       allowed
+   * - a claim of the model leaves its identity pending when the identity
+       is 7 modulo 32
+     - ``wired_mixed_random_s3@mid``, ``random_long_s2@mid``
+     - 243 and 7,876 read mismatches. The first was a claim of file 4 at
+       cycle 905 in ``random_long_s2`` that returned nothing where 71 was
+       allowed
+   * - the scoreboard is not told of a wired set while one of the same
+       identity to the same file is unsettled
+     - ``wired_mixed_random_s3@mid``
+     - 75 read mismatches, the first a claim of file 22 at cycle 1,508 that
+       returned 439 where 1,004 was allowed
 
 With the scoreboard and the swap line bounds as they are now, every line of
 ``make -C dv list`` except ``unit_bank`` passed with ``make -C dv run``: 108
