@@ -164,6 +164,8 @@ size only:
      - it toggles the thresholds of four host files in each of two banks, and a bank holds two host files at mid size
    * - ``queue_merge_limit``, ``steer_membership_backlog``, ``wired_level_to_edge``
      - they queue traffic during initialization, which takes 1,024 cycles at full size and 128 at mid size, where it ends before their set-up does
+   * - ``wired_mixed_random_s1``
+     - the seed was added for the allowed states that it took past the scoreboard's limit at full size, and it stayed within it at mid size
 
 At reduced size the ECC tests (``ecc_single``, ``ecc_double``,
 ``ecc_double_twice``, ``ecc_forward_stage``, ``err_irq_enable``,
