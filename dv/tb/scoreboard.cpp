@@ -1398,14 +1398,10 @@ struct Scoreboard::Impl {
     return true;
   }
 
-  // Wired sets of one identity in one file, with no choice or injection of
-  // their own, differ only in their acceptance and settling cycles. Of two such
-  // twins, the earlier accepted one can take the place of the later one in any
-  // order that executed the later one, and once the later one has not executed,
-  // it is no more bound than the earlier one would be as long as it settles no
-  // earlier and no write that must precede it alone is still open. Within each
-  // run of twins that no such write separates, only the number executed then
-  // tells the states apart, so the earliest accepted ones are taken as executed.
+  // Of two wired sets of one identity, the earlier accepted can take the place
+  // of the later in any order, and the later binds no more while it settles no
+  // earlier and no open write must precede it alone. So within each run of
+  // such twins only the number executed counts, taken as the earliest accepted.
   // wired_settled() flags twins that settle out of that order.
   void merge_twins(FileTrack& track, std::vector<Config>& configs) {
     std::map<std::pair<uint64_t, std::vector<unsigned>>, std::vector<Op*>> groups;
@@ -1423,7 +1419,8 @@ struct Scoreboard::Impl {
         return a->earliest != b->earliest ? a->earliest < b->earliest : a->uid < b->uid;
       });
       bool ordered = true;
-      for (size_t i = 1; i < twins.size(); ++i) ordered = ordered && twins[i - 1]->end <= twins[i]->end;
+      for (size_t i = 1; i < twins.size(); ++i)
+        ordered = ordered && twins[i - 1]->end <= twins[i]->end;
       if (!ordered) continue;
 
       bool changed = false;
