@@ -33,8 +33,6 @@ constexpr unsigned DOORBELL_OUTSTANDING = 32;
 constexpr unsigned REGISTER_OUTSTANDING = 8;
 constexpr size_t MAX_CONFIGS = 4096;
 constexpr size_t MAX_NODES = 1u << 16;
-constexpr unsigned MAX_INJECTIONS = 64;
-constexpr uint64_t LANDING_WINDOW = 32;
 constexpr uint64_t QUEUED_WINDOW = 128;
 constexpr uint64_t INJECT_TIMEOUT = 64;
 constexpr uint64_t SWAP_LINE_SLACK = 2;
@@ -55,6 +53,8 @@ struct Op {
   uint64_t result = 0;
   std::vector<unsigned> injections;
   uint64_t choice = 0;
+  // its states were merged with those of a twin while both were unsettled
+  bool merged = false;
 };
 
 // picks holds, per open wired choice executed in this state, the target it
@@ -62,14 +62,17 @@ struct Op {
 struct Config {
   FileState state;
   std::vector<uint64_t> done;
-  uint64_t repaired = 0;
+  // double-bit injections whose repair this state has seen, sorted
+  std::vector<uint64_t> repaired;
   std::vector<std::pair<uint64_t, int>> picks;
   bool deliverable = false;
 };
 
 struct ConfigKey {
   size_t operator()(const Config& config) const {
-    size_t value = config.state.hash() ^ (config.repaired * 0x9E3779B97F4A7C15ull);
+    size_t value = config.state.hash();
+    for (uint64_t index : config.repaired)
+      value = (value ^ (index * 0x9E3779B97F4A7C15ull)) * 0x100000001B3ull;
     for (uint64_t uid : config.done) value = (value ^ uid) * 0x100000001B3ull;
     for (const auto& pick : config.picks)
       value = (value ^ (pick.first * 31 + uint64_t(pick.second + 1))) * 0x100000001B3ull;
@@ -214,6 +217,9 @@ struct InjectRecord {
   bool resolved = false;
   uint64_t stop_cycle = OPEN;
   uint64_t first_write = OPEN;
+  uint64_t first_write_uid = 0;
+  // the cycle by which that write has surely executed, once it is final
+  uint64_t first_write_by = OPEN;
   std::set<unsigned> rows;
   std::map<unsigned, uint32_t> words;
   size_t ue_event = SIZE_MAX;
@@ -597,14 +603,18 @@ struct Scoreboard::Impl {
     if (chain == Chain::Doorbell) op.seq = ++track.doorbell_seq;
     if (chain == Chain::RegWrite) op.seq = ++track.write_seq;
     const unsigned bank = geometry.bank_of(file);
-    // the injection lands on the first write of the bank, so only operations
-    // close behind that one can hold the flipped row
+    // The injection lands on the next write of the bank after the arming, so
+    // an operation accepted once the first operation after the arming that
+    // surely writes has executed cannot hold the flipped row.
     for (unsigned i = 0; i < injections.size(); ++i) {
       InjectRecord& record = injections[i];
       if (record.cancelled || record.injection.bank != bank || start < record.arm_cycle) continue;
       if (record.landed && start > record.stop_cycle) continue;
-      if (record.first_write != OPEN && start > record.first_write + LANDING_WINDOW) continue;
-      if (record.first_write == OPEN && surely_writes(file, fop)) record.first_write = start;
+      if (record.first_write != OPEN && start > first_write_by(record)) continue;
+      if (record.first_write == OPEN && surely_writes(file, fop)) {
+        record.first_write = start;
+        record.first_write_uid = op.uid;
+      }
       op.injections.push_back(i);
     }
 
@@ -812,6 +822,29 @@ struct Scoreboard::Impl {
   uint64_t op_end(unsigned bank, uint64_t uid) const {
     const BankStart* entry = bank_entry(bank, uid);
     return entry == nullptr ? OPEN : entry->end;
+  }
+
+  // the cycle by which an operation of the bank has surely executed, OPEN
+  // while that is not known
+  uint64_t executed_bound(unsigned bank, const BankStart& entry) const {
+    if (op_is_read(entry.op.kind) && entry.end != OPEN) return entry.end;
+    std::map<uint64_t, uint64_t> memo;
+    uint64_t by = line_by(bank, entry.uid, memo);
+    if (entry.wired) {
+      bool final = false;
+      by = std::min(by, settled_by(bank, entry, memo, final));
+    }
+    return by;
+  }
+
+  uint64_t first_write_by(InjectRecord& record) const {
+    if (record.first_write_by != OPEN) return record.first_write_by;
+    const unsigned bank = record.injection.bank;
+    const BankStart* entry = bank_entry(bank, record.first_write_uid);
+    if (entry == nullptr) return OPEN;
+    const uint64_t by = executed_bound(bank, *entry);
+    if (entry->bound != 0) record.first_write_by = by;
+    return by;
   }
 
   // The cycle by which an operation has executed and changed its file's
@@ -1152,13 +1185,13 @@ struct Scoreboard::Impl {
     for (unsigned index = 0; index < injections.size(); ++index) {
       const InjectRecord& record = injections[index];
       if (!record.injection.pend_double() || record.cancelled || record.resolved) continue;
-      if (node.config.repaired & (uint64_t{1} << index)) continue;
+      if (contains(node.config.repaired, index)) continue;
       auto found = record.words.find(file);
       const bool candidate = found != record.words.end() && (found->second >> word) & 1;
       if (!candidate) continue;
       Node inside = next;
       inside.config.state.pending[word] = repaired_pending(word) & ~(uint64_t{1} << (claimed % 64));
-      inside.config.repaired |= uint64_t{1} << index;
+      insert_sorted(inside.config.repaired, index);
       out.push_back(inside);
     }
   }
@@ -1230,7 +1263,7 @@ struct Scoreboard::Impl {
       const bool pend = record.injection.pend_double();
       const bool en = record.injection.en_double();
       if ((!pend && !en) || record.cancelled || record.resolved) continue;
-      if (node.config.repaired & (uint64_t{1} << index)) continue;
+      if (contains(node.config.repaired, index)) continue;
       uint32_t mask = 0;
       auto found = record.words.find(file);
       if (found != record.words.end()) mask |= found->second;
@@ -1239,7 +1272,7 @@ struct Scoreboard::Impl {
         Node repaired = node;
         if (pend) repaired.config.state.pending[word] = repaired_pending(word);
         if (en) repaired.config.state.enable[word] = REPAIRED_ENABLE;
-        repaired.config.repaired |= uint64_t{1} << index;
+        insert_sorted(repaired.config.repaired, index);
         out.push_back(repaired);
       }
     }
@@ -1365,8 +1398,69 @@ struct Scoreboard::Impl {
     return true;
   }
 
+  // Of two wired sets of one identity, the earlier accepted can take the place
+  // of the later in any order, and the later binds no more while it settles no
+  // earlier and no open write must precede it alone. So within each run of
+  // such twins only the number executed counts, taken as the earliest accepted.
+  // wired_settled() flags twins that settle out of that order.
+  void merge_twins(FileTrack& track, std::vector<Config>& configs) {
+    std::map<std::pair<uint64_t, std::vector<unsigned>>, std::vector<Op*>> groups;
+    for (Op& op : track.ops)
+      if (op.op.kind == OpKind::Set && op.chain == Chain::Wired && op.choice == 0)
+        groups[{op.op.data, op.injections}].push_back(&op);
+    std::vector<const Op*> writes;
+    for (const Op& op : track.ops)
+      if (!op_is_read(op.op.kind) && op.end != OPEN) writes.push_back(&op);
+
+    for (auto& group : groups) {
+      std::vector<Op*>& twins = group.second;
+      if (twins.size() < 2) continue;
+      std::sort(twins.begin(), twins.end(), [](const Op* a, const Op* b) {
+        return a->earliest != b->earliest ? a->earliest < b->earliest : a->uid < b->uid;
+      });
+      bool ordered = true;
+      for (size_t i = 1; i < twins.size(); ++i)
+        ordered = ordered && twins[i - 1]->end <= twins[i]->end;
+      if (!ordered) continue;
+
+      bool changed = false;
+      for (Config& config : configs) {
+        size_t first = 0;
+        while (first < twins.size()) {
+          size_t last = first + 1;
+          while (last < twins.size()) {
+            bool split = false;
+            for (const Op* write : writes)
+              split = split || (write->end >= twins[last - 1]->earliest &&
+                                write->end < twins[last]->earliest &&
+                                !contains(config.done, write->uid));
+            if (split) break;
+            ++last;
+          }
+          size_t executed = 0;
+          for (size_t i = first; i < last; ++i) executed += contains(config.done, twins[i]->uid);
+          for (size_t i = first; i < last; ++i) {
+            const bool want = i - first < executed;
+            if (want == contains(config.done, twins[i]->uid)) continue;
+            if (want)
+              insert_sorted(config.done, twins[i]->uid);
+            else
+              config.done.erase(std::lower_bound(config.done.begin(), config.done.end(),
+                                                 twins[i]->uid));
+            changed = true;
+          }
+          first = last;
+        }
+      }
+      if (!changed) continue;
+      for (Op* twin : twins)
+        if (twin->end == OPEN) twin->merged = true;
+    }
+  }
+
   void store_configs(FileTrack& track, std::vector<Config>&& configs, unsigned file,
                      uint64_t cycle) {
+    merge_twins(track, configs);
     std::unordered_set<Config, ConfigKey, ConfigEqual> unique;
     track.configs.clear();
     for (Config& config : configs) {
@@ -1442,7 +1536,7 @@ struct Scoreboard::Impl {
       if (record.resolved || track.configs.empty()) continue;
       bool all = true;
       for (const Config& config : track.configs)
-        all = all && (config.repaired & (uint64_t{1} << index));
+        all = all && contains(config.repaired, index);
       if (!all) continue;
       record.resolved = true;
       record.landed = true;
@@ -1452,7 +1546,7 @@ struct Scoreboard::Impl {
         FileTrack& elsewhere = files[other];
         std::vector<Config> kept;
         for (const Config& config : elsewhere.configs)
-          if (!(config.repaired & (uint64_t{1} << index))) kept.push_back(config);
+          if (!contains(config.repaired, index)) kept.push_back(config);
         if (!kept.empty() && kept.size() != elsewhere.configs.size())
           elsewhere.configs = std::move(kept);
       }
@@ -1992,10 +2086,6 @@ struct Scoreboard::Impl {
     if (!(inject & BC_INJECT_ARMED)) return;
     const Injection injection = Injection::from_register(inject);
     if (injection.bank >= geometry.num_banks || !injection.any()) return;
-    if (injections.size() >= MAX_INJECTIONS) {
-      fail("capacity", "more than %u injections since reset", MAX_INJECTIONS);
-      return;
-    }
     InjectRecord record;
     record.injection = injection;
     record.arm_cycle = cycle;
@@ -2005,9 +2095,9 @@ struct Scoreboard::Impl {
       settled_memo.clear();
     }
 
-    // operations still queued in the bank when it is armed can take the flip
+    // operations that may not have executed when it is armed can take the flip
     for (const BankStart& start : bank_starts[injection.bank]) {
-      if (start.start + QUEUED_WINDOW < cycle) continue;
+      if (executed_bound(injection.bank, start) < cycle) continue;
       const FileState& state = files[start.file].configs.front().state;
       for (unsigned word = 0; word < geometry.words(); ++word) {
         const bool touched =
@@ -2739,6 +2829,20 @@ struct Scoreboard::Impl {
     if (file >= files.size()) return;
     Op* op = find_op(files[file], uid);
     if (op == nullptr || op->end != OPEN) return;
+    if (op->merged) {
+      for (const Op& twin : files[file].ops) {
+        const bool earlier = twin.earliest < op->earliest ||
+                             (twin.earliest == op->earliest && twin.uid < op->uid);
+        if (!twin.merged || twin.end != OPEN || !earlier || twin.op.data != op->op.data ||
+            twin.injections != op->injections)
+          continue;
+        fail("capacity",
+             "file %u: a wired set of identity %" PRIu64 " settled at cycle %" PRIu64
+             " before an earlier one whose states were merged with it",
+             file, op->op.data, cycle);
+        break;
+      }
+    }
     op->end = cycle;
     note_answered(file, *op);
     note_end(file, uid, cycle);
