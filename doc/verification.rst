@@ -1873,6 +1873,201 @@ the ready, valid and response outputs of both AXI ports (``bresp``,
 ``rresp`` and ``rlast``), ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``,
 ``o_wake_req``, the three Q-Channel outputs and ``o_err_irq``.
 
+Layout runs
+-----------
+
+``make pnr`` synthesizes each run with the layout constraints
+(``syn/layout.sdc``) and places and routes it with the stock
+OpenROAD-flow-scripts flow on ASAP7 under one configuration
+(``syn/config.mk``), at 2,222 ps and at both corners. The full design has
+about 574,000 cells, far past the specification's limit of 40,000 cells for
+a layout in one piece, so the top is laid out at a reduced size, and every
+unit whose paths shorten at that size is laid out alone at full size as
+well.
+
+The reduced top has one core with its four files of 1,024 identities, one
+bank, four wired sources and two core sets (``NUM_CORES=1 FILES_PER_CORE=4
+NUM_IDS=1024 NUM_BANKS=1 NUM_WIRED=4 NUM_CORE_SETS=2``). It keeps every unit.
+Each file keeps its 16 words of 64 identities, so the selection tree and the
+bank pipeline have their full depth, and the bank's 64 rows of 144 bits
+still map to two SRAM macros (``fakeram_256x128`` and ``fakeram7_256x32``)
+through the RAM wrapper. The units at full size are the selection slice with
+its 64-file pick, the slot map with its 512 slots, the route table with its
+256-way select, steering over 128 cores, the wired arbiter over 256 sources,
+moderation and delivery over the 64 files of a bank, the line router over
+512 lines, the power unit over 128 cores, the configuration port, the
+doorbell and register ports with their file decode over 512 files, and the
+bank router over eight banks. The bank itself has no size parameter and is
+laid out whole within the reduced top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - top
+     - size
+     - cells
+     - area (um2)
+     - setup slack, ``WC`` / ``BC`` (ps)
+     - hold slack, ``WC`` / ``BC`` (ps)
+   * - ``top``
+     - ``bc_top``
+     - reduced
+     - 46,469
+     - 7,594
+     - 566 / 938
+     - 34.5 / 7.3
+   * - ``select``
+     - ``bc_select``
+     - full
+     - 19,720
+     - 2,479
+     - 864 / 1,332
+     - 26.1 / 10.3
+   * - ``remap``
+     - ``bc_remap``
+     - full
+     - 33,745
+     - 4,513
+     - 456 / 884
+     - 69.2 / 8.9
+   * - ``route``
+     - ``bc_gateway_route``
+     - full
+     - 42,976
+     - 5,240
+     - 617 / 1,152
+     - 75.4 / 8.7
+   * - ``steering``
+     - ``bc_steering``
+     - full
+     - 15,909
+     - 1,997
+     - 1,051 / 1,192
+     - 31.0 / 8.2
+   * - ``arbiter``
+     - ``bc_wired_arbiter``
+     - full
+     - 2,487
+     - 227
+     - 226 / 779
+     - 82.3 / 11.6
+   * - ``moderation``
+     - ``bc_moderation``
+     - full
+     - 18,805
+     - 2,372
+     - 850 / 1,073
+     - 24.4 / 9.6
+   * - ``deliver``
+     - ``bc_deliver``
+     - full
+     - 29,572
+     - 3,713
+     - 188 / 861
+     - 33.2 / 8.9
+   * - ``lines``
+     - ``bc_line_router``
+     - full
+     - 10,638
+     - 1,169
+     - 960 / 1,363
+     - 72.7 / 41.1
+   * - ``power``
+     - ``bc_power``
+     - full
+     - 3,538
+     - 426
+     - 881 / 1,090
+     - 71.0 / 9.7
+   * - ``config``
+     - ``bc_apb_cfg``
+     - full
+     - 3,457
+     - 394
+     - 656 / 990
+     - 37.5 / 9.5
+   * - ``doorbell``
+     - ``bc_doorbell_port``
+     - full
+     - 3,593
+     - 448
+     - 1,094 / 1,226
+     - 33.5 / 8.7
+   * - ``register``
+     - ``bc_reg_port``
+     - full
+     - 27,343
+     - 3,554
+     - 894 / 1,199
+     - 25.3 / 9.8
+   * - ``router``
+     - ``bc_bank_router``
+     - full
+     - 2,015
+     - 217
+     - 701 / 999
+     - 78.1 / 10.7
+
+
+Cells exclude fill, decap and tap cells. Setup slack is worst at the slow
+corner and hold slack at the fast one in every run. The figures are printed
+by ``syn/layout_figures.py``, which fails on a missing report or section, a
+line it cannot read, a negative slack, an unrouted net or a DRC violation.
+``make pnr-RUN`` lays out one run alone. Each run leaves its routed
+netlist, its constraints and its parameters in ``build/pnr/RUN``
+(``TOP.v``, ``TOP.sdc`` and ``params.txt``), and the whole flow's folders
+below it. Every run was laid out with the current layout constraints.
+
+Run history
+-----------
+
+CI
+~~
+
+In the two CI runs on fresh clones of one commit (see Results), which
+passed in 1,647 s and 1,443 s on 8 cores, the full-size harness build took
+37 s and 44 s, the tests at the three sizes 394 s and 338 s, coverage 624 s
+and 482 s from its start beside the tests, the proofs 1,397 s and 1,181 s
+from their start, and the mutants 207 s and 210 s.
+
+Synthesis
+~~~~~~~~~
+
+The worst path of the ideal-clock view runs from a bank's forwarding window
+to the rescan flags of its selection slice. The path from the register
+port's write data queue through the bank router to a coalescer missed the
+clock by 124 ps until every queue of ``bc_reg_fifo`` kept its oldest entry
+in a head register, so that the consumer reads a flop instead of a mux on
+the read pointer. Depth, order and every latency of the queues are
+unchanged. The layout estimate's latest path runs from ``mark_r`` of
+``bc_deliver`` to the combinational ``o_qactive``. The ideal-clock view has
+moved by up to about 200 ps between runs after small changes far from its
+worst path.
+
+Layout
+~~~~~~
+
+The runs were made one at a time, in calls of ``make pnr-RUN``, and
+``syn/layout_figures.py`` then read all 14 of them. The runs took from under
+a minute to 5 minutes each, about 30 minutes in all, on 4 cores of a shared
+machine, and ``make equiv`` then proved the 14 routed netlists in one run of
+280 s.
+
+All 14 runs were made again after the write compare of ``bc_moderation``
+changed and the hold margin was set, in three lanes of ``make pnr-RUN`` side
+by side on 3 cores each, and took 12 minutes in all. ``make equiv`` then
+proved the 14 new routed netlists equal to the RTL in 153 s. After the head
+register of ``bc_reg_fifo`` and a rewrite of the settings enable of
+``bc_moderation`` (the same logic), the runs ``top``, ``register``,
+``moderation`` and ``deliver`` were laid out again, and ``make equiv``
+proved those four equal to the RTL in 225 s. The other ten runs hold
+neither unit, and their RTL has not changed.
+``moderation`` came out identical. The latest path of
+``deliver`` (``mark_r`` through the line event choice to ``o_unsent``)
+does not pass through moderation, and it came out 72 ps longer than before
+the change from a different gate structure of the same logic.
+
 Formal proofs
 -------------
 
@@ -3190,7 +3385,7 @@ again after that change, and the other runs hold no ``bc_reg_fifo``. The
 14 runs of ``make pnr`` all routed every net with no DRC violation and no
 negative setup or hold slack at either corner, with the hold repair aiming
 at 10 ps.
-Their figures are listed in the README under Layout. ``make equiv`` proved
+Their figures are listed under Layout runs. ``make equiv`` proved
 all 14 routed netlists equal to the RTL in one run of 153 s, and the four
 runs repeated since in one run of 225 s. ``make gate`` on the netlist with
 the head registers passed ``smoke`` (1,091 cycles, 3,223 scoreboard checks)
@@ -3319,3 +3514,153 @@ set to that unit. The other proofs and mutant rows were not run again. The
 new assertion of ``bc_moderation``, that every window released
 by its own limits is released, was also added to a copy of the design
 before the change, where it fired in ``mod_write_glitch`` at reduced size.
+
+Known issues
+------------
+
+Every item here is listed in ``dv/known_issues.txt``. CI counts each as a
+check of its own and reports it as a known issue without failing.
+
+Bank invariant proofs
+~~~~~~~~~~~~~~~~~~~~~
+
+``make formal`` fails on the four invariants of the bank proofs
+(``bc_bank.nothing_lost``, ``bc_bank.no_duplicate_bank<n>``,
+``bc_bank.correct_choice``, ``bc_bank.line_bound_bank<n>``). PDR and
+k-induction reach no verdict, because no auxiliary invariant relates the
+proof checker's shadow to the copies of the watched row in the queue, the
+pipeline and the window and to the selection's cached best. Their bounded
+checks stop within 600 s at step 12 (``nothing_lost``), 14 or 15
+(``no_duplicate``, banks 0 and 1), 10 (``correct_choice``) and 22 to 23
+(``line_bound``), short of the 36 cycles of the line bound plus a claim,
+its rescan and a line cycle. Running ``no_duplicate`` and ``line_bound``
+one bank at a time gains at most two steps, and the deliberate test bugs
+F2 and F5 are now caught within 600 s, but F3 is still missed. The same
+four invariants run as concurrent assertions in every test. The bank
+rules, the port proofs, the gateway proofs and the delivery slice proof
+pass. CI reports each of the six tasks as a known issue. Their limit of
+600 s counts CPU time, so their depths depend little on the load.
+
+Limitations
+-----------
+
+The limits below are not failures. Each narrows what a proof, a test or a
+run shows.
+
+Proofs
+~~~~~~
+
+* The port properties are proof properties only. Their assumptions are also
+  concurrent assertions in every test, but the properties themselves are
+  not. The bank proofs reach one row per bank, so forwarding between rows
+  and window replacement are left to the tests. The delivery slice proof
+  runs at 4 files a bank.
+* The wired gateway proof runs at 4 sources and the arbiter proof at 12.
+  The latency bound is proved only for a fixed-file edge message that
+  finds the gateway and steering empty, and the proof's capture cell model
+  misses an edge in the cycle the cell is armed again. The latency of level
+  and steered messages, the core that steering picks and the rule that a
+  message after a ``ROUTE`` write uses the new entry are not proved, and the
+  edge property needs the source idle at the first of two edges. The edge
+  and level checks of a test follow one source. The arbiter's wait bound
+  counts a short last group of sources as a full group of 16, and it is
+  proved only at sizes with full groups.
+* The protocol models run at reduced sizes, listed in ``doc/models.rst``.
+
+Build, synthesis and layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The test step names the form of each harness and its build time in the
+  CI log, but does not fail on a slow form (``tools/README.rst``, section
+  Build margin).
+* The full-size design meets the clock by 45.8 ps with ideal
+  clocks before repair and by 31 ps in the layout estimate. Both are small
+  against the moves of about 200 ps seen between runs, and no layout covers
+  the full-size paths between units.
+* The whole design is laid out only at the reduced size, with one
+  bank. The SRAM macros have one Liberty view, which times them alike at
+  both corners. The hold repair aims at 10 ps above zero, because a repair
+  to zero left the reduced top 0.26 ps short at the fast corner on a path
+  of one gate in the bank's read-modify-write stage. With the margin its
+  worst hold slack is 7.3 ps. With the hold buffers the reduced top has
+  46,469 cells and ``route`` 42,976, past the 40,000 cells of a layout in
+  one piece, which neither reaches at synthesis.
+
+Mutant table
+~~~~~~~~~~~~
+
+* Rows M31 to M43 were run before the table holding them was
+  committed. M37 and M45 are proved equivalent only at the full size.
+  ``steer_round_robin`` and ``steer_mixed_sets``, written against M40 and
+  M43, run at full size only, so both rows are now killed by
+  ``wired_mixed_random`` at a smaller size.
+  ``wired_wait_bound`` (M38) catches a starving arbiter but not a moderately
+  unfair one, which only the arbiter proof catches, and the prescaler row of the configuration port's review
+  (a write in the last cycle of a period) can only be checked by its
+  assertion, because no port test can tell it from a write taken a cycle
+  late.
+* Mutant M45 lies in the assertion section of ``bc_power``, so its proof of
+  equivalence says nothing about the design. It was drawn before the draw
+  skipped that section.
+* The candidate stage of ``bc_steering`` keeps its short ``cand_`` names,
+  because two mutant rows sit on those lines.
+* ``line_fair_bank`` counts the line changes ahead of a doorbell only after
+  its queue wait, which leaves its first two rounds with no count at any
+  size. At mid size it holds three files and mutant M51 survives it, so M49
+  and M51 stay at full size. The random mix of ``steer_mixed_sets`` sends
+  the second message of a core set at least 13 cycles after the first,
+  because the model has no gateway order.
+
+Testbench bounds
+~~~~~~~~~~~~~~~~
+
+* The specification's allowance for a guest file swap behind array beats counts
+  every beat accepted before the transfer, so the bound it gives is loose.
+* Steering decides on ``i_core_awake`` up to 6 cycles before the bank queue
+  (through its synchronizer) only with no back-pressure behind steering.
+* The scoreboard bounds moderation releases by the specification's figures
+  plus the queue wait of at most 13 operations ahead in the bank, each with
+  the most that it can add. A claim ahead counts 2 cycles, 5 more for a
+  read and two rescans of 7 cycles, so behind claims the late check allows
+  up to 273 cycles of queue wait (``mod_claim_stream``). A bank on which an
+  enable-word double-bit injection was armed keeps a chain of rescans
+  through every word of a file (up to 1,547 cycles at full size) until
+  reset. Under steady doorbells to one bank it allows 26
+  (``mod_bank_stream``).
+* A window opened by a wired message is checked late only when the message
+  was alone in the gateway, because only then does the specification bound
+  its way into the bank queue, and only when the release comes after the
+  testbench has taken the message as ordered. Urgent releases by edges are
+  therefore checked by ``wired_moderated`` and, for steered messages whose
+  core the model knows, ``wired_moderated_steered``. Messages raised during
+  initialization are bounded only when no bank gets more than 8 of them and
+  all can have been sent before it ends, because otherwise the gateway may
+  still hold some of them.
+* The queue wait counts the rescans of the operations ahead, but not a
+  rescan still waiting for an operation that finished executing just before.
+  The margins of the item table are relied on to cover it, and no test
+  drives that case to its worst.
+* The testbench runs 153 tests at the mid size and 122 at the reduced size
+  as well as 162 at full size. Twelve run at full size only: the five
+  performance tests, whose targets are stated at full size, the model and
+  bank self-tests, and four tests whose set-up needs the full size
+  (see Sizes).
+* The scoreboard keeps at most 4,096 states of a file and 64 pending
+  injections. ``wired_mixed_random`` with seeds 1 and 3 at full size and 3 at
+  mid size, and ``random_long`` with seed 2 at mid size, pass those limits and
+  fail, as they did before the last scoreboard changes. The listed seeds
+  pass.
+* The scoreboard accepts an injection on an operation queued up to 128
+  cycles before ``INJECT`` was armed. The specification says only that the
+  next SRAM write after the arming is injected, and a window of each
+  operation's own bound took ``random_ecc_kinds_2`` past the 4,096 states.
+* ``everything_random`` makes half of its Q-Channel requests after a quiet
+  spell of 200 cycles, and those are accepted about half the time. The other
+  half, made under load, are all denied.
+* The steering window of the wired model (48 cycles, used by
+  ``everything_random`` and ``steer_wake_race``) is an estimate from the
+  specification's queue wait figures, so it may be looser than the design's
+  limit.
+* ``make coverage`` stops a test at 600 s of wall time. At load averages of
+  17 to 53 ``perf_throughput`` and ``perf_storm`` ran past it in coverage
+  runs outside CI.
