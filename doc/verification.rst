@@ -778,8 +778,7 @@ R channels of both ports are held off at random.
        doorbells still have their lines low when the swap ends. Both lines
        keep their levels during the swap and must show their new files 16
        cycles after the first read of ``STATUS.SWAP_BUSY`` as 0, plus one
-       cycle for each file taken ahead in the round-robin pass that ends at
-       the moved file (below)
+       cycle for each file of the bank that can be taken ahead (below)
    * - ``swap_line_queue``
      - 8 swaps of the file of one bank with the highest local index among
        guest files, with a file of another bank or a lower file of the same
@@ -787,16 +786,13 @@ R channels of both ports are held off at random.
        of 30 held files of that bank (``TIMER`` 150, ``PRESCALE`` 0) and
        doorbells to 31 more, all with lower local indices, raise their lines
        together. Each moved line must show its new file within 16 cycles of
-       the first read of ``STATUS.SWAP_BUSY`` as 0 plus one for each file
-       taken ahead in the round-robin pass that ends at the moved file.
-       Walking back from the cycle in which the moved line shows, the
-       changes of other lines of its bank seen since the last busy read are
-       counted while each comes from a file further back from the moved one
-       in local order, wrapping at ``FILES_PER_BANK``. The first change that
-       does not belongs to an earlier pass. A partner in the same bank whose
-       new slot shows no change counts once. Changes sent between the last
-       busy read and the end of the swap can still count, which loosens the
-       bound by those few
+       the first read of ``STATUS.SWAP_BUSY`` as 0 plus one for each file of
+       its bank that can be taken ahead of it. Every file that the test
+       changes changes level once in a round, so these are the partner when
+       it sits in the same bank and each changed file of the bank whose line
+       had not shown its new level by the last busy read. Each counts once
+       however often the bank takes files, because the round robin takes it
+       at most once ahead of the moved file
    * - ``line_fair_bank``
      - local file 63 of a bank made deliverable by a doorbell while lower
        files of the bank change level. In the first two rounds doorbells and
@@ -1581,16 +1577,16 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
    * - ``swap_line_backlog``
      - latest change of a swapped slot's line after the first read of
        ``STATUS.SWAP_BUSY`` as 0, past 16 cycles plus one for each file of
-       its bank taken ahead of it in its round-robin pass, with doorbells to
-       118 other files of the two banks in flight
+       its bank that can be taken ahead of it, with doorbells to 118 other
+       files of the two banks in flight
      - at most 0
-     - -14, with up to 4 files ahead
+     - -16, with up to 17 files that can be taken ahead
    * - ``swap_line_queue``
      - the same behind timer releases and doorbells of 61 lower files of one
        bank
      - at most 0
-     - -15, with up to 5 files ahead and the line up to 7 cycles after the
-       swap
+     - -15, with up to 50 files that can be taken ahead and the line up to
+       7 cycles after the swap
    * - ``mod_bank_stream``
      - latest count, timer and urgent release past its bound behind
        doorbells and ``SET_PEND`` writes to every other file of the bank, from

@@ -1127,73 +1127,62 @@ struct LineLog {
 
 unsigned local_of(unsigned file) { return file / NUM_BANKS; }
 
-// The files that a bank takes ahead of a moved file's change after the swap
-// lie on one round-robin pass that ends at the moved file. Walking back from
-// the cycle its line shows, each earlier change of the bank must therefore
-// come from a file further back from it in local order. The first change
-// that does not belongs to an earlier pass, and the count stops there.
-// Changes seen between the last busy read and the end of the swap can still
-// count, which loosens the bound by those few.
+// A file that the round changes, the level of its line after the change and
+// the cycle in which the operation that makes it was accepted (0 for a timer
+// release). The change cannot wait before that cycle.
+struct LevelChange {
+  unsigned file;
+  bool level;
+  uint64_t from = 0;
+};
+
+uint64_t accepted_at(const TxnPtr &txn) {
+  if (!txn->addr_done || !txn->data_done) return UINT64_MAX;
+  return txn->write ? std::max(txn->addr_cycle, txn->last_data_cycle) : txn->addr_cycle;
+}
+
+// The moved file's change waits from the end of the swap, and the bank takes
+// each other file with a change waiting at most once ahead of it. Those are
+// the partner when it sits in the same bank, which has a change waiting from
+// the end of the swap, and each changing file of the bank whose line had not
+// shown its new level by the last busy read and whose operation was accepted
+// before the moved line showed.
 struct MovedLine {
   unsigned file = 0;
   unsigned slot = 0;
   bool level = false;
   uint64_t shown = 0;
   unsigned ahead = 0;
-  unsigned earlier = 0;
-  bool partner_counted = false;
+  unsigned seen = 0;
   uint64_t due = 0;
 };
 
-unsigned distance_back(unsigned from, unsigned to) {
-  const unsigned files_per_bank = NUM_FILES / NUM_BANKS;
-  return (local_of(from) + files_per_bank - local_of(to)) % files_per_bank;
-}
-
 MovedLine moved_line(const LineLog &log, const Model &model, unsigned file, unsigned partner,
-                     bool level, const SwapEnd &end) {
+                     bool level, const SwapEnd &end, const std::vector<LevelChange> &changing) {
   MovedLine moved;
   moved.file = file;
   moved.slot = model.slot_of(file);
   moved.level = level;
-  moved.due = end.first_idle + LINE_BOUND_CYCLES + 1;
   if (log.level_before(moved.slot, end.last_busy) == level) {
     moved.shown = end.last_busy;
-    return moved;
-  }
-
-  // changes of the other files of the bank until the moved line shows
-  std::vector<unsigned> seen;
-  for (const LineLog::Change &change : log.changes) {
-    if (change.cycle < end.last_busy) continue;
-    if (change.slot == moved.slot && change.level == level) {
-      moved.shown = change.cycle;
-      break;
+  } else {
+    for (const LineLog::Change &change : log.changes) {
+      if (change.cycle < end.last_busy) continue;
+      if (change.slot == moved.slot && change.level == level) {
+        moved.shown = change.cycle;
+        break;
+      }
+      const unsigned other = model.file_in_slot(change.slot);
+      if (other != file && bank_of(other) == bank_of(file)) ++moved.seen;
     }
-    const unsigned other = model.file_in_slot(change.slot);
-    if (other != file && bank_of(other) == bank_of(file)) seen.push_back(other);
   }
-  if (moved.shown == 0) return moved;
-
-  // the pass that ends at the moved file
-  unsigned last_distance = 0;
-  for (auto it = seen.rbegin(); it != seen.rend(); ++it) {
-    const unsigned distance = distance_back(file, *it);
-    if (distance <= last_distance) break;
-    last_distance = distance;
-    ++moved.ahead;
-    moved.partner_counted = moved.partner_counted || *it == partner;
-  }
-  moved.earlier = unsigned(seen.size()) - moved.ahead;
-
-  // A moved partner in the same bank is taken once after the swap however
-  // its new slot looks, so it counts when its line showed no change.
-  const unsigned partner_slot = model.slot_of(partner);
-  if (!moved.partner_counted && bank_of(partner) == bank_of(file) &&
-      log.level_before(partner_slot, end.last_busy) == model.line(partner_slot)) {
-    ++moved.ahead;
-    moved.partner_counted = true;
-  }
+  const uint64_t until = moved.shown ? moved.shown : UINT64_MAX;
+  if (bank_of(partner) == bank_of(file)) ++moved.ahead;
+  for (const LevelChange &change : changing)
+    if (change.file != file && change.file != partner && bank_of(change.file) == bank_of(file) &&
+        change.from < until &&
+        log.level_before(model.slot_of(change.file), end.last_busy) != change.level)
+      ++moved.ahead;
   moved.due = end.first_idle + LINE_BOUND_CYCLES + moved.ahead + 1;
   return moved;
 }
@@ -1234,7 +1223,7 @@ BC_TEST(swap_line_backlog, 3000000) {
   uint64_t worst_from_idle = 0;
   double worst_margin = -1e9;
   unsigned most_ahead = 0;
-  unsigned most_earlier = 0;
+  unsigned most_seen = 0;
   uint64_t most_doorbells_after = 0;
   unsigned held_open = 0;
   unsigned changes = 0;
@@ -1335,23 +1324,30 @@ BC_TEST(swap_line_backlog, 3000000) {
 
     // The swap ended after its last busy read and no later than the first idle
     // one. Each moved line is due 16 cycles after that, plus one for each file
-    // of its bank taken ahead of it in the round-robin pass.
+    // of its bank that can be taken ahead of it. Every other file of both banks
+    // changes level once in the round, the rung ones up and the toggled ones to
+    // the level of their new threshold.
     bench.run_until([&] { return bench.cycle > end.first_idle + 3 * LINE_BOUND_CYCLES; }, 200,
                     "line deadline");
+    std::vector<LevelChange> changing;
+    for (size_t n = 0; n < rung.size(); ++n)
+      changing.push_back({rung[n].first, true, accepted_at(doorbells[n])});
+    for (size_t n = 0; n < toggled.size(); ++n)
+      changing.push_back({toggled[n], threshold == 0, accepted_at(writes[n])});
     for (unsigned file : {file_a, file_b}) {
       const unsigned partner = file == file_a ? file_b : file_a;
       const MovedLine moved = moved_line(log, test.model, file, partner,
-                                         test.model.line(test.model.slot_of(file)), end);
+                                         test.model.line(test.model.slot_of(file)), end, changing);
       bench.check(moved.shown != 0 && moved.shown <= moved.due,
                   "round %u: o_irq[%u] showed file %u at cycle %llu, due by %llu (swap ended by "
-                  "%llu, %u files taken ahead in its round-robin pass, %u earlier changes)",
+                  "%llu, %u files of its bank can be taken ahead, %u line changes of them seen)",
                   round, moved.slot, file, (unsigned long long)moved.shown,
                   (unsigned long long)moved.due, (unsigned long long)end.first_idle, moved.ahead,
-                  moved.earlier);
+                  moved.seen);
       if (moved.shown != 0)
         worst_margin = std::max(worst_margin, double(moved.shown) - double(moved.due));
       most_ahead = std::max(most_ahead, moved.ahead);
-      most_earlier = std::max(most_earlier, moved.earlier);
+      most_seen = std::max(most_seen, moved.seen);
     }
     check_lines(bench, test, {slot_a, slot_b}, "48 cycles after the swap");
     bench.monitors.pop_back();
@@ -1398,9 +1394,9 @@ BC_TEST(swap_line_backlog, 3000000) {
   bench.note("%u line changes of the swapped slots, the latest %llu cycles after the last busy "
              "read and %llu cycles after the first idle one",
              changes, (unsigned long long)worst_delay, (unsigned long long)worst_from_idle);
-  bench.note("up to %u files taken ahead of a moved file in its pass, up to %u changes seen after "
-             "the last busy read that belong to earlier passes",
-             most_ahead, most_earlier);
+  bench.note("up to %u files of its bank could be taken ahead of a moved file, up to %u line "
+             "changes of them seen from the last busy read until the moved line showed",
+             most_ahead, most_seen);
   bench.measure("moved line past 16 + n after the swap", worst_margin, 0, true);
 }
 
@@ -1629,7 +1625,7 @@ BC_TEST(swap_line_queue, 4000000) {
   bench.check(bench.apb_write(BC_CFG_MOD_PRESCALE, 0), "MOD_PRESCALE refused");
   bench.step(40);
 
-  unsigned most_ahead = 0, most_earlier = 0, rounds = 0;
+  unsigned most_ahead = 0, most_seen = 0, rounds = 0;
   uint64_t worst_late = 0, latest_past_16 = 0;
   double worst_margin = -1e9;
   for (unsigned round = 0; round < 8; ++round) {
@@ -1654,7 +1650,8 @@ BC_TEST(swap_line_queue, 4000000) {
     bench.check(!swap->slverr, "SWAP of %u and %u refused", slot_high, slot_partner);
     const uint64_t release = opened + timer + 24 + 8 * (round % 4);
     stalled->data_not_before = release;
-    for (size_t n = 0; n < rung.size(); ++n) test.ring(rung[n], 9, release - 12);
+    std::vector<TxnPtr> rung_sets;
+    for (size_t n = 0; n < rung.size(); ++n) rung_sets.push_back(test.ring(rung[n], 9, release - 12));
 
     LineLog log(bench);
     bench.monitors.push_back([&](uint64_t cycle) { log(cycle); });
@@ -1665,27 +1662,32 @@ BC_TEST(swap_line_queue, 4000000) {
     bench.run_until([&] { return bench.cycle > settled; }, 400, "line queue");
     bench.monitors.pop_back();
 
-    const MovedLine moved[2] = {moved_line(log, test.model, high, partner, true, end),
-                                moved_line(log, test.model, partner, high, false, end)};
+    // every timed and rung file rises once in the round
+    std::vector<LevelChange> changing;
+    for (unsigned file : timed) changing.push_back({file, true});
+    for (size_t n = 0; n < rung.size(); ++n)
+      changing.push_back({rung[n], true, accepted_at(rung_sets[n])});
+    const MovedLine moved[2] = {moved_line(log, test.model, high, partner, true, end, changing),
+                                moved_line(log, test.model, partner, high, false, end, changing)};
     for (const MovedLine &line : moved) {
       bench.check(line.shown != 0 && line.shown <= line.due,
                   "round %u: o_irq[%u] showed file %u at cycle %llu, the swap ended by %llu and "
-                  "%u files of bank %u were taken ahead in its pass (%u earlier changes), so it "
+                  "%u files of bank %u can be taken ahead (%u line changes of them seen), so it "
                   "is due by %llu",
                   round, line.slot, line.file, (unsigned long long)line.shown,
-                  (unsigned long long)end.first_idle, line.ahead, bank_of(line.file), line.earlier,
+                  (unsigned long long)end.first_idle, line.ahead, bank_of(line.file), line.seen,
                   (unsigned long long)line.due);
       if (line.shown == 0) continue;
       most_ahead = std::max(most_ahead, line.ahead);
-      most_earlier = std::max(most_earlier, line.earlier);
+      most_seen = std::max(most_seen, line.seen);
       worst_margin = std::max(worst_margin, double(line.shown) - double(line.due));
       if (line.shown > end.first_idle)
         worst_late = std::max(worst_late, line.shown - end.first_idle);
       if (line.shown > end.first_idle + LINE_BOUND_CYCLES + 1)
         latest_past_16 = std::max(latest_past_16, line.shown - end.first_idle - 1);
     }
-    bench.note("round %u: swap ended by %llu, file %u shown %llu cycles later behind %u changes, "
-               "file %u shown %llu cycles later behind %u",
+    bench.note("round %u: swap ended by %llu, file %u shown %llu cycles later with %u files "
+               "that can be taken ahead, file %u shown %llu cycles later with %u",
                round, (unsigned long long)end.first_idle, high,
                (unsigned long long)(moved[0].shown - std::min(moved[0].shown, end.first_idle)),
                moved[0].ahead, partner,
@@ -1705,9 +1707,9 @@ BC_TEST(swap_line_queue, 4000000) {
   }
   bench.check(bench.apb_write(BC_CFG_MOD_PRESCALE, 0), "MOD_PRESCALE refused");
   bench.note("%u swaps, %zu held files and %zu rung files below file %u in bank %u; up to %u files "
-             "taken ahead of a moved file in its pass and %u changes of earlier passes left out; "
+             "could be taken ahead of a moved file and up to %u line changes of them were seen; "
              "the line showed up to %llu cycles after the swap ended (%llu past 16)",
-             rounds, timed.size(), rung.size(), high, bank_x, most_ahead, most_earlier,
+             rounds, timed.size(), rung.size(), high, bank_x, most_ahead, most_seen,
              (unsigned long long)worst_late, (unsigned long long)latest_past_16);
   bench.measure("moved line past 16 + n after the swap", worst_margin, 0, true);
 }
