@@ -621,9 +621,10 @@ that of the row at its size, and the evidence is the first failing check.
      - ``bc_deliver``
      - data
      - ``line_fair_bank``
-     - full
+     - mid
      - killed
-     - scoreboard, a line raised with nothing deliverable
+     - scoreboard, the line of a deliverable file still low 64 cycles after
+       the last accepted operation
    * - M50
      - ``bc_deliver``
      - control
@@ -635,10 +636,11 @@ that of the row at its size, and the evidence is the first failing check.
      - ``bc_deliver``
      - control
      - ``line_fair_bank``
-     - full
+     - mid
      - killed
-     - assertion in ``bc_deliver``, a waiting file not sent within
-       ``FILES_PER_BANK`` cycles
+     - scoreboard, the line of the last file of the bank still low 64 cycles
+       after the last accepted operation, behind a file whose changes a swap
+       holds back
 
 The rows of ``random_1`` were run at reduced size first, and all but M01
 were killed there. M01 survived at reduced size and was killed at mid size.
@@ -816,6 +818,14 @@ gives mid size, M49 was killed and M51 survived, so both rows stay at full
 size. With the later start of the count in the first two rounds of
 ``line_fair_bank``, ``make mutants`` run on these two rows alone killed both
 at full size again, M49 by the scoreboard's line check and M51 by the wait
-assertion of ``bc_deliver``. M45 is
+assertion of ``bc_deliver``. The first two rounds of ``line_fair_bank`` were
+then made to hold line changes of local files 0 and 1 back in a swap while
+the last file of the bank waits. The bank takes a held file in its turn and
+sends nothing, so under M51, which always searches from file 0, it takes
+the held file every cycle and the last file's line stays low until the swap
+ends, about 200 cycles later. Both rows were killed at mid size with
+``dv/mutants/run.sh``, so their size is now mid. Run to its end, the test
+under M51 also reports its own line check in both rounds (the line 213
+cycles after the doorbell, due after 18). M45 is
 the one earlier row whose line lies in an assertion section. It stays in the
 table, and its proof of equivalence says nothing about the design.

@@ -795,8 +795,13 @@ R channels of both ports are held off at random.
        at most once ahead of the moved file
    * - ``line_fair_bank``
      - local file 63 of a bank made deliverable by a doorbell while lower
-       files of the bank change level. In the first two rounds doorbells and
-       claims keep local files 0 and 1 changing. In the four others
+       files of the bank change level. In the first two rounds a swap of
+       local files 0 and 1, held open by late write data, holds back the
+       changes that doorbells give both files (only file 0 in the second
+       round, where doorbells to local files 2 and 3 follow the one to file
+       63). The line must rise within 16 cycles of the doorbell's handshake
+       plus one for each of those files, and no line of another lower file
+       may change until it rises. In the four others
        ``THRESHOLD`` writes of 1 and 0 flip local files 2 and 3 as well, the
        timer windows of local files 4 to 62 are opened so that they fall due
        in one comparison sweep, and the stream pauses until a read of every
@@ -807,9 +812,7 @@ R channels of both ports are held off at random.
        doorbells), plus the queue wait that the stream may cause and
        ``FILES_PER_BANK - 1``, and at most ``FILES_PER_BANK - 1`` changes of
        other lines of the bank may be seen from 16 cycles after the
-       handshake until it rises. In the first two rounds the doorbell can
-       wait in the bank queue behind the stream, so the count starts after
-       that queue wait as well
+       handshake until it rises
    * - ``line_fair_swap``
      - eight swaps of the guest file with the highest local index of a bank
        with a file of another bank, while doorbells, claims and

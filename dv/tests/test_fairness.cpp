@@ -281,19 +281,161 @@ struct HeldFiles {
   }
 };
 
+// STATUS.SWAP_BUSY read until it reads 0, the cycle of that read or 0
+uint64_t swap_idle(Bench &bench, uint64_t limit) {
+  const uint64_t start = bench.cycle;
+  while (bench.cycle < start + limit) {
+    ApbPtr status = bench.apb_post(false, uint16_t(BC_CFG_STATUS));
+    bench.wait(status);
+    if (!(status->rdata & BC_STATUS_SWAP_BUSY)) return status->done_cycle;
+  }
+  return 0;
+}
+
+// A swap of local files 0 and 1, held open by late write data, holds back
+// the changes that doorbells give their lines, and the doorbell to the last
+// file of the bank comes after them. A held file is taken in its turn and
+// sends nothing, so the last file waits for each of them once and not for
+// the whole swap. In round 1 only local file 0 is rung in the swap, and
+// local files 2 and 3 are rung just behind the last file, so their changes
+// wait beside its own.
+struct HeldSwapRound {
+  Bench &bench;
+  Model &model;
+  std::vector<unsigned> lower;
+  unsigned high;
+  unsigned parked;
+
+  // the line of the last file past its due cycle, in cycles
+  double run(unsigned round) {
+    const unsigned first_slot = model.slot_of(lower[0]);
+    const unsigned second_slot = model.slot_of(lower[1]);
+    auto stalled = std::make_shared<AxiTxn>();
+    stalled->write = true;
+    stalled->id = uint8_t(bench.rng());
+    stalled->addr = parked * BC_PAGE_BYTES + BC_RG_THRESHOLD;
+    stalled->data = {0};
+    stalled->strb = {0x0F};
+    stalled->data_not_before = UINT64_MAX;
+    bench.rg.submit(stalled, bench.cycle);
+    bench.run_until([&] { return stalled->addr_done; }, 400, "stalled write address");
+    ApbPtr swap = bench.apb_post(true, uint16_t(BC_CFG_SWAP),
+                                 SwapRequest{first_slot, second_slot}.to_register());
+    bench.wait(swap);
+    bench.check(!swap->slverr, "round %u: SWAP of %u and %u refused", round, first_slot,
+                second_slot);
+
+    // changes held back from the fourth cycle after the transfer
+    std::vector<unsigned> held = {lower[0]};
+    if (round == 0) held.push_back(lower[1]);
+    std::vector<TxnPtr> sets;
+    for (unsigned file : held) {
+      sets.push_back(bench.doorbell(file, 3, swap->done_cycle + 8));
+      model.set(file, 3);
+    }
+    for (const TxnPtr &txn : sets) bench.wait(txn);
+    bench.step(2 * LINE_BOUND_CYCLES);
+
+    // Each file with a change that can wait beside the last file's own is
+    // taken ahead of it at most once. The held files are all there are in
+    // round 0, and the files rung behind it join them in round 1. The moved
+    // file that is not rung changes nothing until the swap ends, long after.
+    std::vector<unsigned> behind;
+    if (round == 1) behind = {lower[2], lower[3]};
+    std::vector<unsigned> ahead = held;
+    ahead.insert(ahead.end(), behind.begin(), behind.end());
+    std::vector<unsigned> watched;
+    for (unsigned file : lower) watched.push_back(model.slot_of(file));
+    ChangeCount others(bench, watched);
+    bench.monitors.push_back([&](uint64_t cycle) { others(cycle); });
+
+    const unsigned identity = 1 + round;
+    TxnPtr set = bench.doorbell(high, identity);
+    model.set(high, identity);
+    for (unsigned file : behind) {
+      sets.push_back(bench.doorbell(file, 4));
+      model.set(file, 4);
+    }
+    bench.run_until([&] { return set->addr_done && set->data_done; }, 200,
+                    "doorbell to file accepted");
+    const uint64_t accepted = accepted_cycle(*set);
+    stalled->data_not_before = accepted + 200;
+    const uint64_t due = accepted + LINE_BOUND_CYCLES + ahead.size();
+    const uint64_t shown = line_seen(bench, model.slot_of(high), true, 4000);
+    const uint64_t seen = shown ? shown : bench.cycle;
+    bench.check(shown != 0 && shown <= due,
+                "round %u: o_irq[%u] (local file %u of bank %u) %s at cycle %llu, doorbell "
+                "accepted at %llu, %zu files can be taken ahead, due by %llu",
+                round, model.slot_of(high), FILES_PER_BANK - 1, bank_of(high),
+                shown ? "asserted" : "still low", (unsigned long long)seen,
+                (unsigned long long)accepted, ahead.size(), (unsigned long long)due);
+
+    // no line of a file outside that count changed meanwhile
+    unsigned outside = 0;
+    for (size_t n = 0; n < others.cycles.size(); ++n)
+      if (others.cycles[n] >= accepted && others.cycles[n] < seen &&
+          std::find(ahead.begin(), ahead.end(), model.file_in_slot(others.changed[n])) ==
+              ahead.end())
+        ++outside;
+    bench.check(outside == 0, "round %u: %u line changes of files outside the %zu counted",
+                round, outside, ahead.size());
+    bench.monitors.pop_back();
+    bench.note("round %u: file %u asserted %llu cycles after its doorbell with %zu files that "
+               "can be taken ahead, %u line changes of lower files seen meanwhile",
+               round, high, (unsigned long long)(seen - accepted), ahead.size(),
+               others.between(accepted, seen));
+
+    const uint64_t idle = swap_idle(bench, 2000);
+    bench.check(idle != 0, "round %u: swap still busy", round);
+    model.apb_write(BC_CFG_SWAP, swap->wdata);
+    model.swap_end();
+    bench.wait(stalled);
+    for (const TxnPtr &txn : sets) bench.wait(txn);
+    bench.drain();
+
+    // every rung file emptied through its slot
+    std::vector<unsigned> rung = ahead;
+    rung.push_back(high);
+    for (unsigned file : rung) {
+      const unsigned slot = model.slot_of(file);
+      for (int n = 0; n < 4; ++n) {
+        const uint32_t claimed = claim_now(bench, slot);
+        std::vector<uint64_t> expected;
+        model.register_read(AddrPhase{slot * BC_PAGE_BYTES + BC_RG_CLAIM, 0, 2, 1}, expected);
+        bench.check(claimed == uint32_t(expected[0]),
+                    "round %u: CLAIM of slot %u 0x%08x, expected 0x%08x", round, slot, claimed,
+                    uint32_t(expected[0]));
+        if (claimed == 0) break;
+      }
+      bench.check(wait_line(bench, slot, false, 64), "round %u: line of slot %u still asserted",
+                  round, slot);
+    }
+    bench.drain();
+    bench.step(80);
+    return double(seen) - double(due);
+  }
+};
+
 }  // namespace
 
-// Local file 63 of a bank made deliverable while doorbells and claims keep
-// local files 0 and 1 changing level. The first two rounds run that stream
-// alone. In the others THRESHOLD writes also flip local files 2 and 3, the
-// stream pauses just before the doorbell so that no operation is ahead of it
-// in the queue, and the timer releases of local files 4 to 62 come in the
-// cycles after it, so that changes arrive faster than the bank sends them.
+// Local file 63 of a bank made deliverable behind line changes of the other
+// files of its bank. The first two rounds hold changes of local files 0 and 1
+// back in a swap. In the others doorbells and claims keep local files 0 and 1
+// changing level and THRESHOLD writes flip local files 2 and 3, the stream
+// pauses just before the doorbell so that no operation is ahead of it in the
+// queue, and the timer releases of local files 4 to 62 come in the cycles
+// after it, so that changes arrive faster than the bank sends them.
 BC_TEST(line_fair_bank, 2000000) {
   start(bench, 100);
   tight(bench);
-  Model model;
-  const unsigned bank = unsigned(bench.rng() % NUM_BANKS);
+  Model model(built_size());
+  std::vector<unsigned> banks;
+  for (unsigned candidate = 0; candidate < NUM_BANKS; ++candidate)
+    if (guest(files_in_bank(candidate, 0)) && guest(files_in_bank(candidate, 1)))
+      banks.push_back(candidate);
+  bench.check(!banks.empty(), "no bank has local files 0 and 1 in guest slots");
+  const unsigned bank = banks[bench.rng() % banks.size()];
+  const unsigned parked = files_in_bank((bank + 1) % NUM_BANKS, 0);
   std::vector<unsigned> lower;
   for (unsigned index = 0; index < FILES_PER_BANK - 1; ++index)
     lower.push_back(files_in_bank(bank, index));
@@ -316,32 +458,29 @@ BC_TEST(line_fair_bank, 2000000) {
   unsigned most_ahead = 0;
   double worst_margin = -1e9;
   for (unsigned round = 0; round < rounds; ++round) {
-    const bool swept = round >= 2;
-    uint64_t opened = bench.cycle;
-    if (swept) {
-      for (unsigned file : stream.toggled()) bench.wait(bench.doorbell(file, stream.identity(file)));
-      const std::vector<TxnPtr> ops = held.open();
-      for (const TxnPtr &txn : ops) stream.add(txn);
-      opened = accepted_cycle(*ops.front());
+    if (round < 2) {
+      HeldSwapRound swapped{bench, model, lower, high, parked};
+      worst_margin = std::max(worst_margin, swapped.run(round));
+      continue;
     }
+    for (unsigned file : stream.toggled()) bench.wait(bench.doorbell(file, stream.identity(file)));
+    const std::vector<TxnPtr> ops = held.open();
+    for (const TxnPtr &txn : ops) stream.add(txn);
+    const uint64_t opened = accepted_cycle(*ops.front());
     ChangeCount stream_changes(bench, stream.slots());
     ChangeCount releases(bench, held.files);
     bench.monitors.push_back([&](uint64_t cycle) {
       stream_changes(cycle);
       releases(cycle);
     });
-    stream.doorbells = stream.claims = true;
-    stream.toggles = swept;
-    if (swept) {
-      // the pause ends before the first window can be released
-      bench.run_until([&] { return bench.cycle + 80 >= opened + held.timer; }, held.timer,
-                      "timer windows open");
-      stream.pause();
-      bench.check(held.wait_release(opened + held.timer + 200 - bench.cycle),
-                  "round %u: no timer release of the held files", round);
-    } else {
-      bench.step(120 + unsigned(bench.rng() % 30));
-    }
+    stream.doorbells = stream.claims = stream.toggles = true;
+
+    // the pause ends before the first window can be released
+    bench.run_until([&] { return bench.cycle + 80 >= opened + held.timer; }, held.timer,
+                    "timer windows open");
+    stream.pause();
+    bench.check(held.wait_release(opened + held.timer + 200 - bench.cycle),
+                "round %u: no timer release of the held files", round);
 
     const unsigned identity = 1 + round;
     TxnPtr set = bench.doorbell(high, identity);
@@ -352,11 +491,9 @@ BC_TEST(line_fair_bank, 2000000) {
                 round, high);
     // Doorbells and THRESHOLD writes resume at once and reads once the set is
     // answered, so that the operations that may still be ahead of it are cheap.
-    if (swept) {
-      stream.doorbells = stream.toggles = true;
-      bench.wait(set);
-      stream.claims = true;
-    }
+    stream.doorbells = stream.toggles = true;
+    bench.wait(set);
+    stream.claims = true;
 
     // the stream runs until the line rises or long past any bound it can have
     const uint64_t shown = line_seen(bench, model.slot_of(high), true, 4000);
@@ -369,10 +506,8 @@ BC_TEST(line_fair_bank, 2000000) {
     const uint64_t wait = stream.wait_ahead(accepted, set->resp_cycle);
 
     // A change seen on another line of the bank from 16 cycles after the
-    // doorbell was sent after the file's own change was waiting. While the
-    // stream runs on, the set can wait in the bank queue behind it, and its
-    // change waits only once it has executed, so the queue wait is skipped.
-    const uint64_t waiting_from = accepted + LINE_BOUND_CYCLES + (swept ? 0 : wait);
+    // doorbell was sent after the file's own change was waiting.
+    const uint64_t waiting_from = accepted + LINE_BOUND_CYCLES;
     const unsigned sent_ahead = stream_changes.between(waiting_from, seen - 1) +
                                 releases.between(waiting_from, seen - 1);
     bench.check(sent_ahead <= EVENTS_AHEAD,
@@ -400,14 +535,14 @@ BC_TEST(line_fair_bank, 2000000) {
                (unsigned long long)(due - accepted), (unsigned long long)wait, sent_ahead,
                stream_changes.between(accepted, seen), releases.between(accepted, seen),
                held.files.size());
-    if (swept && !releases.cycles.empty())
+    if (!releases.cycles.empty())
       bench.note("round %u: timer releases seen from cycle %lld to %lld after the doorbell", round,
                  (long long)releases.cycles.front() - (long long)accepted,
                  (long long)releases.cycles.back() - (long long)accepted);
     bench.monitors.pop_back();
 
     stream.settle();
-    if (swept) held.close();
+    held.close();
     const uint32_t claimed = claim_now(bench, model.slot_of(high));
     std::vector<uint64_t> expected;
     model.register_read(AddrPhase{model.slot_of(high) * BC_PAGE_BYTES + BC_RG_CLAIM, 0, 2, 1},
