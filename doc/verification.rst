@@ -3691,10 +3691,12 @@ Mutant table
   skipped that section.
 * The candidate stage of ``bc_steering`` keeps its short ``cand_`` names,
   because two mutant rows sit on those lines.
-* ``line_fair_bank`` counts the line changes ahead of a doorbell only after
-  its queue wait, which leaves its first two rounds with no count at any
-  size. At mid size it holds three files and mutant M51 survives it, so M49
-  and M51 stay at full size. The random mix of ``steer_mixed_sets`` sends
+* The fixed counts of ``swap_line_queue`` and ``swap_line_backlog`` are
+  large at full size (up to 50 and 17 files that can be taken ahead), as the
+  rule gives for their stimulus, and at mid size few lines of
+  ``swap_line_queue`` change after its swap ends, so its count there is 0
+  or 1. ``line_fair_bank`` kills M49 at mid size through the scoreboard's
+  settled-line check, not through its own count. The random mix of ``steer_mixed_sets`` sends
   the second message of a core set at least 13 cycles after the first,
   because the model has no gateway order.
 
