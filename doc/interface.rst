@@ -295,29 +295,34 @@ its identity. An address at or above ``NUM_FILES * 0x1000`` is answered
 DECERR and a write of another form SLVERR, as on the doorbell port, and each
 counts once.
 
-The check is made after the doorbell's address and data have both arrived.
-A doorbell is *paired* in the cycle in which the port joins its address and
-its data, which is no earlier than the later of its address handshake and
-its data handshake, and no later than the cycle before its set is offered to
-the bank router. The port checks the doorbell against ``REMOTE_EN`` as it
-stands in the cycle after the doorbell is paired. A ``REMOTE_EN`` write whose
-transfer has completed therefore applies to every remote doorbell whose
-address and data handshakes both complete after that transfer, also to one
-whose address was accepted before it and whose data is held back. A
-doorbell whose OKAY response handshake completed before the write's setup
-phase was checked against the old value. Others may see either value.
+The check is made after the doorbell's address and data have both arrived. A
+doorbell is *paired* in the cycle in which the port joins its address and its
+data, which is no earlier than the later of its address handshake and its data
+handshake, and no later than the cycle before its set is offered to the bank
+router. The port checks the doorbell against ``REMOTE_EN`` as it stands in the
+cycle after the doorbell is paired, so a doorbell paired in the cycle in which
+a ``REMOTE_EN`` transfer completes, or later, sees the new value. A
+``REMOTE_EN`` write whose transfer has completed therefore applies to every
+remote doorbell whose address and data handshakes both complete after that
+transfer, also to one whose address was accepted before it and whose data is
+held back. A doorbell whose OKAY response handshake completed before the
+write's setup phase was checked against the old value. Others may see either
+value.
 
 ``STATUS.REMOTE_BUSY`` reads 1 while the remote port holds a doorbell that
-passed the check no later than the cycle in which the last ``REMOTE_EN``
-write completed, and whose set has not yet entered its bank queue. Doorbells
-checked after that cycle do not count, so remote traffic to other files cannot hold the bit at 1. A
-``STATUS`` read whose setup phase begins after a ``REMOTE_EN`` write has
-completed, and that returns ``REMOTE_BUSY`` 0, therefore shows that every
-remote set of a file that the write closed has entered its bank queue, and
-that every later remote doorbell to it is refused. A ``TAKE`` of the file
-whose address handshake follows that read sees every remote set of the
-file. ``REMOTE_EN`` belongs to the file, so the bit stays with a guest file
-that a swap moves to another slot.
+passed the check no later than the cycle in which the last ``REMOTE_EN`` write
+completed, and whose set has not yet entered its bank queue. Doorbells checked
+after that cycle do not count, so remote traffic to other files cannot hold
+the bit at 1. A refused doorbell and a dropped one hold no set and never
+count. A ``STATUS`` read returns ``REMOTE_BUSY`` as it stands in the read's
+access phase, without the lag that the configuration port allows its other
+status bits. A ``STATUS`` read whose setup phase begins after a ``REMOTE_EN``
+write has completed, and that returns ``REMOTE_BUSY`` 0, therefore shows that
+every remote set of a file that the write closed has entered its bank queue,
+and that every later remote doorbell to it is refused. A ``TAKE`` of the file
+whose address handshake follows that read sees every remote set of the file.
+``REMOTE_EN`` belongs to the file, so the bit stays with a guest file that a
+swap moves to another slot.
 
 Register port
 -------------
@@ -557,7 +562,8 @@ sources, at most one from each, have entered the same queue before it. Two
 doorbells of the two doorbell ports to one row that are offered in the same
 cycle enter the queue in consecutive cycles, and the second merges into the
 first when the first still waits in the queue as the youngest entry of its
-row and no other operation of its file has entered the queue after it.
+row and no operation of its file other than a set has entered the queue
+after it.
 
 The operations ahead of an operation are those that are in its bank queue or
 executing in the first cycle in which it is offered to the router, and those
