@@ -126,11 +126,11 @@ module bc_doorbell_port
   txn_t skid_r;
   logic retire;
   logic main_free;
-  logic check_r;
-  logic main_closed;
-  logic skid_closed;
-  txn_t main_txn;
-  txn_t skid_txn;
+  logic check_valid_r;
+  txn_t check_r;
+  logic check_stall;
+  logic arrive;
+  txn_t txn_arriving;
 
   b_entry_t b_fifo_r[MAX_WRITES];
   logic [B_PTR_W-1:0] b_wr_ptr_r;
@@ -192,7 +192,7 @@ module bc_doorbell_port
   assign w_cur_valid = w_count_r != '0 || w_hs;
   assign w_cur = w_count_r != '0 ? w_hold_r[0] : w_in;
 
-  assign fire = aw_cur_valid && w_cur_valid && !skid_valid_r;
+  assign fire = aw_cur_valid && w_cur_valid && !skid_valid_r && !check_stall;
   assign last_beat = aw_beat_r == aw_cur.len;
   assign complete = fire && last_beat;
 
@@ -249,31 +249,33 @@ module bc_doorbell_port
   end
 
   // remote access check
-  // A doorbell paired in one cycle sits in the push register or in the skid
-  // entry in the next, and is checked there against the enables of that
-  // cycle. The outcome is written back into its entry, so a set that waits
-  // for its bank keeps the answer it got.
+  // A paired doorbell spends one cycle in a check stage, where the enable of
+  // its file is selected, before it reaches the push register. A pairing
+  // waits while the check stage would find both the push register and the
+  // skid entry full, so the stage never holds an entry for a second cycle.
   if (REMOTE) begin : g_check
     localparam int PLACE_W = LOCAL_W + BANK_W;
 
     logic [NUM_FILES-1:0] enable_r;
     logic [2**PLACE_W-1:0] enable_by_place;
-    logic [PLACE_W-1:0] place;
-    bank_req_t check_req;
     logic open;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         enable_r <= '0;
-        check_r  <= 1'b0;
+        check_valid_r <= 1'b0;
       end else begin
         for (int f = 0; f < NUM_FILES; f++) begin
           if (i_remote_en_write && f / APB_DATA_W == int'(i_remote_en_index)) begin
             enable_r[f] <= i_remote_en_wdata[f%APB_DATA_W];
           end
         end
-        check_r <= complete;
+        check_valid_r <= complete;
       end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (complete) check_r <= txn_new;
     end
 
     // The enables are laid out by bank and local file, so that the select
@@ -287,43 +289,38 @@ module bc_doorbell_port
       end
     end
 
-    // a paired doorbell goes to the skid entry only when the push register stays full
-    assign check_req = skid_valid_r ? skid_r.req : main_r.req;
-    assign place = {check_req.op.local_file, check_req.bank};
-    assign open = enable_by_place[place];
-    assign main_closed = check_r && !skid_valid_r && !open;
-    assign skid_closed = check_r && skid_valid_r && !open;
+    assign open = enable_by_place[{check_r.req.op.local_file, check_r.req.bank}];
 
+    // a closed file refuses a legal doorbell, whatever its identity
+    always_comb begin
+      txn_arriving = check_r;
+      if (!open && check_r.resp == AXI_RESP_OKAY) begin
+        txn_arriving.resp   = AXI_RESP_SLVERR;
+        txn_arriving.is_set = 1'b0;
+        txn_arriving.drop   = 1'b0;
+      end
+    end
+
+    assign arrive = check_valid_r;
+    assign check_stall = check_valid_r && !main_free;
     assign o_remote_en = enable_r;
     assign o_remote_busy = (main_valid_r && main_r.is_set) || (skid_valid_r && skid_r.is_set);
   end else begin : g_no_check
-    assign check_r = 1'b0;
-    assign main_closed = 1'b0;
-    assign skid_closed = 1'b0;
+    assign check_valid_r = 1'b0;
+    assign check_r = '0;
+    assign arrive = complete;
+    assign txn_arriving = txn_new;
+    assign check_stall = 1'b0;
     assign o_remote_en = '0;
     assign o_remote_busy = 1'b0;
 
     logic unused_remote;
-    assign unused_remote = ^{i_remote_en_index, i_remote_en_write, i_remote_en_wdata};
+    assign unused_remote = ^{i_remote_en_index, i_remote_en_write, i_remote_en_wdata, check_valid_r,
+                             check_r};
   end
 
-  // a closed file refuses a legal doorbell, whatever its identity
-  function automatic txn_t refuse(input txn_t txn, input logic closed);
-    txn_t result;
-    result = txn;
-    if (closed && txn.resp == AXI_RESP_OKAY) begin
-      result.resp   = AXI_RESP_SLVERR;
-      result.is_set = 1'b0;
-      result.drop   = 1'b0;
-    end
-    return result;
-  endfunction
-
-  assign main_txn = refuse(main_r, main_closed);
-  assign skid_txn = refuse(skid_r, skid_closed);
-
   // push register with a skid entry
-  assign retire = main_valid_r && (!main_txn.is_set || i_req_ready);
+  assign retire = main_valid_r && (!main_r.is_set || i_req_ready);
   assign main_free = !main_valid_r || retire;
 
   always_ff @(posedge i_clk) begin
@@ -331,28 +328,26 @@ module bc_doorbell_port
       main_valid_r <= 1'b0;
       skid_valid_r <= 1'b0;
     end else if (main_free) begin
-      main_valid_r <= skid_valid_r || complete;
+      main_valid_r <= skid_valid_r || arrive;
       skid_valid_r <= 1'b0;
-    end else if (complete) begin
+    end else if (arrive) begin
       skid_valid_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (main_free) main_r <= skid_valid_r ? skid_txn : txn_new;
-    else if (check_r) main_r <= main_txn;
-    if (!main_free && complete) skid_r <= txn_new;
-    else if (check_r) skid_r <= skid_txn;
+    if (main_free) main_r <= skid_valid_r ? skid_r : txn_arriving;
+    if (!main_free && arrive) skid_r <= txn_arriving;
   end
 
-  assign o_req_valid = main_valid_r && main_txn.is_set;
+  assign o_req_valid = main_valid_r && main_r.is_set;
   assign o_req = main_r.req;
-  assign o_drop = main_valid_r && main_txn.drop;
-  assign write_error = main_valid_r && main_txn.resp != AXI_RESP_OKAY;
+  assign o_drop = main_valid_r && main_r.drop;
+  assign write_error = main_valid_r && main_r.resp != AXI_RESP_OKAY;
 
   // write responses in address order
   always_ff @(posedge i_clk) begin
-    if (retire) b_fifo_r[b_wr_ptr_r] <= '{id: main_txn.id, resp: main_txn.resp};
+    if (retire) b_fifo_r[b_wr_ptr_r] <= '{id: main_r.id, resp: main_r.resp};
   end
 
   always_ff @(posedge i_clk) begin
@@ -459,31 +454,26 @@ module bc_doorbell_port
   else $error("doorbell push to a missing bank");
 
   if (REMOTE) begin : g_check_rules
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     check_r && !g_check.open |-> !o_req_valid || skid_valid_r)
-    else $error("set offered for a closed file");
+    logic refuse;
+    assign refuse = check_valid_r && !g_check.open && check_r.resp == AXI_RESP_OKAY;
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     main_closed |-> main_txn.resp == AXI_RESP_SLVERR && !main_txn.is_set
-                     && !main_txn.drop)
-    else $error("closed file answered OKAY or given a set");
+                     refuse && main_free |=> main_r.resp == AXI_RESP_SLVERR && !o_req_valid)
+    else $error("legal doorbell to a closed file not refused");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     skid_closed |-> skid_txn.resp == AXI_RESP_SLVERR && !skid_txn.is_set
-                     && !skid_txn.drop)
-    else $error("closed file answered OKAY or given a set");
+                     refuse && !main_free |=> skid_r.resp == AXI_RESP_SLVERR && !skid_r.is_set)
+    else $error("legal doorbell to a closed file not refused");
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) main_closed |-> retire)
-    else $error("refused doorbell kept back from the response queue");
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) check_valid_r |-> !skid_valid_r)
+    else $error("checked doorbell with no room behind the push register");
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     (main_valid_r && main_txn.is_set) || (skid_valid_r && skid_txn.is_set)
-                     |-> o_remote_busy)
-    else $error("checked set not shown as busy");
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> o_remote_busy)
+    else $error("checked set offered while not shown as busy");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     main_valid_r && !check_r |-> main_txn == main_r)
-    else $error("access check applied to a doorbell twice");
+                     skid_valid_r && skid_r.is_set |-> o_remote_busy)
+    else $error("checked set in the skid entry not shown as busy");
   end
 `endif
 
