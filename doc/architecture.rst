@@ -12,6 +12,7 @@ of the file's bank, and that queue order is the file's order.
 .. code-block:: text
 
       doorbell port ──┐                                   ┌── line router ── o_irq
+        remote port ──┤
       register port ──┼── bank router ──┬── coalescer 0 ── bitmap bank 0 ── select 0 ── deliver 0
       (wired)      ───┘                 ├── ...
                                         └── coalescer 7 ── bitmap bank 7 ── select 7 ── deliver 7
@@ -26,13 +27,13 @@ Units
    * - module
      - function
    * - ``bc_doorbell_port``
-     - AXI4 slave on the mesh, decodes doorbell pages into set operations, answers errors, returns each response once its set has entered its bank queue
+     - AXI4 slave on the mesh, decodes doorbell pages into set operations, answers errors, returns each response once its set has entered its bank queue; its second instance, with ``REMOTE`` set, is the remote doorbell port and adds the remote enables and the access check
    * - ``bc_reg_port``
      - AXI4 slave for the slot pages, decodes every register into bank operations, reserves read-response space before it pushes a read, returns responses in order
    * - ``bc_remap``
      - slot map, ``SLOT_FILE`` and ``SWAP`` registers, and the guest file swap sequence
    * - ``bc_bank_router``
-     - at most one push per bank per cycle, round robin among the sources that target the bank
+     - at most one push per bank per cycle, round robin among the four sources that target the bank
    * - ``bc_bank_slice``
      - one bank slice: the coalescer, bitmap bank, selection and delivery of one bank, instantiated once per bank by ``bc_top``
    * - ``bc_coalescer``
@@ -136,6 +137,79 @@ into one whose only entry leaves in that cycle, loads the head directly, and
 any other pop loads it from the next stored entry. The head is thus a flop
 output, not a mux on the read pointer, and each queue keeps its depth and
 its one cycle from acceptance to the head.
+
+Remote doorbell port
+--------------------
+
+The remote doorbell port (``u_remote_port``) is a second instance of
+``bc_doorbell_port`` with the parameter ``REMOTE`` set. It shares the decode,
+holding queues, push register, skid entry and response queue of the doorbell
+port, and adds a check stage between the pairing of address and data and
+the push register. With ``REMOTE`` clear the check stage is not built, and
+the doorbell port keeps its cycles and its paths.
+
+The 512 ``REMOTE_EN`` bits are flops in the remote instance. The
+configuration port decodes a write of ``REMOTE_EN[j]`` in the access phase
+and passes the index and the data to the port, so the bits change at the
+edge that completes the transfer. Reads of ``REMOTE_EN`` take the bits back
+from the port.
+
+A doorbell that is paired in one cycle sits in the check stage in the next,
+whatever the state of the push register. There the enable of its file is
+selected from a copy of the bits ordered by local index and bank, so the
+512-way select takes its index from the stage's own flops with no decode in
+front of it. A legal doorbell to a closed file leaves the stage as an error
+entry with SLVERR, no set and no drop, and from then on it is handled like
+any other error of the port, in order with the other responses. The outcome
+is fixed in the entry, so a set that waits for its bank keeps the enable it
+was checked against. The stage adds one cycle, and a remote doorbell reaches
+its line in 12 cycles against 11 for the doorbell port (see Budgets). It is
+there because the select, placed in the push register's cycle, lengthened
+the path through the bank router into the bank queues past the clock period
+by about 0.3 ns in synthesis.
+
+The check stage holds an entry for one cycle only. Its entry goes to the
+push register when that frees, and to the skid entry otherwise, so a pairing
+waits in a cycle in which the stage is full and the push register stays
+full. The port therefore keeps its rate of one doorbell a cycle while the
+router takes its sets, and loses one cycle for each cycle that a set waits
+at the router, as the doorbell port does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - remote doorbell
+   * - 0
+     - later of the address and data handshakes, pairing when the holding queues are empty
+   * - 1
+     - check stage, against ``REMOTE_EN`` as it stands after the edge that ends cycle 0
+   * - 2
+     - push register, set offered to the bank router, ``REMOTE_BUSY`` high
+   * - last cycle before the router takes the set
+     - ``REMOTE_BUSY`` still high, the set enters the bank queue at the end of this cycle
+
+``REMOTE_BUSY`` is the OR of the set bits of the push register and the skid
+entry of the remote port, which hold every set that has passed the check
+until the router takes it. It is read combinationally into ``STATUS``. A
+doorbell still in the check stage is left out, because it sees any
+``REMOTE_EN`` write that completed before a ``STATUS`` read could begin.
+
+The remote port has its own drop and error outputs, counted in
+``REMOTE_DROP_COUNT`` and ``REMOTE_ERR_COUNT`` with the rules of the doorbell
+port's counters. Its valid inputs are in ``o_qactive``, its ``o_busy`` is in
+``i_idle``, and its ready outputs take the same enable as those of the
+doorbell port.
+
+Bank router
+-----------
+
+The router takes four sources, numbered in their round-robin order: the
+doorbell port 0, the remote doorbell port 1, the register port 2 and the
+wired gateway 3. Each bank has its own pointer, which is reset to the
+doorbell port and moves to the source after the one it took. A bank takes at
+most one push a cycle, so a source waits behind at most three pushes of other
+sources to its bank, one from each.
 
 Bank pipeline
 -------------
@@ -721,6 +795,8 @@ Budgets
      - cycles
    * - doorbell to line on an idle file
      - handshakes 0, decode 1, router and queue 2, issue 3, read and correct 4, modify 5, write and update 6, selection 7, delivery 8, event choice 9, line event 10, ``o_irq`` 11
+   * - remote doorbell to line on an idle file
+     - handshakes 0, check 1, decode 2, then as above, ``o_irq`` 12
    * - claim to response
      - address 0, decode and slot map 1, queue 2, issue 3, bank response 4, ``RVALID`` 5
    * - second claim to one file
@@ -878,7 +954,7 @@ The top level gathers the acceptance conditions into two terms.
    * - bank queues and pipelines empty, no rescan waiting, initialization ended
      - coalescer ``o_empty``, bank ``o_busy``, selection ``o_busy``
    * - no AXI transaction open
-     - ``o_busy`` of the doorbell and register ports
+     - ``o_busy`` of the doorbell, remote doorbell and register ports
    * - no APB transfer open
      - ``i_apb_psel``
    * - no running moderation timer
