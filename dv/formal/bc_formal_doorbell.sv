@@ -5,6 +5,7 @@ module bc_formal_doorbell
     parameter int FILES_PER_CORE = 2,
     parameter int NUM_IDS = 64,
     parameter int NUM_BANKS = 2,
+    parameter bit REMOTE = 1'b0,
     localparam int NUM_FILES = NUM_CORES * FILES_PER_CORE
 ) (
     input logic                  clk,
@@ -30,7 +31,11 @@ module bc_formal_doorbell
     input logic                  enable,
     input logic                  req_ready,
     input logic                  pick_write,
-    input logic                  pick_read
+    input logic                  pick_read,
+
+    input logic [REMOTE_EN_INDEX_W-1:0] en_index,
+    input logic                         en_write,
+    input logic [       APB_DATA_W-1:0] en_wdata
 );
 
   localparam int BANK_BITS = $clog2(NUM_BANKS);
@@ -70,51 +75,59 @@ module bc_formal_doorbell
   logic                       drop;
   logic                       error;
   logic                       busy;
+  logic      [ NUM_FILES-1:0] remote_en;
+  logic                       remote_busy;
 
   bc_doorbell_port #(
       .NUM_CORES     (NUM_CORES),
       .FILES_PER_CORE(FILES_PER_CORE),
       .NUM_IDS       (NUM_IDS),
-      .NUM_BANKS     (NUM_BANKS)
+      .NUM_BANKS     (NUM_BANKS),
+      .REMOTE        (REMOTE)
   ) dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_awid     (awid),
-      .i_awaddr   (awaddr),
-      .i_awlen    (awlen),
-      .i_awsize   (awsize),
-      .i_awburst  (awburst),
-      .i_awvalid  (awvalid),
-      .o_awready  (awready),
-      .i_wdata    (wdata),
-      .i_wstrb    (wstrb),
-      .i_wlast    (wlast),
-      .i_wvalid   (wvalid),
-      .o_wready   (wready),
-      .o_bid      (bid),
-      .o_bresp    (bresp),
-      .o_bvalid   (bvalid),
-      .i_bready   (bready),
-      .i_arid     (arid),
-      .i_araddr   (araddr),
-      .i_arlen    (arlen),
-      .i_arsize   (arsize),
-      .i_arburst  (arburst),
-      .i_arvalid  (arvalid),
-      .o_arready  (arready),
-      .o_rid      (rid),
-      .o_rdata    (rdata),
-      .o_rresp    (rresp),
-      .o_rlast    (rlast),
-      .o_rvalid   (rvalid),
-      .i_rready   (rready),
-      .i_enable   (enable),
-      .o_req_valid(req_valid),
-      .o_req      (req),
-      .i_req_ready(req_ready),
-      .o_drop     (drop),
-      .o_error    (error),
-      .o_busy     (busy)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_awid           (awid),
+      .i_awaddr         (awaddr),
+      .i_awlen          (awlen),
+      .i_awsize         (awsize),
+      .i_awburst        (awburst),
+      .i_awvalid        (awvalid),
+      .o_awready        (awready),
+      .i_wdata          (wdata),
+      .i_wstrb          (wstrb),
+      .i_wlast          (wlast),
+      .i_wvalid         (wvalid),
+      .o_wready         (wready),
+      .o_bid            (bid),
+      .o_bresp          (bresp),
+      .o_bvalid         (bvalid),
+      .i_bready         (bready),
+      .i_arid           (arid),
+      .i_araddr         (araddr),
+      .i_arlen          (arlen),
+      .i_arsize         (arsize),
+      .i_arburst        (arburst),
+      .i_arvalid        (arvalid),
+      .o_arready        (arready),
+      .o_rid            (rid),
+      .o_rdata          (rdata),
+      .o_rresp          (rresp),
+      .o_rlast          (rlast),
+      .o_rvalid         (rvalid),
+      .i_rready         (rready),
+      .i_enable         (enable),
+      .o_req_valid      (req_valid),
+      .o_req            (req),
+      .i_req_ready      (req_ready),
+      .o_drop           (drop),
+      .o_error          (error),
+      .o_busy           (busy),
+      .i_remote_en_index(en_index),
+      .i_remote_en_write(en_write),
+      .i_remote_en_wdata(en_wdata),
+      .o_remote_en      (remote_en),
+      .o_remote_busy    (remote_busy)
   );
 
   logic aw_hs;
@@ -286,16 +299,54 @@ module bc_formal_doorbell
     decode_set = decode_resp == AXI_RESP_OKAY && w_head.id_ok;
   end
 
+  // remote enables and the access check
+  // The port pairs a doorbell when its own queues let it, which can be after
+  // the pairing above, and checks it in the next cycle in its check stage.
+  // The outcome is taken from the enables of that cycle.
+  logic [NUM_FILES-1:0] en_r;
+  logic paired_r;
+  logic [OWED_W-1:0] unpaired_r;
+  logic [1:0] fresh_resp;
+  logic fresh_set;
+  bank_req_t fresh_req;
+  logic [FILE_W-1:0] fresh_file;
+  logic fresh_closed;
+  logic refused_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      en_r <= '0;
+      paired_r <= 1'b0;
+      unpaired_r <= '0;
+    end else begin
+      for (int f = 0; f < NUM_FILES; f++) begin
+        if (en_write && f / APB_DATA_W == int'(en_index)) en_r[f] <= en_wdata[f%APB_DATA_W];
+      end
+      paired_r   <= dut.complete;
+      unpaired_r <= unpaired_r + OWED_W'(decode) - OWED_W'(dut.complete);
+    end
+  end
+
+  assign fresh_resp = dut.check_r.resp;
+  assign fresh_set = dut.check_r.is_set;
+  assign fresh_req = dut.check_r.req;
+  assign fresh_file = file_of(fresh_req.bank, fresh_req.op.local_file, BANK_BITS);
+  assign fresh_closed = REMOTE && paired_r && fresh_resp == AXI_RESP_OKAY && !en_r[fresh_file];
+  assign refused_set = fresh_closed && fresh_set;
+
   // sets and responses owed
   logic [OWED_W-1:0] sets_owed_r;
+  logic [OWED_W-1:0] sets_owed;
   logic [OWED_W-1:0] open_r;
+
+  assign sets_owed = sets_owed_r - OWED_W'(refused_set);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sets_owed_r <= '0;
       open_r      <= '0;
     end else begin
-      sets_owed_r <= sets_owed_r + OWED_W'(decode && decode_set) - OWED_W'(push_hs);
+      sets_owed_r <= sets_owed + OWED_W'(decode && decode_set) - OWED_W'(push_hs);
       open_r      <= open_r + OWED_W'(decode) - OWED_W'(b_hs);
     end
   end
@@ -307,7 +358,20 @@ module bc_formal_doorbell
     WATCH_DONE
   } watch_e;
 
+  typedef enum logic [1:0] {
+    PAIR_WAIT,
+    PAIR_CHECK,
+    PAIR_DONE
+  } pair_e;
+
   watch_e write_watch_r;
+  pair_e write_pair_r;
+  logic [OWED_W-1:0] pairs_ahead_r;
+  logic [FILE_W-1:0] write_file;
+  logic write_closed;
+  logic [1:0] write_resp;
+  logic write_set;
+  logic [OWED_W-1:0] sets_ahead;
   logic [AXI_ID_W-1:0] write_id_r;
   logic [1:0] write_resp_r;
   logic write_set_r;
@@ -320,8 +384,15 @@ module bc_formal_doorbell
   logic write_turn;
   logic write_response;
 
-  assign write_turn = write_watch_r == WATCH_ON && sets_ahead_r == '0 && write_set_r
-      && !write_pushed_r;
+  // the watched write's outcome and the sets ahead of it, after this cycle's check
+  assign write_file = file_of(write_bank_r, write_local_r, BANK_BITS);
+  assign write_closed = REMOTE && write_watch_r == WATCH_ON && write_pair_r == PAIR_CHECK
+      && write_resp_r == AXI_RESP_OKAY && !en_r[write_file];
+  assign write_resp = write_closed ? AXI_RESP_SLVERR : write_resp_r;
+  assign write_set = write_set_r && !write_closed;
+  assign sets_ahead = sets_ahead_r - OWED_W'(refused_set && write_pair_r == PAIR_WAIT);
+
+  assign write_turn = write_watch_r == WATCH_ON && sets_ahead == '0 && write_set && !write_pushed_r;
   assign write_response = write_watch_r == WATCH_ON && responses_ahead_r == '0;
 
   always_ff @(posedge clk) begin
@@ -338,11 +409,24 @@ module bc_formal_doorbell
         write_local_r     <= aw_head.local_file;
         write_identity_r  <= w_head.identity;
         write_pushed_r    <= 1'b0;
-        sets_ahead_r      <= sets_owed_r - OWED_W'(push_hs);
+        sets_ahead_r      <= sets_owed - OWED_W'(push_hs);
         responses_ahead_r <= open_r - OWED_W'(b_hs);
+        if (dut.complete && unpaired_r == '0) begin
+          write_pair_r <= PAIR_CHECK;
+        end else begin
+          write_pair_r  <= PAIR_WAIT;
+          pairs_ahead_r <= unpaired_r - OWED_W'(dut.complete);
+        end
       end
     end else if (write_watch_r == WATCH_ON) begin
-      if (push_hs && sets_ahead_r != '0) sets_ahead_r <= sets_ahead_r - 1'b1;
+      sets_ahead_r <= sets_ahead - OWED_W'(push_hs && sets_ahead != '0);
+      write_resp_r <= write_resp;
+      write_set_r  <= write_set;
+      if (write_pair_r == PAIR_CHECK) write_pair_r <= PAIR_DONE;
+      if (write_pair_r == PAIR_WAIT && dut.complete) begin
+        if (pairs_ahead_r == '0) write_pair_r <= PAIR_CHECK;
+        else pairs_ahead_r <= pairs_ahead_r - 1'b1;
+      end
       if (push_hs && write_turn) write_pushed_r <= 1'b1;
       if (b_hs && responses_ahead_r != '0) responses_ahead_r <= responses_ahead_r - 1'b1;
       if (b_hs && write_response) write_watch_r <= WATCH_DONE;
@@ -401,7 +485,7 @@ module bc_formal_doorbell
     logic [DATA_W-1:0] data;
   } entry_t;
 
-  localparam int TAIL = 4;
+  localparam int TAIL = 5;
 
   int held_aw;
   int held_w;
@@ -436,6 +520,11 @@ module bc_formal_doorbell
     if (dut.skid_valid_r) begin
       tail[tail_count] =
           entry_of(dut.skid_r.id, dut.skid_r.resp, dut.skid_r.is_set, dut.skid_r.req);
+      tail_count++;
+    end
+    if (dut.check_valid_r) begin
+      tail[tail_count] = entry_of(dut.txn_arriving.id, dut.txn_arriving.resp,
+                                  dut.txn_arriving.is_set, dut.txn_arriving.req);
       tail_count++;
     end
     for (int step = 0; step < 2; step++) begin
@@ -473,7 +562,7 @@ module bc_formal_doorbell
       assert (dut.b_count_r <= 32 && dut.outstanding_r <= 32);
       assert (dut.b_rd_ptr_r + dut.b_count_r[4:0] == dut.b_wr_ptr_r);
       assert (32'(dut.outstanding_r) == 32'(dut.b_count_r) + 32'(dut.main_valid_r)
-              + 32'(dut.skid_valid_r) + 32'(dut.aw_count_r));
+              + 32'(dut.skid_valid_r) + 32'(dut.check_valid_r) + 32'(dut.aw_count_r));
       if (dut.main_valid_r && dut.main_r.is_set)
         assert (dut.main_r.req.op.kind == OP_SET && dut.main_r.req.op.sets == SET_COUNT_W'(1));
       if (dut.skid_valid_r && dut.skid_r.is_set)
@@ -492,18 +581,18 @@ module bc_formal_doorbell
         if (k < tail_count && tail[k].is_set) sets_before++;
       end
       assert (32'(open_r) == 32'(dut.b_count_r) + tail_count);
-      assert (int'(sets_owed_r) == sets_before);
+      assert (int'(sets_owed) == sets_before);
 
       if (write_watch_r == WATCH_ON) begin
         position = int'(responses_ahead_r) - int'(dut.b_count_r);
         if (position < 0) begin
-          assert (dut.b_fifo_r[dut.b_rd_ptr_r+responses_ahead_r[4:0]] == {write_id_r, write_resp_r});
-          assert (write_pushed_r == write_set_r && sets_ahead_r == '0);
+          assert (dut.b_fifo_r[dut.b_rd_ptr_r+responses_ahead_r[4:0]] == {write_id_r, write_resp});
+          assert (write_pushed_r == write_set && sets_ahead == '0);
         end else begin
           assert (position < tail_count);
-          assert (tail[position].id == write_id_r && tail[position].resp == write_resp_r
-                  && tail[position].is_set == write_set_r && !write_pushed_r);
-          if (write_set_r)
+          assert (tail[position].id == write_id_r && tail[position].resp == write_resp
+                  && tail[position].is_set == write_set && !write_pushed_r);
+          if (write_set_r || (REMOTE && write_resp_r == AXI_RESP_OKAY))
             assert (tail[position].bank == write_bank_r
                     && tail[position].local_file == write_local_r
                     && tail[position].word == write_identity_r[BIT_W+:WORD_W]
@@ -512,7 +601,35 @@ module bc_formal_doorbell
           for (int k = 0; k < TAIL; k++) begin
             if (k < position && tail[k].is_set) sets_before++;
           end
-          assert (int'(sets_ahead_r) == sets_before);
+          assert (int'(sets_ahead) == sets_before);
+        end
+      end
+
+      // pairing and checks of the port against the shadow
+      if (REMOTE) begin
+        assert (remote_en == en_r);
+        if (dut.check_valid_r && dut.check_r.resp == AXI_RESP_OKAY)
+          assert (int'(dut.check_r.req.bank) < NUM_BANKS
+                  && int'(dut.check_r.req.op.local_file) < NUM_FILES / NUM_BANKS);
+        for (int k = 0; k < 2; k++) begin
+          if (k < int'(dut.aw_count_r) && dut.aw_hold_r[k].resp == AXI_RESP_OKAY)
+            assert (int'(dut.aw_hold_r[k].bank) < NUM_BANKS
+                    && int'(dut.aw_hold_r[k].local_file) < NUM_FILES / NUM_BANKS);
+        end
+        assert (paired_r == dut.check_valid_r);
+        assert (!dut.check_valid_r || !dut.skid_valid_r);
+        assert (int'(unpaired_r) == tail_count - int'(dut.main_valid_r) - int'(dut.skid_valid_r)
+                - int'(dut.check_valid_r));
+        if (write_watch_r == WATCH_ON) begin
+          position = int'(responses_ahead_r) - int'(dut.b_count_r);
+          if (write_pair_r == PAIR_WAIT) begin
+            assert (position == int'(dut.main_valid_r) + int'(dut.skid_valid_r)
+                    + int'(dut.check_valid_r) + int'(pairs_ahead_r));
+          end else if (write_pair_r == PAIR_CHECK) begin
+            assert (paired_r && position == int'(dut.main_valid_r) + int'(dut.skid_valid_r));
+          end else begin
+            assert (position < int'(dut.main_valid_r) + int'(dut.skid_valid_r));
+          end
         end
       end
     end
@@ -527,7 +644,7 @@ module bc_formal_doorbell
 `endif
 
 `ifdef PROOF_SET
-      if (push_hs) assert (sets_owed_r != '0);
+      if (push_hs) assert (sets_owed != '0);
       if (push_hs && write_turn)
         assert (req.bank == write_bank_r && req.op.kind == OP_SET
                 && req.op.local_file == write_local_r
@@ -538,11 +655,17 @@ module bc_formal_doorbell
 
 `ifdef PROOF_RESPONSE
       if (bvalid) assert (open_r != '0);
-      if (bvalid && write_response) assert (bid == write_id_r && bresp == write_resp_r);
+      if (bvalid && write_response) assert (bid == write_id_r && bresp == write_resp);
 `endif
 
 `ifdef PROOF_AFTER_SET
-      if (bvalid && write_response) assert (!write_set_r || write_pushed_r);
+      if (bvalid && write_response) assert (!write_set || write_pushed_r);
+`endif
+
+`ifdef PROOF_REMOTE_BUSY
+      // every set that passed its check shows as busy until its push
+      if (write_watch_r == WATCH_ON && write_pair_r == PAIR_DONE && write_set && !write_pushed_r)
+        assert (remote_busy);
 `endif
 
 `ifdef PROOF_READ
@@ -561,6 +684,6 @@ module bc_formal_doorbell
   end
 
   logic unused;
-  assign unused = ^{drop, error, busy};
+  assign unused = ^{drop, error, busy, remote_busy};
 
 endmodule
