@@ -250,9 +250,11 @@ module bc_doorbell_port
 
   // remote access check
   // A paired doorbell spends one cycle in a check stage, where the enable of
-  // its file is selected, before it reaches the push register. A pairing
-  // waits while the check stage would find both the push register and the
-  // skid entry full, so the stage never holds an entry for a second cycle.
+  // its file is selected, before it reaches the push register. The select
+  // would not fit in the push register's cycle, whose request runs on through
+  // the bank router into the bank queues. A pairing waits while the stage
+  // holds an entry that the push register cannot take, because that entry
+  // then fills the skid entry, so the stage never holds one for two cycles.
   if (REMOTE) begin : g_check
     localparam int PLACE_W = LOCAL_W + BANK_W;
 
@@ -467,6 +469,20 @@ module bc_doorbell_port
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n) check_valid_r |-> !skid_valid_r)
     else $error("checked doorbell with no room behind the push register");
+
+    // a checked doorbell keeps its place in the response order
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     check_valid_r && main_free |=> main_valid_r && !skid_valid_r
+                     && main_r.id == $past(
+        check_r.id
+    ))
+    else $error("checked doorbell lost or passed on the way to the push register");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     check_valid_r && !main_free |=> skid_valid_r && skid_r.id == $past(
+        check_r.id
+    ))
+    else $error("checked doorbell lost or passed on the way to the skid entry");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> o_remote_busy)
     else $error("checked set offered while not shown as busy");
