@@ -2,7 +2,7 @@ module bc_bank_router
   import bc_pkg::*;
 #(
     parameter int NUM_BANKS   = bc_pkg::NUM_BANKS,
-    parameter int NUM_SOURCES = 3
+    parameter int NUM_SOURCES = 4
 ) (
     input  logic      i_clk,
     input  logic      i_rst_n,
