@@ -15,7 +15,8 @@ choice to a round-robin choice found five, and a review of the two-stage
 synchronizers on the power inputs found one fault and two gaps. A failure of
 the testbench at reduced size was traced to the test. A random test found a
 fault in moderation, which a directed test then isolated. These two rows are
-given last.
+given last, before the review of the remote doorbell port and a review of
+release 1.0.
 
 Each finding below gives the failing case, its severity, the fix as the
 interface specification now states it, and the test that covers it. Test
@@ -658,6 +659,122 @@ Findings of the tests
        specification allows.
      - ``mod_write_glitch`` at every size, which fails on the old design,
        and ``swap_power_random_1`` at mid size, where the drop was first seen
+
+Findings of the remote doorbell port review
+-------------------------------------------
+
+The remote doorbell port was reviewed as a change to the architecture, in the
+same way, before its RTL. The reviewer recomputed the budgets (about 0.92
+doorbells a cycle on each port by a cycle model of the router, banks and
+SRAM, 12 cycles from a remote doorbell to its line, each SRAM about half busy)
+and found three faults. The protocol model of the messages, extended with the
+remote port before the RTL, and the first top-level tests found two more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - failing case
+     - severity
+     - fix
+     - test
+   * - The remote master's address for file 37 is checked and accepted, the
+       configuration port clears ``REMOTE_EN[37]``, software saves and
+       reloads file 37 for another guest, and then the held data arrives and
+       sets identity 77 in the new guest's file. An interrupt is lost to one
+       guest and given to another.
+     - serious
+     - The check is made in the stage after address and data are paired. A
+       ``REMOTE_EN`` write applies to every doorbell paired after it, and
+       ``STATUS.REMOTE_BUSY`` reads 1 while a set checked before the write
+       has not entered its bank queue.
+     - ``remote_held_data``, ``remote_close_take``, ``remote_save_race``, the
+       proofs ``doorbell.remote_*``
+   * - Both ports ring one word of bank 0 every cycle. The bank takes one
+       push a cycle, so each port gets every second cycle although the queue
+       never fills, and a test of the old rule of one doorbell a cycle fails.
+     - minor
+     - The port takes one doorbell in each cycle in which the bank router
+       takes its set, and a bank takes one push a cycle from all sources.
+     - ``remote_bank_rate``, ``remote_same_row``
+   * - A steered message waits at the router behind the doorbell port, the
+       remote port and the register port, so its ``i_core_awake`` view is 8
+       cycles old against the stated 6.
+     - minor
+     - Each operation of another source taken ahead at the router adds one
+       cycle to the view age and to the wired latency bounds, at most three.
+       The queue wait counts 14 operations ahead, 3 of them taken by the
+       router.
+     - ``remote_wired_load``, ``router_wired_wait``, ``mod_bank_stream``
+   * - A doorbell is checked and waits at the router for a busy bank while
+       ``REMOTE_EN`` is cleared. A ``STATUS`` read that shows the busy bit
+       through the lag that the other status bits may have returns 0, and the
+       ``TAKE`` of the save enters the queue ahead of the set.
+     - serious
+     - ``REMOTE_BUSY`` has no read lag, and it stays 1 until the set has
+       entered its bank queue, also while the set waits at the router.
+     - ``remote_save_race``
+   * - A steady stream of remote doorbells to open file B keeps a busy bit
+       that covers every held set at 1, so software that has closed file A
+       never reads 0 and cannot finish its save.
+     - serious
+     - ``REMOTE_BUSY`` counts only the sets checked no later than the cycle
+       of the last ``REMOTE_EN`` write.
+     - ``remote_busy_other_files``, ``remote_close_take``
+
+The reviewer also worked through these cases and found no fault: the load and
+utilization of the banks, the merge of two ports' sets to one row, claims
+racing remote doorbells under the ordering contract, 32 outstanding writes on
+both ports with held write responses, error responses keeping their place, a
+Q-Channel request racing a remote address, reset and initialization gating,
+and the swap, in which the enable bit stays with the file.
+
+Findings of the release review
+------------------------------
+
+A review of release 1.0 from an integrator's side found four weaknesses of
+the testbench and the documents, none of them in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - failing case
+     - severity
+     - fix
+     - test
+   * - A wrong offset or field in the register header would ship unnoticed,
+       because no test compiles it and the tests write literal offsets.
+     - minor
+     - The testbench and every test take register offsets, fields and page
+       macros from the header.
+     - ``reg_map``, ``apb_map``, ``db_errors``, and every test through the
+       header
+   * - ``wired_mixed_random`` with seeds 1 and 3 and ``random_long`` with seed
+       2 fail on the scoreboard's limits of 4,096 states of a file and 64
+       injections, and were left out of the test list.
+     - minor
+     - The runs are in the list. The scoreboard merges allowed states that
+       differ only in which wired sets of one identity have executed, keeps
+       any number of injections, and takes the injection window from the
+       specification's next-write rule.
+     - ``wired_mixed_random_s1``, ``wired_mixed_random_s3``,
+       ``random_long_s2``
+   * - ``swap_line_backlog`` and ``swap_line_queue`` count only line changes
+       of lower files, the bound of the old lowest-first choice, and
+       ``line_fair_bank`` has no count in its first two rounds, so mutant M51
+       survives it at mid size.
+     - minor
+     - The tests check the fixed wait of the round-robin choice, and the
+       first rounds of ``line_fair_bank`` hold line changes back in a swap.
+     - ``swap_line_backlog``, ``swap_line_queue``, ``line_fair_bank``
+       (mutants M49 and M51 at mid size)
+   * - The README is over 500 lines, with the layout table, the run history
+       and the detail of each known issue.
+     - minor
+     - The README keeps the diagram, the features, the use, the results and
+       one line per known issue. The rest is in Verification.
+     - none
 
 Checked and held
 ----------------
