@@ -68,7 +68,7 @@ TB_SOURCES := $(filter-out %_test.cpp,$(wildcard $(CURDIR)/tb/*.cpp $(CURDIR)/mo
 TB_HEADERS := $(wildcard $(CURDIR)/tb/*.h $(CURDIR)/model/*.h $(CURDIR)/tests/*.h)
 # checkers bound into the design, one file each
 BIND_SOURCES := $(sort $(wildcard $(CURDIR)/bind/*.sv))
-CXXFLAGS := -std=c++17 -I$(CURDIR)/tb -I$(CURDIR)/model -I$(CURDIR)/tests \
+CXXFLAGS := -std=c++17 -I$(CURDIR)/tb -I$(CURDIR)/model -I$(CURDIR)/tests -I$(ROOT)/sw/include \
 	$(addprefix -DBC_,$(SIZE_PARAMS))
 
 # GATE=1 builds the same harness around a synthesized netlist of the full-size

@@ -109,6 +109,7 @@ class AxiMaster {
   void abandon();
 
   bool idle() const;
+  const std::string &name() const { return name_; }
   size_t writes_open() const { return writes_open_; }
   size_t reads_open() const { return reads_open_; }
   size_t writes_unanswered() const { return b_expect_.size(); }

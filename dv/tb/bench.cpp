@@ -15,7 +15,15 @@ ApbPins apb_pins(Top *top) {
                  &top->o_apb_pslverr};
 }
 
-Port port_of(int port) { return port == 0 ? Port::Doorbell : Port::Register; }
+constexpr int DOORBELL_PORT = 0;
+constexpr int REGISTER_PORT = 1;
+constexpr int REMOTE_PORT = 2;
+constexpr uint64_t REMOTE_SEED = 0x52454D4F5445ull;
+
+Port port_of(int port) {
+  if (port == DOORBELL_PORT) return Port::Doorbell;
+  return port == REMOTE_PORT ? Port::Remote : Port::Register;
+}
 
 }  // namespace
 
@@ -27,13 +35,16 @@ std::vector<TestEntry> &test_table() {
 Bench::Bench(Top *top_in, uint64_t seed, uint64_t cycle_limit)
     : top(top_in),
       rng(seed),
-      db(0, "doorbell port", BC_AXI_PINS(top, db), rng),
-      rg(1, "register port", BC_AXI_PINS(top, rg), rng),
+      remote_rng(seed ^ REMOTE_SEED),
+      db(DOORBELL_PORT, "doorbell port", BC_AXI_PINS(top, db), rng),
+      rd(REMOTE_PORT, "remote doorbell port", BC_AXI_PINS(top, rd), remote_rng),
+      rg(REGISTER_PORT, "register port", BC_AXI_PINS(top, rg), rng),
       apb(apb_pins(top), rng),
       sb(built_size()),
       power(NUM_CORES),
       cycle_limit_(cycle_limit) {
   db.observer = this;
+  rd.observer = this;
   rg.observer = this;
   apb.observer = this;
   sb.set_log(stderr, 20);
@@ -61,10 +72,12 @@ void Bench::step(unsigned cycles) {
     for (Agent *agent : agents) agent->drive(cycle);
     if (reset_low_) {
       db.abandon();
+      rd.abandon();
       rg.abandon();
       apb.abandon();
     } else {
       db.drive(cycle);
+      rd.drive(cycle);
       rg.drive(cycle);
       apb.drive(cycle);
     }
@@ -77,6 +90,7 @@ void Bench::step(unsigned cycles) {
 
     if (reset_low_) check_reset_outputs();
     db.sample(cycle);
+    rd.sample(cycle);
     rg.sample(cycle);
 
     apb.waits_exempt = q_channel_stall();
@@ -146,6 +160,7 @@ void Bench::changes_until(unsigned eighth) {
 void Bench::stopped_step() {
   for (Agent *agent : agents) agent->drive(cycle);
   db.drive(cycle);
+  rd.drive(cycle);
   rg.drive(cycle);
   top->eval();
   changes_until(7);
@@ -166,12 +181,15 @@ void Bench::check_power(bool running) {
   sample.qdeny = top->o_qdeny;
   sample.qactive = top->o_qactive;
   sample.any_valid = top->i_db_awvalid || top->i_db_wvalid || top->i_db_arvalid ||
+                     top->i_rd_awvalid || top->i_rd_wvalid || top->i_rd_arvalid ||
                      top->i_rg_awvalid || top->i_rg_wvalid || top->i_rg_arvalid ||
                      top->i_apb_psel;
   sample.any_ready = top->o_db_awready || top->o_db_wready || top->o_db_arready ||
+                     top->o_rd_awready || top->o_rd_wready || top->o_rd_arready ||
                      top->o_rg_awready || top->o_rg_wready || top->o_rg_arready ||
                      (top->i_apb_psel && top->o_apb_pready);
   sample.transactions_open = db.writes_unanswered() + db.reads_unanswered() +
+                                 rd.writes_unanswered() + rd.reads_unanswered() +
                                  rg.writes_unanswered() + rg.reads_unanswered() >
                              0 || top->i_apb_psel;
 
@@ -201,7 +219,9 @@ void Bench::check_reset_outputs() {
   // outputs settle at the first edge of a synchronous reset, so the first cycle is not checked
   if (!reset_low_ || top->i_rst_n) return;
   bool quiet = !top->o_db_awready && !top->o_db_wready && !top->o_db_arready &&
-               !top->o_db_bvalid && !top->o_db_rvalid && !top->o_rg_awready &&
+               !top->o_db_bvalid && !top->o_db_rvalid && !top->o_rd_awready &&
+               !top->o_rd_wready && !top->o_rd_arready && !top->o_rd_bvalid &&
+               !top->o_rd_rvalid && !top->o_rg_awready &&
                !top->o_rg_wready && !top->o_rg_arready && !top->o_rg_bvalid &&
                !top->o_rg_rvalid && !top->o_apb_pready && !top->o_err_irq &&
                !top->o_qdeny && !top->o_qactive && top->o_qacceptn;
@@ -218,10 +238,10 @@ void Bench::reset(unsigned cycles) {
   step(cycles);
   reset_low_ = false;
   for (Agent *agent : agents) agent->reset();
-  db.ready_seen_cycle = 0;
-  rg.ready_seen_cycle = 0;
-  db.first_accept_cycle = 0;
-  rg.first_accept_cycle = 0;
+  for (AxiMaster *master : {&db, &rd, &rg}) {
+    master->ready_seen_cycle = 0;
+    master->first_accept_cycle = 0;
+  }
   reset_release_cycle_ = cycle;
   init_done_cycle_ = 0;
 }
@@ -240,12 +260,10 @@ uint64_t Bench::wait_init(uint64_t limit) {
     }
   }
   init_done_cycle_ = cycle;
-  check(db.ready_seen_cycle == 0 || db.ready_seen_cycle >= last_zero,
-        "doorbell port ready at cycle %llu while STATUS.INIT_DONE read 0 at %llu",
-        (unsigned long long)db.ready_seen_cycle, (unsigned long long)last_zero);
-  check(rg.ready_seen_cycle == 0 || rg.ready_seen_cycle >= last_zero,
-        "register port ready at cycle %llu while STATUS.INIT_DONE read 0 at %llu",
-        (unsigned long long)rg.ready_seen_cycle, (unsigned long long)last_zero);
+  for (const AxiMaster *master : {&db, &rd, &rg})
+    check(master->ready_seen_cycle == 0 || master->ready_seen_cycle >= last_zero,
+          "%s ready at cycle %llu while STATUS.INIT_DONE read 0 at %llu", master->name().c_str(),
+          (unsigned long long)master->ready_seen_cycle, (unsigned long long)last_zero);
   uint64_t bound = ROWS_PER_BANK + 16 + 4;
   check(cycle - reset_release_cycle_ <= bound,
         "initialization took %llu cycles after reset, the bound is %llu",
@@ -263,7 +281,7 @@ void Bench::run_until(const std::function<bool()> &done, uint64_t limit,
 }
 
 void Bench::drain(uint64_t limit) {
-  run_until([&] { return db.idle() && rg.idle() && apb.idle(); }, limit,
+  run_until([&] { return db.idle() && rd.idle() && rg.idle() && apb.idle(); }, limit,
             "transactions still open");
 }
 
@@ -336,6 +354,52 @@ TxnPtr Bench::db_read(uint32_t addr, uint8_t len, uint8_t size, uint8_t burst) {
   return txn;
 }
 
+TxnPtr Bench::remote_doorbell(unsigned file, uint32_t identity, uint64_t not_before) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->write = true;
+  txn->id = uint8_t(rng());
+  txn->addr = file * PAGE_BYTES;
+  txn->len = 0;
+  txn->size = 2;
+  txn->burst = rng() & 1 ? BURST_INCR : BURST_FIXED;
+  txn->data = {(rng() << 32) | identity};
+  txn->strb = {0x0F};
+  txn->addr_not_before = not_before;
+  txn->data_not_before = not_before;
+  txn->on_done = [this, file, identity](AxiTxn &done) {
+    if (done.resp == RESP_OKAY) rd_okay_by_file[file].push_back(identity);
+  };
+  rd.submit(txn, cycle);
+  return txn;
+}
+
+TxnPtr Bench::rd_write(uint32_t addr, const std::vector<uint64_t> &data,
+                       const std::vector<uint8_t> &strb, uint8_t len, uint8_t size,
+                       uint8_t burst) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->write = true;
+  txn->id = uint8_t(rng());
+  txn->addr = addr;
+  txn->len = len;
+  txn->size = size;
+  txn->burst = burst;
+  txn->data = data;
+  txn->strb = strb;
+  rd.submit(txn, cycle);
+  return txn;
+}
+
+TxnPtr Bench::rd_read(uint32_t addr, uint8_t len, uint8_t size, uint8_t burst) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->id = uint8_t(rng());
+  txn->addr = addr;
+  txn->len = len;
+  txn->size = size;
+  txn->burst = burst;
+  rd.submit(txn, cycle);
+  return txn;
+}
+
 TxnPtr Bench::rg_read(unsigned slot, uint32_t offset, uint8_t len, uint8_t size,
                       uint8_t burst, uint64_t not_before) {
   auto txn = std::make_shared<AxiTxn>();
@@ -396,6 +460,8 @@ void Bench::rg_write_now(unsigned slot, uint32_t offset, uint64_t value) {
 void Bench::set_backpressure(int ready_pct) {
   db.knobs.bready_pct = ready_pct;
   db.knobs.rready_pct = ready_pct;
+  rd.knobs.bready_pct = ready_pct;
+  rd.knobs.rready_pct = ready_pct;
   rg.knobs.bready_pct = ready_pct;
   rg.knobs.rready_pct = ready_pct;
 }
@@ -445,7 +511,7 @@ void Bench::measure(const std::string &name, double value, double limit, bool at
 int Bench::finish() {
   if (scoring) sb.finish(cycle);
   for (auto &error : power.errors()) check(false, "%s", error.c_str());
-  for (auto *master : {&db, &rg})
+  for (auto *master : {&db, &rd, &rg})
     for (auto &error : master->errors) check(false, "%s", error.c_str());
   for (auto &error : apb.errors) check(false, "%s", error.c_str());
   if (scoring) {
@@ -459,9 +525,11 @@ int Bench::finish() {
               (unsigned long long)power.checks(), (unsigned long long)power.requests(),
               (unsigned long long)power.accepted(), (unsigned long long)power.denied(),
               (unsigned long long)power.wake_requests());
-  std::printf("  doorbell port: %llu writes, %llu reads accepted; register port: %llu writes, "
-              "%llu reads accepted; %llu cycles\n",
+  std::printf("  doorbell port: %llu writes, %llu reads accepted; remote doorbell port: %llu "
+              "writes, %llu reads accepted; register port: %llu writes, %llu reads accepted; "
+              "%llu cycles\n",
               (unsigned long long)db.writes_accepted, (unsigned long long)db.reads_accepted,
+              (unsigned long long)rd.writes_accepted, (unsigned long long)rd.reads_accepted,
               (unsigned long long)rg.writes_accepted, (unsigned long long)rg.reads_accepted,
               (unsigned long long)cycle);
   return failures_ ? 1 : 0;
@@ -477,7 +545,10 @@ void trace_line(bool on, uint64_t at, const char *port, const char *what, const 
               (unsigned long long)data);
 }
 
-const char *port_name(int port) { return port == 0 ? "db" : "rg"; }
+const char *port_name(int port) {
+  if (port == DOORBELL_PORT) return "db";
+  return port == REMOTE_PORT ? "rd" : "rg";
+}
 
 }  // namespace
 
@@ -508,7 +579,7 @@ void Bench::axi_rbeat(int port, AxiTxn &txn, unsigned beat, uint64_t at) {
 }
 
 void Bench::apb_done(ApbTxn &txn, uint64_t at) {
-  if (scoring) sb.apb(at, txn.write, txn.addr, txn.wdata, txn.rdata, txn.slverr);
+  if (scoring) sb.apb(at, txn.write, txn.addr, txn.wdata, txn.rdata, txn.slverr, txn.setup_cycle);
 }
 
 }  // namespace bc

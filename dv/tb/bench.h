@@ -90,6 +90,12 @@ class Bench : public AxiObserver, public ApbObserver {
                   const std::vector<uint8_t> &strb, uint8_t len, uint8_t size, uint8_t burst);
   TxnPtr db_read(uint32_t addr, uint8_t len, uint8_t size = 2, uint8_t burst = BURST_INCR);
 
+  // remote doorbell port
+  TxnPtr remote_doorbell(unsigned file, uint32_t identity, uint64_t not_before = 0);
+  TxnPtr rd_write(uint32_t addr, const std::vector<uint64_t> &data,
+                  const std::vector<uint8_t> &strb, uint8_t len, uint8_t size, uint8_t burst);
+  TxnPtr rd_read(uint32_t addr, uint8_t len, uint8_t size = 2, uint8_t burst = BURST_INCR);
+
   // register port
   TxnPtr rg_read(unsigned slot, uint32_t offset, uint8_t len = 0, uint8_t size = 2,
                  uint8_t burst = BURST_INCR, uint64_t not_before = 0);
@@ -119,8 +125,12 @@ class Bench : public AxiObserver, public ApbObserver {
 
   Top *top;
   std::mt19937_64 rng;
+  // the remote port draws from a stream of its own, so that adding it leaves
+  // the handshake timing of the other ports under a given seed unchanged
+  std::mt19937_64 remote_rng;
   uint64_t cycle = 0;
   AxiMaster db;
+  AxiMaster rd;
   AxiMaster rg;
   ApbMaster apb;
   Scoreboard sb;
@@ -137,6 +147,7 @@ class Bench : public AxiObserver, public ApbObserver {
   std::vector<uint32_t> wired_watch;
 
   std::map<uint64_t, std::vector<uint64_t>> db_okay_by_file;
+  std::map<uint64_t, std::vector<uint64_t>> rd_okay_by_file;
 
   // per-cycle hooks run after sampling, for test-local monitors
   std::vector<std::function<void(uint64_t)>> monitors;

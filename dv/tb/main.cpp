@@ -37,6 +37,15 @@ bc::Top ports_of(Vbc_top &model, VerilatedContext &context) {
       model.o_db_rdata,     model.o_db_rresp,    model.o_db_rlast,    model.o_db_rvalid,
       model.i_db_rready,
 
+      model.i_rd_awid,      model.i_rd_awaddr,   model.i_rd_awlen,    model.i_rd_awsize,
+      model.i_rd_awburst,   model.i_rd_awvalid,  model.o_rd_awready,  model.i_rd_wdata,
+      model.i_rd_wstrb,     model.i_rd_wlast,    model.i_rd_wvalid,   model.o_rd_wready,
+      model.o_rd_bid,       model.o_rd_bresp,    model.o_rd_bvalid,   model.i_rd_bready,
+      model.i_rd_arid,      model.i_rd_araddr,   model.i_rd_arlen,    model.i_rd_arsize,
+      model.i_rd_arburst,   model.i_rd_arvalid,  model.o_rd_arready,  model.o_rd_rid,
+      model.o_rd_rdata,     model.o_rd_rresp,    model.o_rd_rlast,    model.o_rd_rvalid,
+      model.i_rd_rready,
+
       model.i_rg_awid,      model.i_rg_awaddr,   model.i_rg_awlen,    model.i_rg_awsize,
       model.i_rg_awburst,   model.i_rg_awvalid,  model.o_rg_awready,  model.i_rg_wdata,
       model.i_rg_wstrb,     model.i_rg_wlast,    model.i_rg_wvalid,   model.o_rg_wready,

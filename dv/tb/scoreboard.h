@@ -10,7 +10,7 @@
 
 namespace bc {
 
-enum class Port : uint8_t { Doorbell, Register };
+enum class Port : uint8_t { Doorbell, Register, Remote };
 
 // Checks the configuration registers of units modelled outside the core. It
 // returns true for the addresses it owns, which the scoreboard then leaves alone.
@@ -32,7 +32,7 @@ class Scoreboard {
   Scoreboard(const Scoreboard&) = delete;
   Scoreboard& operator=(const Scoreboard&) = delete;
 
-  // axi handshakes of either port
+  // axi handshakes of any port
   void aw(Port port, uint64_t cycle, uint32_t id, uint32_t addr, unsigned len, unsigned size,
           unsigned burst);
   void w(Port port, uint64_t cycle, uint64_t data, uint32_t strb, bool last);
@@ -41,9 +41,10 @@ class Scoreboard {
           unsigned burst);
   void r(Port port, uint64_t cycle, uint32_t id, uint64_t data, unsigned resp, bool last);
 
-  // apb transfer, in the cycle of its access phase with o_apb_pready high
+  // apb transfer, in the cycle of its access phase with o_apb_pready high; setup
+  // is the cycle of its setup phase, taken as the cycle before when not given
   void apb(uint64_t cycle, bool write, uint32_t addr, uint32_t wdata, uint32_t rdata,
-           bool slverr);
+           bool slverr, uint64_t setup = UINT64_MAX);
 
   // Once per cycle, after the handshakes, with the output values seen during
   // the cycle. irq_words holds o_irq as 32-bit words, slot s in bit s % 32 of
@@ -88,7 +89,7 @@ class Scoreboard {
   FileState expected_file(unsigned file) const;
   std::vector<FileState> possible_files(unsigned file) const;
 
-  // first cycle at which both axi ports may accept, 0 before the reset ends
+  // first cycle at which the axi ports may accept, 0 before the reset ends
   uint64_t earliest_ready_cycle() const;
   bool transactions_open() const;
 

@@ -55,6 +55,37 @@ struct Top {
   uint8_t &o_db_rvalid;
   uint8_t &i_db_rready;
 
+  // remote doorbell port
+  uint8_t &i_rd_awid;
+  uint32_t &i_rd_awaddr;
+  uint8_t &i_rd_awlen;
+  uint8_t &i_rd_awsize;
+  uint8_t &i_rd_awburst;
+  uint8_t &i_rd_awvalid;
+  uint8_t &o_rd_awready;
+  uint64_t &i_rd_wdata;
+  uint8_t &i_rd_wstrb;
+  uint8_t &i_rd_wlast;
+  uint8_t &i_rd_wvalid;
+  uint8_t &o_rd_wready;
+  uint8_t &o_rd_bid;
+  uint8_t &o_rd_bresp;
+  uint8_t &o_rd_bvalid;
+  uint8_t &i_rd_bready;
+  uint8_t &i_rd_arid;
+  uint32_t &i_rd_araddr;
+  uint8_t &i_rd_arlen;
+  uint8_t &i_rd_arsize;
+  uint8_t &i_rd_arburst;
+  uint8_t &i_rd_arvalid;
+  uint8_t &o_rd_arready;
+  uint8_t &o_rd_rid;
+  uint64_t &o_rd_rdata;
+  uint8_t &o_rd_rresp;
+  uint8_t &o_rd_rlast;
+  uint8_t &o_rd_rvalid;
+  uint8_t &i_rd_rready;
+
   // register port
   uint8_t &i_rg_awid;
   uint32_t &i_rg_awaddr;

@@ -8,6 +8,7 @@
 
 #include "agents.h"
 #include "bench.h"
+#include "registers.h"
 
 namespace bc {
 
@@ -19,7 +20,7 @@ inline uint32_t claim_value(unsigned file, unsigned identity) {
 inline void start(Bench &bench, int ready_pct = 70) {
   bench.reset(4);
   bench.wait_init();
-  for (auto *master : {&bench.db, &bench.rg}) {
+  for (auto *master : {&bench.db, &bench.rd, &bench.rg}) {
     master->knobs.aw_gap_pct = 20;
     master->knobs.w_gap_pct = 20;
     master->knobs.ar_gap_pct = 20;
@@ -30,7 +31,7 @@ inline void start(Bench &bench, int ready_pct = 70) {
 }
 
 inline void tight(Bench &bench) {
-  for (auto *master : {&bench.db, &bench.rg}) {
+  for (auto *master : {&bench.db, &bench.rd, &bench.rg}) {
     master->knobs.aw_gap_pct = 0;
     master->knobs.w_gap_pct = 0;
     master->knobs.ar_gap_pct = 0;
@@ -38,6 +39,21 @@ inline void tight(Bench &bench) {
   }
   bench.set_backpressure(100);
   bench.apb.gap_pct = 0;
+}
+
+// REMOTE_EN of one file, read, modified and written back
+inline void remote_open(Bench &bench, unsigned file, bool open) {
+  const uint16_t addr = uint16_t(BC_CFG_REMOTE_EN(BC_REMOTE_EN_REG(file)));
+  uint32_t value = bench.apb_read(addr);
+  value = open ? value | BC_REMOTE_EN_BIT(file) : value & ~BC_REMOTE_EN_BIT(file);
+  bench.apb_write(addr, value);
+}
+
+inline void remote_open_all(Bench &bench) {
+  for (unsigned reg = 0; reg * 32 < NUM_FILES; ++reg) {
+    const unsigned files = std::min(32u, NUM_FILES - reg * 32);
+    bench.apb_write(uint16_t(BC_CFG_REMOTE_EN(reg)), files == 32 ? ~0u : (1u << files) - 1);
+  }
 }
 
 inline void enable_all(Bench &bench, unsigned slot, bool deliver = true) {
