@@ -245,6 +245,18 @@ ReadDecode decode_doorbell_read(const AddrPhase& ar, const Geometry& geometry) {
   return decode;
 }
 
+WriteDecode decode_remote_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats,
+                                bool file_open, const Geometry& geometry) {
+  WriteDecode decode = decode_doorbell_write(aw, beats, geometry);
+  if (decode.counted_error || file_open) return decode;
+  decode.resp = Resp::SlvErr;
+  decode.counted_error = true;
+  decode.refused = true;
+  decode.dropped = false;
+  decode.ops.clear();
+  return decode;
+}
+
 namespace {
 
 enum class Access { None, Read, Write, ReadWrite };
@@ -460,9 +472,11 @@ bool plain_register(uint32_t addr) {
     case cfg::SRAM_WRITES:
     case cfg::WIRED_DROP_COUNT:
     case cfg::MOD_PRESCALE:
+    case cfg::REMOTE_DROP_COUNT:
+    case cfg::REMOTE_ERR_COUNT:
       return true;
     default:
-      return false;
+      return remote_en_index(addr) >= 0;
   }
 }
 
@@ -507,6 +521,19 @@ CfgDecode decode_cfg(uint32_t addr, const Geometry& geometry) {
       break;
   }
   return decode;
+}
+
+int remote_en_index(uint32_t addr) {
+  if (addr < cfg::REMOTE_EN || addr % 4 != 0) return -1;
+  const uint32_t index = (addr - cfg::REMOTE_EN) / 4;
+  return index < cfg::REMOTE_EN_REGS ? static_cast<int>(index) : -1;
+}
+
+uint32_t remote_en_mask(unsigned index, const Geometry& geometry) {
+  const unsigned first = index * 32;
+  if (first >= geometry.files()) return 0;
+  const unsigned count = std::min(32u, geometry.files() - first);
+  return count == 32 ? ~0u : (1u << count) - 1;
 }
 
 bool cfg_is_mapped(uint32_t addr, const Geometry& geometry) {
@@ -622,6 +649,9 @@ void Model::reset() {
   db_drop_count_ = 0;
   db_err_count_ = 0;
   reg_err_count_ = 0;
+  remote_drop_count_ = 0;
+  remote_err_count_ = 0;
+  remote_en_.assign(cfg::REMOTE_EN_REGS, 0);
   bank_idle_ = cfg::BANK_IDLE_RESET;
   settings_.assign(geometry_.files(), ModerationSettings{});
   windows_.assign(geometry_.files(), ModerationState{});
@@ -645,6 +675,19 @@ Resp Model::doorbell_write(const AddrPhase& aw, const std::vector<WriteBeat>& be
   return decode.resp;
 }
 
+bool Model::remote_open(unsigned file) const {
+  return file < geometry_.files() && (remote_en_[file / 32] >> (file % 32)) & 1;
+}
+
+Resp Model::remote_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats) {
+  const unsigned file = aw.addr / PAGE_BYTES;
+  const WriteDecode decode = decode_remote_write(aw, beats, remote_open(file), geometry_);
+  if (decode.counted_error) count(remote_err_count_);
+  if (decode.dropped) count(remote_drop_count_);
+  for (const FileOp& op : decode.ops) execute(decode.file, op);
+  return decode.resp;
+}
+
 Resp Model::register_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats) {
   const WriteDecode decode = decode_register_write(aw, beats, geometry_);
   if (decode.counted_error) count(reg_err_count_);
@@ -655,6 +698,13 @@ Resp Model::register_write(const AddrPhase& aw, const std::vector<WriteBeat>& be
 Resp Model::doorbell_read(const AddrPhase& ar, std::vector<uint64_t>& data) {
   const ReadDecode decode = decode_doorbell_read(ar, geometry_);
   count(db_err_count_);
+  data.assign(decode.beats, 0);
+  return decode.resp;
+}
+
+Resp Model::remote_read(const AddrPhase& ar, std::vector<uint64_t>& data) {
+  const ReadDecode decode = decode_doorbell_read(ar, geometry_);
+  count(remote_err_count_);
   data.assign(decode.beats, 0);
   return decode.resp;
 }
@@ -718,9 +768,15 @@ uint32_t Model::apb_read(uint32_t addr, bool& slverr) {
       return reg_err_count_;
     case cfg::BANK_IDLE:
       return bank_idle_;
+    case cfg::REMOTE_DROP_COUNT:
+      return remote_drop_count_;
+    case cfg::REMOTE_ERR_COUNT:
+      return remote_err_count_;
     default:
-      return 0;
+      break;
   }
+  const int remote = remote_en_index(addr);
+  return remote >= 0 ? remote_en_[remote] : 0;
 }
 
 bool Model::apb_write(uint32_t addr, uint32_t data) {
@@ -782,8 +838,17 @@ bool Model::apb_write(uint32_t addr, uint32_t data) {
     case cfg::BANK_IDLE:
       bank_idle_ = data & 0xFF;
       break;
-    default:
+    case cfg::REMOTE_DROP_COUNT:
+      remote_drop_count_ = 0;
       break;
+    case cfg::REMOTE_ERR_COUNT:
+      remote_err_count_ = 0;
+      break;
+    default: {
+      const int remote = remote_en_index(addr);
+      if (remote >= 0) remote_en_[remote] = data & remote_en_mask(remote, geometry_);
+      break;
+    }
   }
   return true;
 }

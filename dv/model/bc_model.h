@@ -106,11 +106,13 @@ struct WriteBeat {
   uint32_t strb = 0;
 };
 
-// one write transaction of either AXI port after decoding
+// one write transaction of an AXI port after decoding
 struct WriteDecode {
   Resp resp = Resp::Okay;
   bool counted_error = false;
   bool dropped = false;
+  // a legal remote doorbell to a file closed to remote doorbells
+  bool refused = false;
   unsigned file = 0;
   std::vector<FileOp> ops;
 };
@@ -126,6 +128,10 @@ struct ReadDecode {
 WriteDecode decode_doorbell_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats,
                                   const Geometry& geometry);
 ReadDecode decode_doorbell_read(const AddrPhase& ar, const Geometry& geometry);
+// the remote port decodes like the doorbell port and refuses a legal doorbell
+// to a file whose REMOTE_EN bit is 0
+WriteDecode decode_remote_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats,
+                                bool file_open, const Geometry& geometry);
 WriteDecode decode_register_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats,
                                   const Geometry& geometry);
 ReadDecode decode_register_read(const AddrPhase& ar, const Geometry& geometry);
@@ -155,6 +161,10 @@ constexpr uint32_t SRAM_READS = 0x048;
 constexpr uint32_t SRAM_WRITES = 0x04C;
 constexpr uint32_t WIRED_DROP_COUNT = 0x03C;
 constexpr uint32_t MOD_PRESCALE = 0x050;
+constexpr uint32_t REMOTE_DROP_COUNT = 0x054;
+constexpr uint32_t REMOTE_ERR_COUNT = 0x058;
+constexpr uint32_t REMOTE_EN = 0x080;
+constexpr unsigned REMOTE_EN_REGS = 16;
 constexpr uint32_t MODERATION = 0x1000;
 constexpr uint32_t SLOT_FILE = 0x2000;
 constexpr uint32_t SWAP = 0x2800;
@@ -164,6 +174,7 @@ constexpr uint32_t ID_VALUE = 0x42430100;
 constexpr uint32_t BANK_IDLE_RESET = 32;
 constexpr uint32_t STATUS_INIT_DONE = 0x1;
 constexpr uint32_t STATUS_SWAP_BUSY = 0x2;
+constexpr uint32_t STATUS_REMOTE_BUSY = 0x4;
 constexpr uint32_t PRESCALE_MASK = 0xFFFF;
 constexpr uint32_t MODERATION_MASK = 0x0FFFF3FF;
 constexpr uint32_t SWAP_BUSY = 0x80000000;
@@ -186,6 +197,11 @@ struct CfgDecode {
 CfgDecode decode_cfg(uint32_t addr, const Geometry& geometry);
 bool cfg_is_mapped(uint32_t addr, const Geometry& geometry);
 bool cfg_may_wait(uint32_t addr, const Geometry& geometry);
+
+// REMOTE_EN registers: the index of a register address, or -1, and the bits
+// of the files that exist
+int remote_en_index(uint32_t addr);
+uint32_t remote_en_mask(unsigned index, const Geometry& geometry);
 
 namespace reg {
 constexpr uint32_t CLAIM = 0x000;
@@ -307,8 +323,11 @@ class Model {
   const Geometry& geometry() const { return geometry_; }
 
   Resp doorbell_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats);
+  Resp remote_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats);
   Resp register_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats);
   Resp doorbell_read(const AddrPhase& ar, std::vector<uint64_t>& data);
+  Resp remote_read(const AddrPhase& ar, std::vector<uint64_t>& data);
+  bool remote_open(unsigned file) const;
   Resp register_read(const AddrPhase& ar, std::vector<uint64_t>& data);
 
   // configuration port with initialization done and no memory error pending
@@ -376,6 +395,9 @@ class Model {
   uint32_t db_drop_count_ = 0;
   uint32_t db_err_count_ = 0;
   uint32_t reg_err_count_ = 0;
+  uint32_t remote_drop_count_ = 0;
+  uint32_t remote_err_count_ = 0;
+  std::vector<uint32_t> remote_en_;
   uint32_t bank_idle_ = cfg::BANK_IDLE_RESET;
 };
 

@@ -26,7 +26,7 @@ constexpr uint64_t INIT_SLACK = 16;
 constexpr uint64_t BANK_SLACK = 3;
 constexpr uint64_t BANK_WAKE = 8;
 constexpr uint64_t BANK_HISTORY = 1024;
-constexpr size_t OPS_AHEAD = 13;
+constexpr size_t OPS_AHEAD = 14;
 constexpr uint64_t RESCANS_PER_EMPTY = 2;
 constexpr uint64_t BANK_STOP_MARGIN = 128;
 constexpr unsigned DOORBELL_OUTSTANDING = 32;
@@ -41,8 +41,11 @@ constexpr uint64_t SWAP_LINE_SLACK = 2;
 constexpr uint64_t BANK_RETENTION = 1024;
 constexpr size_t COUNTED_SETS = MAX_SET_COUNT + 1;
 constexpr size_t CHOICE_STATES = 32;
+// a REMOTE_EN write whose setup phase began by a remote response may still be
+// in its access phase, so the response is judged this many cycles later
+constexpr uint64_t REMOTE_VERDICT_WAIT = 8;
 
-enum class Chain : uint8_t { Doorbell, RegWrite, RegRead, Wired };
+enum class Chain : uint8_t { Doorbell, RegWrite, RegRead, Wired, Remote };
 
 struct Op {
   uint64_t uid = 0;
@@ -230,6 +233,17 @@ struct WriteTxn {
   std::vector<uint64_t> uids;
   size_t event = SIZE_MAX;
   size_t drop_event = SIZE_MAX;
+
+  // remote port: the REMOTE_EN values its check may meet, and its response
+  // while that is judged
+  bool remote_check = false;
+  bool may_open = false;
+  bool may_close = false;
+  uint64_t paired = OPEN;
+  uint64_t remote_uid = 0;
+  size_t refuse_event = SIZE_MAX;
+  uint64_t b_cycle = OPEN;
+  unsigned b_resp = 0;
 };
 
 struct ReadTxn {
@@ -368,6 +382,14 @@ struct Scoreboard::Impl {
 
   PortState doorbell;
   PortState regport;
+  PortState remote;
+  // answered remote doorbells whose response waits to be judged
+  std::deque<WriteTxn> remote_verdicts;
+  std::vector<uint32_t> remote_en;
+  std::vector<uint32_t> remote_en_before;
+  uint64_t remote_en_cycle = OPEN;
+  uint64_t last_remote_b = 0;
+  uint64_t apb_setup = 0;
 
   // configuration registers
   uint32_t err_ctrl = 0;
@@ -384,6 +406,8 @@ struct Scoreboard::Impl {
   std::vector<Event> drop_events;
   std::vector<Event> db_err_events;
   std::vector<Event> reg_err_events;
+  std::vector<Event> remote_drop_events;
+  std::vector<Event> remote_err_events;
   Tally ce_count;
   Tally ue_count;
   Tally ce_status;
@@ -391,11 +415,15 @@ struct Scoreboard::Impl {
   Tally drop_count;
   Tally db_err_count;
   Tally reg_err_count;
+  Tally remote_drop_count;
+  Tally remote_err_count;
   uint64_t ce_known = 0;
   uint64_t ue_known = 0;
   uint64_t drop_known = 0;
   uint64_t db_err_known = 0;
   uint64_t reg_err_known = 0;
+  uint64_t remote_drop_known = 0;
+  uint64_t remote_err_known = 0;
   uint64_t err_status_cycle = 0;
   bool loc_known = false;
   uint32_t loc_value = 0;
@@ -434,6 +462,8 @@ struct Scoreboard::Impl {
     drop_count.events = &drop_events;
     db_err_count.events = &db_err_events;
     reg_err_count.events = &reg_err_events;
+    remote_drop_count.events = &remote_drop_events;
+    remote_err_count.events = &remote_err_events;
 
     // a counter and its status bit count the same events
     ce_count.known = ce_status.known = &ce_known;
@@ -441,6 +471,8 @@ struct Scoreboard::Impl {
     drop_count.known = &drop_known;
     db_err_count.known = &db_err_known;
     reg_err_count.known = &reg_err_known;
+    remote_drop_count.known = &remote_drop_known;
+    remote_err_count.known = &remote_err_known;
     clear_state();
   }
 
@@ -467,6 +499,12 @@ struct Scoreboard::Impl {
     choice_ops.clear();
     doorbell = PortState{};
     regport = PortState{};
+    remote = PortState{};
+    remote_verdicts.clear();
+    remote_en.assign(cfg::REMOTE_EN_REGS, 0);
+    remote_en_before = remote_en;
+    remote_en_cycle = OPEN;
+    last_remote_b = 0;
     err_ctrl = 0;
     inject = 0;
     inject_zero_seen = false;
@@ -479,8 +517,10 @@ struct Scoreboard::Impl {
     drop_events.clear();
     db_err_events.clear();
     reg_err_events.clear();
+    remote_drop_events.clear();
+    remote_err_events.clear();
     for (Tally* tally : {&ce_count, &ue_count, &ce_status, &ue_status, &drop_count,
-                         &db_err_count, &reg_err_count}) {
+                         &db_err_count, &reg_err_count, &remote_drop_count, &remote_err_count}) {
       tally->clear_low = tally->clear_high = *tally->known = 0;
     }
     loc_known = false;
@@ -594,7 +634,7 @@ struct Scoreboard::Impl {
     op.chain = chain;
     op.start = start;
     op.earliest = earliest;
-    if (chain == Chain::Doorbell) op.seq = ++track.doorbell_seq;
+    if (chain == Chain::Doorbell || chain == Chain::Remote) op.seq = ++track.doorbell_seq;
     if (chain == Chain::RegWrite) op.seq = ++track.write_seq;
     const unsigned bank = geometry.bank_of(file);
     // the injection lands on the first write of the bank, so only operations
@@ -614,6 +654,7 @@ struct Scoreboard::Impl {
     for (const Config& config : track.configs) agree = agree && config.deliverable == before;
     bool port_quiet = regport.reads.empty();
     if (chain == Chain::Doorbell) port_quiet = doorbell.writes.size() <= 1;
+    if (chain == Chain::Remote) port_quiet = remote.writes.size() <= 1;
     if (chain == Chain::RegWrite) port_quiet = port_quiet && regport.writes.size() <= 1;
     if (chain == Chain::RegRead) port_quiet = port_quiet && regport.writes.empty();
     if (bounded && agree && track.ops.empty() && port_quiet) {
@@ -621,7 +662,7 @@ struct Scoreboard::Impl {
       bound.file = file;
       bound.uid = op.uid;
       bound.start = start;
-      bound.doorbell = chain == Chain::Doorbell;
+      bound.doorbell = chain == Chain::Doorbell || chain == Chain::Remote;
       bound.before = before;
       bound_checks.push_back(bound);
     }
@@ -644,7 +685,8 @@ struct Scoreboard::Impl {
     if (first.end != OPEN && first.end < second.earliest) return true;
     if (first.chain != second.chain || first.seq >= second.seq) return false;
     if (second.chain == Chain::RegWrite) return true;
-    return second.chain == Chain::Doorbell && first.op.data == second.op.data;
+    return (second.chain == Chain::Doorbell || second.chain == Chain::Remote) &&
+           first.op.data == second.op.data;
   }
 
   // file registers and TOP are answered without the SRAM
@@ -1557,7 +1599,7 @@ struct Scoreboard::Impl {
       if (op_is_read(op.op.kind)) horizon = std::min(horizon, op.start);
 
     // beats still to come may go ahead of any write not answered before their address
-    for (const PortState* state : {&doorbell, &regport}) {
+    for (const PortState* state : {&doorbell, &regport, &remote}) {
       for (const WriteTxn& txn : state->writes) {
         if (txn.complete || txn.aw.addr >= geometry.decoded_bytes()) continue;
         if (txn.file == file) horizon = std::min(horizon, txn.aw_cycle);
@@ -1583,8 +1625,17 @@ struct Scoreboard::Impl {
   }
 
   // transactions
+  std::vector<Event>& err_events(Port port) {
+    if (port == Port::Doorbell) return db_err_events;
+    return port == Port::Remote ? remote_err_events : reg_err_events;
+  }
+
   void finalize_write(Port port, WriteTxn& txn, uint64_t cycle) {
     txn.complete = true;
+    if (port == Port::Remote) {
+      finalize_remote(txn, cycle);
+      return;
+    }
     const bool is_doorbell = port == Port::Doorbell;
     txn.decode = is_doorbell ? decode_doorbell_write(txn.aw, txn.beats, geometry)
                              : decode_register_write(txn.aw, txn.beats, geometry);
@@ -1602,6 +1653,8 @@ struct Scoreboard::Impl {
   // Each beat is an operation of its own from the cycle in which both the
   // address and its data have arrived.
   void issue_beat(Port port, WriteTxn& txn, unsigned beat, uint64_t cycle) {
+    // a remote doorbell is one beat, issued once it has passed its check
+    if (port == Port::Remote) return;
     const bool is_doorbell = port == Port::Doorbell;
     FileOp op;
     const bool any = is_doorbell
@@ -1617,9 +1670,13 @@ struct Scoreboard::Impl {
                                  txn.aw_cycle, bounded));
   }
 
-  PortState& port_state(Port port) { return port == Port::Doorbell ? doorbell : regport; }
+  PortState& port_state(Port port) {
+    if (port == Port::Doorbell) return doorbell;
+    return port == Port::Remote ? remote : regport;
+  }
   const char* port_name(Port port) const {
-    return port == Port::Doorbell ? "doorbell" : "register";
+    if (port == Port::Doorbell) return "doorbell";
+    return port == Port::Remote ? "remote doorbell" : "register";
   }
 
   void on_aw(Port port, uint64_t cycle, uint32_t id, const AddrPhase& phase) {
@@ -1639,7 +1696,7 @@ struct Scoreboard::Impl {
       state.early_beats.pop_front();
     }
     state.writes.push_back(txn);
-    const unsigned limit = port == Port::Doorbell ? DOORBELL_OUTSTANDING : REGISTER_OUTSTANDING;
+    const unsigned limit = port == Port::Register ? REGISTER_OUTSTANDING : DOORBELL_OUTSTANDING;
     check(state.writes.size() <= limit, "outstanding",
           "%s port accepted write %zu without a response at cycle %" PRIu64, port_name(port),
           state.writes.size(), cycle);
@@ -1673,13 +1730,19 @@ struct Scoreboard::Impl {
     state.writes.pop_front();
     check(txn.id == id, "response id", "%s port B id 0x%x at cycle %" PRIu64 ", expected 0x%x",
           port_name(port), id, cycle, txn.id);
+    if (port == Port::Remote) last_remote_b = cycle;
+    if (txn.remote_check) {
+      txn.b_cycle = cycle;
+      txn.b_resp = resp;
+      remote_verdicts.push_back(std::move(txn));
+      return;
+    }
     check(resp == static_cast<unsigned>(txn.decode.resp), "response code",
           "%s port write to 0x%08x (len %u size %u burst %u) answered %s at cycle %" PRIu64
           ", expected %s",
           port_name(port), txn.aw.addr, txn.aw.len, txn.aw.size, txn.aw.burst,
           resp_name(static_cast<Resp>(resp & 3)), cycle, resp_name(txn.decode.resp));
-    if (txn.event != SIZE_MAX)
-      (port == Port::Doorbell ? db_err_events : reg_err_events)[txn.event].last = cycle;
+    if (txn.event != SIZE_MAX) err_events(port)[txn.event].last = cycle;
     if (txn.drop_event != SIZE_MAX) drop_events[txn.drop_event].last = cycle;
     FileTrack& track = files[txn.file % files.size()];
     for (uint64_t uid : txn.uids) {
@@ -1698,14 +1761,14 @@ struct Scoreboard::Impl {
     txn.id = id;
     txn.ar = phase;
     txn.cycle = cycle;
-    txn.decode = port == Port::Doorbell ? decode_doorbell_read(phase, geometry)
-                                        : decode_register_read(phase, geometry);
+    txn.decode = port == Port::Register ? decode_register_read(phase, geometry)
+                                        : decode_doorbell_read(phase, geometry);
     if (port == Port::Register) {
       address_in_swap(cycle, "AR");
       if (!txn.decode.counted_error) txn.decode.file = map_slot(txn.decode.file);
     }
     if (txn.decode.counted_error) {
-      auto& events = port == Port::Doorbell ? db_err_events : reg_err_events;
+      auto& events = err_events(port);
       txn.event = events.size();
       events.push_back(Event{cycle, OPEN, COUNT_LAG});
     }
@@ -1754,10 +1817,161 @@ struct Scoreboard::Impl {
       }
     }
     if (final_beat) {
-      if (txn.event != SIZE_MAX)
-        (port == Port::Doorbell ? db_err_events : reg_err_events)[txn.event].last = cycle;
+      if (txn.event != SIZE_MAX) err_events(port)[txn.event].last = cycle;
       state.reads.pop_front();
     }
+  }
+
+  // remote doorbell port
+  bool remote_bit(const std::vector<uint32_t>& words, unsigned file) const {
+    return (words[file / 32] >> (file % 32)) & 1;
+  }
+
+  // A doorbell whose handshakes both completed after a REMOTE_EN transfer
+  // sees the new value, so at pairing only the writes of this cycle are in doubt.
+  void finalize_remote(WriteTxn& txn, uint64_t cycle) {
+    txn.decode = decode_doorbell_write(txn.aw, txn.beats, geometry);
+    if (txn.decode.counted_error) {
+      txn.event = remote_err_events.size();
+      remote_err_events.push_back(Event{cycle, OPEN, COUNT_LAG});
+      return;
+    }
+    txn.remote_check = true;
+    txn.paired = cycle;
+    const bool now = remote_bit(remote_en, txn.file);
+    const bool before = remote_en_cycle == cycle ? remote_bit(remote_en_before, txn.file) : now;
+    widen_remote(txn, now, cycle);
+    widen_remote(txn, before, cycle);
+  }
+
+  // the check of a doorbell may also meet this REMOTE_EN value
+  void widen_remote(WriteTxn& txn, bool open, uint64_t cycle) {
+    const unsigned file = txn.file;
+    if (open && !txn.may_open) {
+      txn.may_open = true;
+      if (txn.decode.dropped) {
+        txn.drop_event = remote_drop_events.size();
+        remote_drop_events.push_back(Event{cycle, OPEN, COUNT_LAG});
+      } else {
+        txn.remote_uid = create_op(file, txn.decode.ops.front(), Chain::Remote, txn.paired,
+                                   txn.aw_cycle, !txn.may_close);
+        if (txn.may_close) remote_droppable(file, txn.remote_uid, cycle);
+      }
+    }
+    if (!open && !txn.may_close) {
+      txn.may_close = true;
+      txn.refuse_event = remote_err_events.size();
+      remote_err_events.push_back(Event{cycle, OPEN, COUNT_LAG});
+      if (txn.remote_uid != 0) remote_droppable(file, txn.remote_uid, cycle);
+    }
+  }
+
+  // a set that may be refused takes no line bound and lands as a choice
+  void remote_droppable(unsigned file, uint64_t uid, uint64_t cycle) {
+    bound_checks.erase(std::remove_if(bound_checks.begin(), bound_checks.end(),
+                                      [uid](const BoundCheck& bound) { return bound.uid == uid; }),
+                       bound_checks.end());
+    wired_droppable(file, uid, cycle);
+  }
+
+  void remote_en_written(uint64_t setup, uint64_t cycle, unsigned index, uint32_t value) {
+    if (remote_en_cycle != cycle) remote_en_before = remote_en;
+    remote_en_cycle = cycle;
+    remote_en[index] = value & remote_en_mask(index, geometry);
+    auto widen = [&](WriteTxn& txn) {
+      if (!txn.remote_check || txn.file / 32 != index) return;
+      widen_remote(txn, remote_bit(remote_en, txn.file), cycle);
+    };
+    for (WriteTxn& txn : remote.writes)
+      if (txn.complete) widen(txn);
+
+    // a doorbell answered before the setup phase was checked against the old value
+    for (WriteTxn& txn : remote_verdicts)
+      if (txn.b_cycle >= setup) widen(txn);
+  }
+
+  void judge_remote(WriteTxn& txn) {
+    const uint64_t cycle = txn.b_cycle;
+    const unsigned file = txn.file;
+    const Resp open_resp = txn.decode.resp;
+    const bool okay = txn.b_resp == static_cast<unsigned>(open_resp);
+    const bool refused = txn.b_resp == static_cast<unsigned>(Resp::SlvErr);
+    check((okay && txn.may_open) || (refused && txn.may_close), "remote",
+          "remote doorbell to file %u identity %" PRIu64 " answered %s at cycle %" PRIu64
+          ", expected %s (REMOTE_EN bit %s)",
+          file, txn.beats.front().data & 0xFFFFFFFFull,
+          resp_name(static_cast<Resp>(txn.b_resp & 3)), cycle,
+          txn.may_open ? resp_name(open_resp) : "SLVERR",
+          txn.may_open && txn.may_close ? "either" : txn.may_open ? "1" : "0");
+
+    // continue from the design's answer
+    const bool passed = okay || !refused;
+    if (txn.drop_event != SIZE_MAX) {
+      Event& event = remote_drop_events[txn.drop_event];
+      if (passed)
+        event.last = cycle;
+      else
+        event = Event{OPEN, OPEN, COUNT_LAG};
+    }
+    if (txn.refuse_event != SIZE_MAX) {
+      Event& event = remote_err_events[txn.refuse_event];
+      if (passed)
+        event = Event{OPEN, OPEN, COUNT_LAG};
+      else
+        event.last = cycle;
+    }
+    if (txn.remote_uid == 0) return;
+    FileTrack& track = files[file];
+    const uint64_t id = txn.remote_uid;
+    auto found = choices.find(id);
+    if (found != choices.end()) {
+      prune_picks(file, id, passed, !passed,
+                  passed ? "was answered OKAY but did not land" : "was refused but landed",
+                  cycle);
+      found = choices.find(id);
+      if (found != choices.end()) {
+        if (passed)
+          found->second.landed = 0;
+        else
+          found->second.targets.clear();
+      }
+    }
+    note_end(file, txn.remote_uid, cycle);
+    Op* op = find_op(track, txn.remote_uid);
+    if (op == nullptr) return;
+    op->end = std::min(op->end, cycle);
+    note_answered(file, *op);
+  }
+
+  void judge_remote_until(uint64_t cycle) {
+    while (!remote_verdicts.empty() && remote_verdicts.front().b_cycle <= cycle) {
+      WriteTxn txn = std::move(remote_verdicts.front());
+      remote_verdicts.pop_front();
+      judge_remote(txn);
+    }
+  }
+
+  // A doorbell is held from its handshakes until its set enters the queue,
+  // before its response.
+  void remote_busy_seen(uint64_t cycle, bool busy) {
+    if (busy) {
+      check(!remote.writes.empty() || last_remote_b + 1 >= apb_setup, "remote",
+            "STATUS.REMOTE_BUSY read 1 at cycle %" PRIu64 " with no remote doorbell open", cycle);
+      return;
+    }
+    remote_quiet(cycle);
+  }
+
+  // STATUS.REMOTE_BUSY read 0 after every REMOTE_EN write that has completed:
+  // each remote set of a closed file has entered its bank queue by this cycle
+  void remote_quiet(uint64_t cycle) {
+    auto queued = [&](WriteTxn& txn) {
+      if (txn.remote_uid == 0 || remote_bit(remote_en, txn.file)) return;
+      Op* op = find_op(files[txn.file], txn.remote_uid);
+      if (op != nullptr) op->end = std::min(op->end, cycle);
+    };
+    for (WriteTxn& txn : remote.writes) queued(txn);
+    for (WriteTxn& txn : remote_verdicts) queued(txn);
   }
 
   // configuration port
@@ -1784,11 +1998,20 @@ struct Scoreboard::Impl {
   }
 
   void on_apb(uint64_t cycle, bool write, uint32_t addr, uint32_t wdata, uint32_t rdata,
-              bool slverr) {
+              bool slverr, uint64_t setup) {
     if (!reset_seen || in_reset) {
       fail("config", "APB transfer at cycle %" PRIu64 " outside operation", cycle);
       return;
     }
+    apb_setup = setup == OPEN || setup >= cycle ? cycle - 1 : setup;
+    apb_transfer(cycle, write, addr, wdata, rdata, slverr);
+
+    // no REMOTE_EN write that began by now is still to come
+    judge_remote_until(cycle);
+  }
+
+  void apb_transfer(uint64_t cycle, bool write, uint32_t addr, uint32_t wdata, uint32_t rdata,
+                    bool slverr) {
     if (monitor != nullptr && monitor->apb(cycle, write, addr, wdata, rdata, slverr)) return;
     const CfgDecode decode = decode_cfg(addr, geometry);
     if (decode.mapped && decode.window != CfgWindow::None) {
@@ -1960,6 +2183,12 @@ struct Scoreboard::Impl {
       case cfg::REG_ERR_COUNT:
         reg_err_count.clear(cycle);
         break;
+      case cfg::REMOTE_DROP_COUNT:
+        remote_drop_count.clear(cycle);
+        break;
+      case cfg::REMOTE_ERR_COUNT:
+        remote_err_count.clear(cycle);
+        break;
       case cfg::INJECT:
         arm(cycle, data);
         break;
@@ -1980,6 +2209,8 @@ struct Scoreboard::Impl {
         sram_writes_clear = cycle;
         break;
       default:
+        if (remote_en_index(addr) >= 0)
+          remote_en_written(apb_setup, cycle, unsigned(remote_en_index(addr)), data);
         break;
     }
   }
@@ -2033,8 +2264,9 @@ struct Scoreboard::Impl {
         break;
       case cfg::STATUS: {
         const bool done = value & 1;
-        check((value & ~3u) == 0, "config", "STATUS read 0x%08x", value);
+        check((value & ~7u) == 0, "config", "STATUS read 0x%08x", value);
         busy_seen(cycle, (value & cfg::STATUS_SWAP_BUSY) != 0, "STATUS.SWAP_BUSY");
+        remote_busy_seen(cycle, (value & cfg::STATUS_REMOTE_BUSY) != 0);
         if (done) {
           check(cycle >= earliest_ready(), "init",
                 "STATUS.INIT_DONE read 1 at cycle %" PRIu64 ", reset released at %" PRIu64, cycle,
@@ -2131,6 +2363,12 @@ struct Scoreboard::Impl {
       case cfg::REG_ERR_COUNT:
         check_tally(reg_err_count, cycle, value, "REG_ERR_COUNT");
         break;
+      case cfg::REMOTE_DROP_COUNT:
+        check_tally(remote_drop_count, cycle, value, "REMOTE_DROP_COUNT");
+        break;
+      case cfg::REMOTE_ERR_COUNT:
+        check_tally(remote_err_count, cycle, value, "REMOTE_ERR_COUNT");
+        break;
       case cfg::BANK_IDLE:
         check(value == bank_idle, "config", "BANK_IDLE read 0x%08x, expected 0x%08x", value,
               bank_idle);
@@ -2142,6 +2380,7 @@ struct Scoreboard::Impl {
       case cfg::BANK_STATUS:
         check_bank_status(cycle, value);
         break;
+
       case cfg::SRAM_READS:
       case cfg::SRAM_WRITES: {
         const uint64_t cleared = addr == cfg::SRAM_READS ? sram_reads_clear : sram_writes_clear;
@@ -2152,15 +2391,22 @@ struct Scoreboard::Impl {
                 addr == cfg::SRAM_READS ? "SRAM_READS" : "SRAM_WRITES", value, cycle);
         break;
       }
-      default:
+      default: {
+        const int index = remote_en_index(addr);
+        if (index < 0) break;
+        check(value == remote_en[index], "remote",
+              "REMOTE_EN[%d] read 0x%08x at cycle %" PRIu64 ", expected 0x%08x", index, value,
+              cycle, remote_en[index]);
         break;
+      }
     }
   }
 
   bool any_open_ops() const {
     for (unsigned bank = 0; bank < geometry.num_banks; ++bank)
       if (bank_open[bank] != 0) return true;
-    return !doorbell.writes.empty() || !regport.writes.empty() || !regport.reads.empty();
+    return !doorbell.writes.empty() || !regport.writes.empty() || !regport.reads.empty() ||
+           !remote.writes.empty() || !remote_verdicts.empty();
   }
 
   void check_bank_status(uint64_t cycle, uint32_t value) {
@@ -2692,6 +2938,7 @@ struct Scoreboard::Impl {
 
     for (const Ended& each : ended) finish_read(each.file, each.uid, cycle);
     ended.clear();
+    if (cycle >= REMOTE_VERDICT_WAIT) judge_remote_until(cycle - REMOTE_VERDICT_WAIT);
     apply_swap(cycle);
     for (unsigned file = 0; file < files.size(); ++file) {
       if (!files[file].ops.empty()) fold(file, cycle);
@@ -2742,10 +2989,13 @@ struct Scoreboard::Impl {
 
   void finish(uint64_t cycle) {
     check(reset_seen, "finish", "no reset seen by cycle %" PRIu64, cycle);
+    judge_remote_until(OPEN);
     const size_t open = doorbell.writes.size() + regport.writes.size() + regport.reads.size() +
-                        doorbell.reads.size();
+                        doorbell.reads.size() + remote.writes.size() + remote.reads.size();
     check(open == 0, "finish", "%zu transactions without a response at cycle %" PRIu64, open, cycle);
-    check(doorbell.early_beats.empty() && regport.early_beats.empty(), "finish",
+    check(doorbell.early_beats.empty() && regport.early_beats.empty() &&
+              remote.early_beats.empty(),
+          "finish",
           "write data without an address at cycle %" PRIu64, cycle);
     check(!capacity_exceeded, "finish", "the ordering search ran out of room, some reads were not checked");
   }
@@ -2778,8 +3028,8 @@ void Scoreboard::r(Port port, uint64_t cycle, uint32_t id, uint64_t data, unsign
 }
 
 void Scoreboard::apb(uint64_t cycle, bool write, uint32_t addr, uint32_t wdata, uint32_t rdata,
-                     bool slverr) {
-  impl_->on_apb(cycle, write, addr, wdata, rdata, slverr);
+                     bool slverr, uint64_t setup) {
+  impl_->on_apb(cycle, write, addr, wdata, rdata, slverr, setup);
 }
 
 void Scoreboard::end_cycle(uint64_t cycle, bool rst_n, const uint32_t* irq_words, bool err_irq) {
@@ -2811,6 +3061,7 @@ uint64_t Scoreboard::earliest_ready_cycle() const { return impl_->earliest_ready
 bool Scoreboard::transactions_open() const {
   const Impl& impl = *impl_;
   return !impl.doorbell.writes.empty() || !impl.doorbell.reads.empty() ||
+         !impl.remote.writes.empty() || !impl.remote.reads.empty() ||
          !impl.regport.writes.empty() || !impl.regport.reads.empty();
 }
 
