@@ -78,6 +78,63 @@ void test_doorbell_decode() {
          "doorbell read above the files");
 }
 
+void test_remote_decode() {
+  const Geometry geometry = Geometry::full();
+  const AddrPhase aw = phase(page(9, 0), 0, 2, 1);
+  WriteDecode open = decode_remote_write(aw, beat(77, 0x0F), true, geometry);
+  expect(open.resp == Resp::Okay && open.ops.size() == 1 && !open.refused, "open remote doorbell");
+  WriteDecode closed = decode_remote_write(aw, beat(77, 0x0F), false, geometry);
+  expect(closed.resp == Resp::SlvErr && closed.ops.empty() && closed.refused &&
+             closed.counted_error,
+         "closed remote doorbell refused");
+  WriteDecode dropped = decode_remote_write(aw, beat(0, 0x0F), false, geometry);
+  expect(dropped.resp == Resp::SlvErr && !dropped.dropped && dropped.counted_error,
+         "closed remote doorbell refused whatever its identity");
+  expect(decode_remote_write(phase(512 * PAGE_BYTES, 0, 2, 1), beat(5, 0x0F), false, geometry)
+                 .resp == Resp::DecErr,
+         "remote doorbell above the files");
+  WriteDecode wrap = decode_remote_write(phase(page(9, 0), 0, 2, 2), beat(5, 0x0F), true, geometry);
+  expect(wrap.resp == Resp::SlvErr && !wrap.refused, "WRAP remote doorbell");
+
+  expect(remote_en_index(cfg::REMOTE_EN) == 0 && remote_en_index(cfg::REMOTE_EN + 60) == 15 &&
+             remote_en_index(cfg::REMOTE_EN + 64) < 0 && remote_en_index(cfg::REMOTE_EN + 2) < 0,
+         "REMOTE_EN index");
+  const Geometry mid{16, 4, 1024, 8, 256, 16};
+  expect(remote_en_mask(1, mid) == ~0u && remote_en_mask(2, mid) == 0 &&
+             remote_en_mask(0, Geometry{1, 4, 1024, 1, 4, 2}) == 0xF,
+         "REMOTE_EN bits of files that exist");
+  for (uint32_t addr : {cfg::REMOTE_DROP_COUNT, cfg::REMOTE_ERR_COUNT, cfg::REMOTE_EN,
+                        cfg::REMOTE_EN + 60})
+    expect(cfg_is_mapped(addr), "remote register mapped");
+  for (uint32_t addr : {0x05Cu, 0x07Cu, cfg::REMOTE_EN + 64, cfg::REMOTE_EN + 1})
+    expect(!cfg_is_mapped(addr), "address around the remote registers unmapped");
+
+  Model model(mid);
+  bool slverr = false;
+  expect(model.remote_write(aw, beat(5, 0x0F)) == Resp::SlvErr && !model.pending(9, 5),
+         "remote doorbell refused after reset");
+  model.apb_write(cfg::REMOTE_EN, 1u << 9);
+  model.apb_write(cfg::REMOTE_EN + 8, ~0u);
+  expect(model.apb_read(cfg::REMOTE_EN + 8, slverr) == 0 && !slverr,
+         "REMOTE_EN of absent files reads 0");
+  expect(model.remote_write(aw, beat(5, 0x0F)) == Resp::Okay && model.pending(9, 5),
+         "remote doorbell to an open file sets");
+  model.remote_write(aw, beat(0, 0x0F));
+  std::vector<uint64_t> data;
+  expect(model.remote_read(phase(page(9, 0), 1, 2, 1), data) == Resp::SlvErr && data.size() == 2,
+         "remote port read");
+  expect(model.apb_read(cfg::REMOTE_DROP_COUNT, slverr) == 1 &&
+             model.apb_read(cfg::REMOTE_ERR_COUNT, slverr) == 2 &&
+             model.apb_read(cfg::DB_DROP_COUNT, slverr) == 0 &&
+             model.apb_read(cfg::DB_ERR_COUNT, slverr) == 0,
+         "remote counters apart from the doorbell port's");
+  model.apb_write(cfg::REMOTE_ERR_COUNT, 0);
+  expect(model.apb_read(cfg::REMOTE_ERR_COUNT, slverr) == 0, "REMOTE_ERR_COUNT cleared");
+  model.reset();
+  expect(model.apb_read(cfg::REMOTE_EN, slverr) == 0 && !model.remote_open(9),
+         "reset closes every file");
+}
+
 void test_register_decode() {
   const Geometry geometry = Geometry::full();
   auto write = [&](uint32_t offset, unsigned len, unsigned size, unsigned burst,
@@ -454,6 +511,17 @@ struct Bench {
     step();
   }
 
+  // remote doorbell with its address and data in this cycle and its response after
+  void remote(unsigned file, uint64_t identity, unsigned gap = 1) {
+    const AddrPhase aw = phase(page(file, 0), 0, 2, 1);
+    board.aw(Port::Remote, cycle, 4, aw.addr, 0, 2, 1);
+    board.w(Port::Remote, cycle, identity, 0x0F, true);
+    const Resp resp = design.remote_write(aw, beat(identity, 0x0F));
+    step(gap);
+    board.b(Port::Remote, cycle, 4, static_cast<unsigned>(resp));
+    step();
+  }
+
   void reg_write(unsigned file, uint32_t offset, uint64_t data) {
     const bool wide = offset >= reg::PENDING;
     const AddrPhase aw = phase(page(file, offset), 0, wide ? 3 : 2, 1);
@@ -826,6 +894,97 @@ void test_scoreboard_write_order() {
   }
 }
 
+// A remote doorbell sees REMOTE_EN as it stands after its pairing. One paired
+// before a write's transfer and answered after its setup phase may see either.
+void test_scoreboard_remote() {
+  const unsigned file = 33;
+  const uint32_t bit = 1u << (file % 32);
+  const uint32_t reg = cfg::REMOTE_EN + 4 * (file / 32);
+  {
+    Bench bench;
+    bench.reset_and_init();
+    bench.enable(file, {40});
+    expect(!flags(bench, [&] { bench.remote(file, 40); }), "refusal after reset accepted");
+    expect(flags(bench, [&] {
+             bench.board.aw(Port::Remote, bench.cycle, 4, page(file, 0), 0, 2, 1);
+             bench.board.w(Port::Remote, bench.cycle, 40, 0x0F, true);
+             bench.step();
+             bench.board.b(Port::Remote, bench.cycle, 4, 0);
+             bench.step(20);
+           }),
+           "OKAY from a closed file flagged");
+    bench.step(20);
+    expect(!flags(bench, [&] { bench.apb_read(cfg::REMOTE_ERR_COUNT, 1); }),
+           "the refusal counted");
+    bench.apb_write(reg, bit);
+    expect(!flags(bench, [&] { bench.apb_read(reg, bit); }), "REMOTE_EN read back");
+    bench.remote(file, 41);
+    bench.remote(file, 0);
+    bench.step(20);
+    expect(!flags(bench, [&] { bench.apb_read(cfg::REMOTE_DROP_COUNT, 1); }), "remote drop counted");
+    expect(flags(bench, [&] { bench.apb_read(cfg::DB_DROP_COUNT, 1); }),
+           "remote drop in DB_DROP_COUNT flagged");
+    expect(flags(bench, [&] { bench.apb_read(cfg::STATUS, 0x5); }),
+           "REMOTE_BUSY with nothing open flagged");
+    expect(!flags(bench, [&] { bench.reg_read(file, reg::PENDING); }), "remote set landed");
+    bench.step(80);
+    expect(bench.board.mismatches() == 3, "no mismatch beyond the three provoked ones");
+  }
+
+  // write racing a doorbell: the response may show either value, and the file agrees
+  for (int variant = 0; variant < 4; ++variant) {
+    Bench bench;
+    bench.reset_and_init();
+    bench.apb_write(reg, bit);
+    bench.step(4);
+    const bool after_setup = variant < 2;
+    const bool okay = variant % 2 == 0;
+    bench.board.aw(Port::Remote, bench.cycle, 4, page(file, 0), 0, 2, 1);
+    bench.board.w(Port::Remote, bench.cycle, 50, 0x0F, true);
+    bench.step();
+    if (!after_setup) {
+      bench.board.b(Port::Remote, bench.cycle, 4, okay ? 0 : 2);
+      bench.step();
+    }
+    bench.step();
+    if (after_setup) bench.board.b(Port::Remote, bench.cycle, 4, okay ? 0 : 2);
+    bench.board.apb(bench.cycle + 1, true, reg, 0, 0, false, bench.cycle);
+    bench.design.apb_write(reg, 0);
+    if (okay) bench.design.set(file, 50);
+    bench.step(30);
+    const uint64_t word = bench.design_read(file, reg::PENDING);
+    bench.ar(file, reg::PENDING);
+    bench.step(2);
+    bench.r(word);
+    bench.step(20);
+    const bool flagged = bench.board.mismatches() != 0;
+    expect(flagged == (variant == 3), "remote doorbell racing the REMOTE_EN write, variant " +
+                                          std::to_string(variant));
+  }
+
+  // REMOTE_BUSY 0 after the closing write puts every earlier remote set before a later TAKE
+  for (int variant = 0; variant < 2; ++variant) {
+    Bench bench;
+    bench.reset_and_init();
+    bench.apb_write(reg, bit);
+    bench.step(4);
+    bench.board.aw(Port::Remote, bench.cycle, 4, page(file, 0), 0, 2, 1);
+    bench.board.w(Port::Remote, bench.cycle, 60, 0x0F, true);
+    bench.step(2);
+    bench.apb_write(reg, 0);
+    bench.apb_read(cfg::STATUS, 0x1);
+    bench.ar(file, reg::TAKE);
+    bench.step(2);
+    bench.r(variant == 0 ? uint64_t{1} << 60 : 0);
+    bench.step(4);
+    bench.board.b(Port::Remote, bench.cycle, 4, 0);
+    bench.step(30);
+    expect((bench.board.mismatches() != 0) == (variant == 1),
+           variant == 0 ? "TAKE after REMOTE_BUSY 0 sees the remote set"
+                        : "TAKE after REMOTE_BUSY 0 missing the remote set flagged");
+  }
+}
+
 // thirty doorbells held without responses race claims on one file
 void test_scoreboard_storm() {
   Bench bench;
@@ -1179,6 +1338,7 @@ void test_scoreboard_swap() {
 int main() {
   test_geometry();
   test_doorbell_decode();
+  test_remote_decode();
   test_register_decode();
   test_claims();
   test_memory_errors();
@@ -1197,6 +1357,7 @@ int main() {
   test_scoreboard_moderation();
   test_scoreboard_wired_choice();
   test_scoreboard_swap();
+  test_scoreboard_remote();
   printf("model self-test: %u checks passed, %u failed\n", passes, failures);
   return failures == 0 ? 0 : 1;
 }

@@ -1925,6 +1925,12 @@ struct Scoreboard::Impl {
     const uint64_t id = txn.remote_uid;
     auto found = choices.find(id);
     if (found != choices.end()) {
+      // the states may already have settled the choice
+      Choice& choice = found->second;
+      check(passed ? !choice.excluded.count(file) : choice.landed < 0, "remote",
+            "remote doorbell to file %u answered %s at cycle %" PRIu64 ", but its set %s",
+            file, passed ? "OKAY" : "SLVERR", cycle,
+            passed ? "is missing from a read of the file" : "shows in a read of the file");
       prune_picks(file, id, passed, !passed,
                   passed ? "was answered OKAY but did not land" : "was refused but landed",
                   cycle);
