@@ -99,25 +99,6 @@ int main(int argc, char **argv) {
 
   std::printf("test %s seed %llu\n", name.c_str(), (unsigned long long)seed);
   Vbc_top model{context.get()};
-  // no master drives the remote doorbell port, which stays idle
-  model.i_rd_awid = 0;
-  model.i_rd_awaddr = 0;
-  model.i_rd_awlen = 0;
-  model.i_rd_awsize = 0;
-  model.i_rd_awburst = 0;
-  model.i_rd_awvalid = 0;
-  model.i_rd_wdata = 0;
-  model.i_rd_wstrb = 0;
-  model.i_rd_wlast = 0;
-  model.i_rd_wvalid = 0;
-  model.i_rd_bready = 0;
-  model.i_rd_arid = 0;
-  model.i_rd_araddr = 0;
-  model.i_rd_arlen = 0;
-  model.i_rd_arsize = 0;
-  model.i_rd_arburst = 0;
-  model.i_rd_arvalid = 0;
-  model.i_rd_rready = 0;
   bc::Top top = ports_of(model, *context);
   bc::Bench bench(&top, seed, entry->cycle_limit);
   bench.trace = std::string(context->commandArgsPlusMatch("trace")) == "+trace";
