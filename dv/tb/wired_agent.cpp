@@ -224,7 +224,7 @@ void WiredScoring::route_written(const RouteChange &change) {
 // A fixed-file message raised early enough in initialization to wait at the
 // bank router when it ends has executed ROWS_PER_BANK + 32 cycles after the
 // release of reset, later by 2 cycles for each operation ahead of it. With at
-// most 8 such messages to a bank, 7 of them and 2 port operations can be
+// most 8 such messages to a bank, 7 of them and 3 port operations can be
 // ahead. Past 8 the gateway may hold the rest, which have no figure, so
 // init_bounded() checks the count again once every such message is known.
 uint64_t WiredScoring::init_due(const WiredMessage &message) {
@@ -235,7 +235,7 @@ uint64_t WiredScoring::init_due(const WiredMessage &message) {
   ++init_messages_[bank_of(message.file)];
   ++init_total_;
   init_last_ = std::max(init_last_, message.cycle);
-  return release_ + ROWS_PER_BANK + 32 + 2 * (7 + 2);
+  return release_ + ROWS_PER_BANK + 32 + 2 * (7 + 3);
 }
 
 // the gateway sends one message a cycle, so all of them must reach the router

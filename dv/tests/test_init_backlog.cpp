@@ -139,11 +139,11 @@ BC_TEST(wired_init_visible, 300000) {
     bench.wait_init();
     tight(bench);
 
-    // every other set to the bank and the two port operations that the router may take first
+    // every other set to the bank and the three port operations that the router may take first
     std::vector<TxnPtr> reads;
     for (const Target &target : targets) {
       const uint64_t due =
-          release + ROWS_PER_BANK + 32 + 2 * (per_bank[bank_of(target.file)] - 1 + 2);
+          release + ROWS_PER_BANK + 32 + 2 * (per_bank[bank_of(target.file)] - 1 + 3);
       reads.push_back(bench.rg_read(target.file, reg::PENDING + 8 * (target.identity / 64), 0, 3,
                                     BURST_INCR, due + 1));
     }

@@ -631,7 +631,8 @@ BC_TEST(mod_random, 3000000) {
   cores.slot_filter = [&](unsigned slot) {
     return std::find(files.begin(), files.end(), slot) != files.end();
   };
-  bench.agents = {&mesh, &cores};
+  RemoteMesh remote(bench, mesh);
+  bench.agents = {&mesh, &remote, &cores};
 
   unsigned writes = 0;
   for (unsigned round = 0; round < 60; ++round) {
@@ -1010,7 +1011,7 @@ struct BusyBankReleases {
 // A moderated file released by its count, its timer and an urgent identity
 // while doorbells and SET_PEND writes to every other file of its bank keep
 // the bank busy. The release is due by the bound of Moderation plus the
-// set's wait in its port and the queue wait of at most 13 sets ahead of it.
+// set's wait in its port and the queue wait of at most 14 sets ahead of it.
 BC_TEST(mod_bank_stream, 4000000) {
   start(bench, 100);
   tight(bench);
@@ -1027,7 +1028,7 @@ BC_TEST(mod_bank_stream, 4000000) {
   test.prescale(prescale);
 
   // sets ahead of the held file's set, 2 cycles each
-  const uint64_t queue_wait = 13 * 2;
+  const uint64_t queue_wait = 14 * 2;
 
   MeshMaster mesh(bench);
   mesh.rate_pct = 100;
@@ -1175,7 +1176,7 @@ BC_TEST(mod_long_window, 6000000) {
 // The same three releases while claims to the other files of the bank keep
 // its queue full. Each claim can take the last identity of its word, so the
 // queue wait allows each operation ahead 2 cycles, 5 more for a read and two
-// rescans of 7 cycles, 21 cycles for each of at most 13 claims.
+// rescans of 7 cycles, 21 cycles for each of at most 14 claims.
 BC_TEST(mod_claim_stream, 4000000) {
   start(bench, 100);
   tight(bench);
@@ -1196,7 +1197,7 @@ BC_TEST(mod_claim_stream, 4000000) {
   const unsigned prescale = 3;
   test.prescale(prescale);
 
-  const uint64_t queue_wait = 13 * (2 + 5 + 2 * (2 + 5));
+  const uint64_t queue_wait = 14 * (2 + 5 + 2 * (2 + 5));
 
   // one identity in each word of every other file, so most claims empty a word
   for (unsigned file : others)

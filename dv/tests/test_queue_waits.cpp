@@ -12,7 +12,7 @@ constexpr uint64_t CLAIM_BOUND_CYCLES = 10;
 constexpr uint64_t OPERATION_CYCLES = 2;
 constexpr uint64_t QUEUE_ENTRIES = 8;
 constexpr uint64_t EXECUTING = 3;
-constexpr uint64_t ROUTER_PASSES = 2;
+constexpr uint64_t ROUTER_PASSES = 3;
 constexpr uint64_t OPERATIONS_AHEAD = QUEUE_ENTRIES + EXECUTING + ROUTER_PASSES;
 constexpr uint64_t INIT_EXTRA_CYCLES = 16;
 
@@ -78,7 +78,7 @@ class RegisterStorm : public Agent {
 
 // A claim of a quiet file waits at the bank router while the doorbell port and
 // the wired gateway keep offering sets to a full queue of the same bank. It has
-// at most 13 operations ahead of it, all sets, so it answers within the claim
+// at most 14 operations ahead of it, all sets, so it answers within the claim
 // bound and 2 cycles for each of them.
 BC_TEST(router_register_wait, 400000) {
   WiredBench wired(bench);
@@ -134,8 +134,9 @@ BC_TEST(router_register_wait, 400000) {
 // A wired message to a quiet file meets the doorbell and register ports, both
 // offering sets to a full queue of its bank. With no other wired traffic it
 // reaches the bank router within the queue figure of the fixed-file path, and
-// its line rises within the fixed-file line bound and 2 cycles for each of the
-// 13 operations that can be ahead of it.
+// its line rises within the fixed-file line bound, one cycle for each
+// operation of another source that the router takes ahead of it, and 2 cycles
+// for each of the 14 operations that can be ahead of it.
 BC_TEST(router_wired_wait, 400000) {
   WiredBench wired(bench);
   wired.start();
@@ -164,7 +165,8 @@ BC_TEST(router_wired_wait, 400000) {
     if (fired != 0 && risen == 0 && bench.irq(watched)) risen = cycle;
   });
 
-  const uint64_t bound = wired::FIXED_LINE_BOUND + OPERATION_CYCLES * OPERATIONS_AHEAD;
+  const uint64_t bound =
+      wired::FIXED_LINE_BOUND + ROUTER_PASSES + OPERATION_CYCLES * OPERATIONS_AHEAD;
   uint64_t worst = 0;
   unsigned messages = 0;
   for (; messages < 40; ++messages) {
