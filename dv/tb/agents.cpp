@@ -4,66 +4,142 @@
 
 namespace bc {
 
+TxnPtr MeshMaster::write(uint32_t addr, const std::vector<uint64_t> &data,
+                         const std::vector<uint8_t> &strb, uint8_t len, uint8_t size,
+                         uint8_t burst) {
+  return remote ? bench_.rd_write(addr, data, strb, len, size, burst)
+                : bench_.db_write(addr, data, strb, len, size, burst);
+}
+
+TxnPtr MeshMaster::read(uint32_t addr, uint8_t len, uint8_t size) {
+  return remote ? bench_.rd_read(addr, len, size) : bench_.db_read(addr, len, size);
+}
+
 void MeshMaster::drive(uint64_t cycle) {
   if (!enabled) return;
-  if (bench_.db.writes_open() - bench_.db.writes_unanswered() >= backlog) return;
-  if (int(bench_.rng() % 100) >= rate_pct) return;
+  auto &rng = remote ? bench_.remote_rng : bench_.rng;
+  const AxiMaster &port = remote ? bench_.rd : bench_.db;
+  if (port.writes_open() - port.writes_unanswered() >= backlog) return;
+  if (int(rng() % 100) >= rate_pct) return;
 
-  if (illegal_pct > 0 && int(bench_.rng() % 100) < illegal_pct) {
+  if (illegal_pct > 0 && int(rng() % 100) < illegal_pct) {
     submit_illegal();
     return;
   }
-  unsigned file = pick_file ? pick_file() : unsigned(bench_.rng() % NUM_FILES);
-  uint32_t identity = pick_identity ? pick_identity(file) : uint32_t(1 + bench_.rng() % (NUM_IDS - 1));
-  if (drop_pct > 0 && int(bench_.rng() % 100) < drop_pct)
-    identity = bench_.rng() & 1 ? 0 : uint32_t(NUM_IDS + bench_.rng() % 5000);
-  bench_.doorbell(file, identity);
+  unsigned file = pick_file ? pick_file() : unsigned(rng() % NUM_FILES);
+  uint32_t identity = pick_identity ? pick_identity(file) : uint32_t(1 + rng() % (NUM_IDS - 1));
+  if (drop_pct > 0 && int(rng() % 100) < drop_pct)
+    identity = rng() & 1 ? 0 : uint32_t(NUM_IDS + rng() % 5000);
+  if (remote)
+    bench_.remote_doorbell(file, identity);
+  else
+    bench_.doorbell(file, identity);
   ++doorbells;
 }
 
 void MeshMaster::submit_illegal() {
   ++illegal;
-  auto &rng = bench_.rng;
+  auto &rng = remote ? bench_.remote_rng : bench_.rng;
   unsigned file = unsigned(rng() % NUM_FILES);
   uint32_t page = file * PAGE_BYTES;
   uint64_t data = 1 + rng() % (NUM_IDS - 1);
   switch (rng() % 9) {
     case 0:
-      bench_.db_write(NUM_FILES * PAGE_BYTES + uint32_t(rng() % 0x100000) * 4, {data}, {0x0F},
+      write(NUM_FILES * PAGE_BYTES + uint32_t(rng() % 0x100000) * 4, {data}, {0x0F},
                       0, 2, BURST_INCR);
       break;
     case 1:
-      bench_.db_write(page + 4 * uint32_t(1 + rng() % 1023), {data}, {0x0F}, 0, 2, BURST_INCR);
+      write(page + 4 * uint32_t(1 + rng() % 1023), {data}, {0x0F}, 0, 2, BURST_INCR);
       break;
     case 2:
-      bench_.db_write(page, {data}, {0xFF}, 0, 3, BURST_INCR);
+      write(page, {data}, {0xFF}, 0, 3, BURST_INCR);
       break;
     case 3: {
       static const uint8_t strobes[] = {0x01, 0x03, 0x07, 0x0E, 0xF0, 0xFF, 0x00, 0x1F};
-      bench_.db_write(page, {data}, {strobes[rng() % 8]}, 0, 2, BURST_INCR);
+      write(page, {data}, {strobes[rng() % 8]}, 0, 2, BURST_INCR);
       break;
     }
     case 4: {
       uint8_t len = uint8_t(1 + rng() % 7);
       std::vector<uint64_t> beats(len + 1, data);
       std::vector<uint8_t> strobes(len + 1, 0x0F);
-      bench_.db_write(page, beats, strobes, len, 2, rng() & 1 ? BURST_INCR : BURST_FIXED);
+      write(page, beats, strobes, len, 2, rng() & 1 ? BURST_INCR : BURST_FIXED);
       break;
     }
     case 5:
-      bench_.db_write(page, {data}, {0x0F}, 0, 2, BURST_WRAP);
+      write(page, {data}, {0x0F}, 0, 2, BURST_WRAP);
       break;
     case 6:
-      bench_.db_write(page, {data}, {0x0F}, 0, uint8_t(rng() & 1 ? 0 : 1), BURST_INCR);
+      write(page, {data}, {0x0F}, 0, uint8_t(rng() & 1 ? 0 : 1), BURST_INCR);
       break;
     case 7:
-      bench_.db_read((page + uint32_t(rng() % 0x1000)) & ~3u, uint8_t(rng() % 4));
+      read((page + uint32_t(rng() % 0x1000)) & ~3u, uint8_t(rng() % 4));
       break;
     default:
-      bench_.db_read(NUM_FILES * PAGE_BYTES + uint32_t(rng() % 0x1000) * 8, uint8_t(rng() % 4),
+      read(NUM_FILES * PAGE_BYTES + uint32_t(rng() % 0x1000) * 8, uint8_t(rng() % 4),
                      3);
       break;
   }
+}
+
+RemoteMesh::RemoteMesh(Bench &bench, MeshMaster &mesh)
+    : remote(bench, true), bench_(bench), mesh_(mesh) {
+  enables_.assign((NUM_FILES + 31) / 32, 0);
+}
+
+void RemoteMesh::reset() {
+  std::fill(enables_.begin(), enables_.end(), 0);
+  closed_.clear();
+  reopen_ = true;
+  opening_.reset();
+}
+
+ApbPtr RemoteMesh::write_enables(unsigned reg) {
+  return bench_.apb_post(true, uint16_t(cfg::REMOTE_EN + 4 * reg), enables_[reg]);
+}
+
+// the traffic waits for the files to be opened
+void RemoteMesh::drive(uint64_t cycle) {
+  remote.enabled = mesh_.enabled && !reopen_ && opening_ && opening_->done;
+  remote.rate_pct = mesh_.rate_pct * share_pct / 100;
+  remote.illegal_pct = mesh_.illegal_pct;
+  remote.drop_pct = mesh_.drop_pct;
+  remote.read_pct = mesh_.read_pct;
+  remote.backlog = mesh_.backlog;
+  remote.pick_file = mesh_.pick_file;
+  remote.pick_identity = mesh_.pick_identity;
+  remote.drive(cycle);
+
+  if (!bench_.apb.idle()) return;
+  if (reopen_) {
+    reopen_ = false;
+    for (unsigned reg = 0; reg < enables_.size(); ++reg) {
+      enables_[reg] = remote_en_mask(reg, built_size());
+      opening_ = write_enables(reg);
+    }
+    return;
+  }
+  if (toggle_per_mille == 0 || bench_.remote_rng() % 1000 >= toggle_per_mille) return;
+  ++toggles;
+  const bool reopen =
+      closed_.size() >= max_closed || (!closed_.empty() && bench_.remote_rng() % 2);
+  if (reopen) {
+    const size_t index = bench_.remote_rng() % closed_.size();
+    const unsigned file = closed_[index];
+    closed_.erase(closed_.begin() + long(index));
+    enables_[file / 32] |= 1u << (file % 32);
+    write_enables(file / 32);
+    return;
+  }
+
+  // a closing write is followed by a STATUS read, whose REMOTE_BUSY the scoreboard checks
+  const unsigned file =
+      mesh_.pick_file ? mesh_.pick_file() : unsigned(bench_.remote_rng() % NUM_FILES);
+  if (!((enables_[file / 32] >> (file % 32)) & 1)) return;
+  closed_.push_back(file);
+  enables_[file / 32] &= ~(1u << (file % 32));
+  write_enables(file / 32);
+  bench_.apb_post(false, cfg::STATUS);
 }
 
 void CoreClaimer::drive(uint64_t cycle) {

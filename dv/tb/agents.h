@@ -9,13 +9,14 @@
 
 namespace bc {
 
-// doorbell traffic on the mesh port
+// doorbell traffic on the mesh port, or on the remote doorbell port
 class MeshMaster : public Agent {
  public:
-  explicit MeshMaster(Bench &bench) : bench_(bench) {}
+  explicit MeshMaster(Bench &bench, bool remote = false) : remote(remote), bench_(bench) {}
   void drive(uint64_t cycle) override;
   void reset() override {}
 
+  const bool remote;
   bool enabled = false;
   int rate_pct = 100;
   int illegal_pct = 0;
@@ -31,7 +32,38 @@ class MeshMaster : public Agent {
   void submit_illegal();
 
  private:
+  TxnPtr write(uint32_t addr, const std::vector<uint64_t> &data, const std::vector<uint8_t> &strb,
+               uint8_t len, uint8_t size, uint8_t burst);
+  TxnPtr read(uint32_t addr, uint8_t len, uint8_t size = 2);
+
   Bench &bench_;
+};
+
+// Remote doorbells beside a mesh master, to its files and identities at a
+// share of its rate. Every file is open to them, except up to max_closed
+// files that a toggle closes and a later one opens again. A reset closes
+// every file, so the files are opened again after it.
+class RemoteMesh : public Agent {
+ public:
+  RemoteMesh(Bench &bench, MeshMaster &mesh);
+  void drive(uint64_t cycle) override;
+  void reset() override;
+
+  int share_pct = 50;
+  unsigned toggle_per_mille = 3;
+  unsigned max_closed = 2;
+  MeshMaster remote;
+  uint64_t toggles = 0;
+
+ private:
+  ApbPtr write_enables(unsigned reg);
+
+  Bench &bench_;
+  MeshMaster &mesh_;
+  std::vector<uint32_t> enables_;
+  std::vector<unsigned> closed_;
+  bool reopen_ = true;
+  ApbPtr opening_;
 };
 
 // cores watching their slot lines and claiming

@@ -357,12 +357,12 @@ TxnPtr Bench::db_read(uint32_t addr, uint8_t len, uint8_t size, uint8_t burst) {
 TxnPtr Bench::remote_doorbell(unsigned file, uint32_t identity, uint64_t not_before) {
   auto txn = std::make_shared<AxiTxn>();
   txn->write = true;
-  txn->id = uint8_t(rng());
+  txn->id = uint8_t(remote_rng());
   txn->addr = file * PAGE_BYTES;
   txn->len = 0;
   txn->size = 2;
-  txn->burst = rng() & 1 ? BURST_INCR : BURST_FIXED;
-  txn->data = {(rng() << 32) | identity};
+  txn->burst = remote_rng() & 1 ? BURST_INCR : BURST_FIXED;
+  txn->data = {(remote_rng() << 32) | identity};
   txn->strb = {0x0F};
   txn->addr_not_before = not_before;
   txn->data_not_before = not_before;
@@ -378,7 +378,7 @@ TxnPtr Bench::rd_write(uint32_t addr, const std::vector<uint64_t> &data,
                        uint8_t burst) {
   auto txn = std::make_shared<AxiTxn>();
   txn->write = true;
-  txn->id = uint8_t(rng());
+  txn->id = uint8_t(remote_rng());
   txn->addr = addr;
   txn->len = len;
   txn->size = size;
@@ -391,7 +391,7 @@ TxnPtr Bench::rd_write(uint32_t addr, const std::vector<uint64_t> &data,
 
 TxnPtr Bench::rd_read(uint32_t addr, uint8_t len, uint8_t size, uint8_t burst) {
   auto txn = std::make_shared<AxiTxn>();
-  txn->id = uint8_t(rng());
+  txn->id = uint8_t(remote_rng());
   txn->addr = addr;
   txn->len = len;
   txn->size = size;
@@ -579,6 +579,10 @@ void Bench::axi_rbeat(int port, AxiTxn &txn, unsigned beat, uint64_t at) {
 }
 
 void Bench::apb_done(ApbTxn &txn, uint64_t at) {
+  if (trace)
+    std::printf("%8llu apb %s addr %04x data %08x setup %llu%s\n", (unsigned long long)at,
+                txn.write ? "W " : "R ", txn.addr, txn.write ? txn.wdata : txn.rdata,
+                (unsigned long long)txn.setup_cycle, txn.slverr ? " PSLVERR" : "");
   if (scoring) sb.apb(at, txn.write, txn.addr, txn.wdata, txn.rdata, txn.slverr, txn.setup_cycle);
 }
 

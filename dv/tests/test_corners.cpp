@@ -466,10 +466,15 @@ struct Traffic {
   std::vector<unsigned> hot;
   unsigned share;
   MeshMaster mesh;
+  RemoteMesh remote;
   CoreClaimer cores;
 
   Traffic(Bench &bench_in, unsigned hot_count)
-      : bench(bench_in), share(std::min(NUM_FILES, hot_count)), mesh(bench_in), cores(bench_in) {
+      : bench(bench_in),
+        share(std::min(NUM_FILES, hot_count)),
+        mesh(bench_in),
+        remote(bench_in, mesh),
+        cores(bench_in) {
     for (unsigned n = 0; n < hot_count; ++n) hot.push_back(unsigned(bench.rng() % NUM_FILES));
     enable_slots(bench, hot);
     mesh.enabled = true;
@@ -483,7 +488,7 @@ struct Traffic {
     cores.per_mille = 120 * share / hot_count;
     cores.max_per_slot = 2;
     cores.complete_pct = 30;
-    bench.agents = {&mesh, &cores};
+    bench.agents = {&mesh, &remote, &cores};
     register_limit = std::max(1u, 6 * share / hot_count);
   }
 
@@ -506,9 +511,11 @@ struct Traffic {
   unsigned register_limit = 1;
 };
 
-const uint16_t counters[] = {cfg::DB_DROP_COUNT, cfg::DB_ERR_COUNT, cfg::REG_ERR_COUNT,
-                             cfg::ERR_CE_COUNT,  cfg::ERR_UE_COUNT, cfg::ERR_STATUS,
-                             cfg::ERR_LOC,       cfg::STATUS};
+const uint16_t counters[] = {cfg::DB_DROP_COUNT, cfg::DB_ERR_COUNT,     cfg::REG_ERR_COUNT,
+                             cfg::ERR_CE_COUNT,  cfg::ERR_UE_COUNT,     cfg::ERR_STATUS,
+                             cfg::ERR_LOC,       cfg::STATUS,           cfg::REMOTE_DROP_COUNT,
+                             cfg::REMOTE_ERR_COUNT};
+constexpr unsigned COUNTERS = sizeof counters / sizeof counters[0];
 
 }  // namespace
 
@@ -531,6 +538,7 @@ BC_TEST(random_stall, 3000000) {
         if (kind == 1) bench.db.knobs.bready_pct = 100;
         if (kind == 2) bench.rg.knobs.rready_pct = 100;
         if (kind == 3) bench.rg.knobs.bready_pct = 100;
+        if (kind == 4) bench.rd.knobs.bready_pct = 100;
         phase_end = bench.cycle + 20 + bench.rng() % 400;
         ++stalls;
       } else {
@@ -540,7 +548,7 @@ BC_TEST(random_stall, 3000000) {
     }
     traffic.step_register_port();
     if (bench.apb.idle() && bench.rng() % 30 == 0) {
-      const uint16_t addr = counters[bench.rng() % 8];
+      const uint16_t addr = counters[bench.rng() % COUNTERS];
       if (bench.rng() % 4 == 0 && addr != cfg::STATUS && addr != cfg::ERR_LOC) {
         bench.apb_post(true, addr, addr == cfg::ERR_STATUS ? 3 : uint32_t(bench.rng()));
         ++clears;
@@ -627,7 +635,7 @@ BC_TEST(random_ecc_kinds, 3000000) {
         bench.apb_post(true, addr, addr == cfg::ERR_STATUS ? uint32_t(1 + bench.rng() % 3) : 0);
         ++clears;
       } else {
-        bench.apb_post(false, counters[bench.rng() % 8]);
+        bench.apb_post(false, counters[bench.rng() % COUNTERS]);
       }
     }
     bench.step();
@@ -1203,7 +1211,10 @@ BC_TEST(swap_wired_random, 4000000) {
   wired.devices.edge_sources = edge_sources;
   wired.devices.edge_per_mille = 6;
   wired.devices.min_spacing = 64;
-  bench.agents = {&wired.devices, &wired.wake, &wired.qchannel, &mesh, &cores};
+  // the ledger takes every doorbell as a set, so no file is closed to remote ones
+  RemoteMesh remote(bench, mesh);
+  remote.toggle_per_mille = 0;
+  bench.agents = {&wired.devices, &wired.wake, &wired.qchannel, &mesh, &remote, &cores};
 
   unsigned swaps = 0, settings = 0;
   size_t seen = 0;
@@ -1634,7 +1645,8 @@ BC_TEST(swap_power_random, 4000000) {
   wake.wake_latency = 30;
   QChannelController qchannel(bench);
   qchannel.hold_cycles = 60;
-  bench.agents = {&mesh, &cores, &wake, &qchannel};
+  RemoteMesh remote(bench, mesh);
+  bench.agents = {&mesh, &remote, &cores, &wake, &qchannel};
 
   unsigned swaps = 0, requests = 0;
   const uint64_t end = bench.cycle + 30000;

@@ -91,11 +91,13 @@ void random_traffic(Bench &bench, unsigned cycles, bool inject) {
   cores.per_mille = 120 * share / hot_count;
   cores.max_per_slot = 2;
   cores.complete_pct = 30;
-  bench.agents = {&mesh, &cores};
+  RemoteMesh remote(bench, mesh);
+  bench.agents = {&mesh, &remote, &cores};
 
-  static const uint16_t counters[] = {cfg::STATUS,        cfg::ERR_STATUS,    cfg::DB_DROP_COUNT,
-                                      cfg::DB_ERR_COUNT,  cfg::REG_ERR_COUNT, cfg::BANK_STATUS,
-                                      cfg::ERR_CE_COUNT,  cfg::ERR_LOC};
+  static const uint16_t counters[] = {
+      cfg::STATUS,        cfg::ERR_STATUS,    cfg::DB_DROP_COUNT,     cfg::DB_ERR_COUNT,
+      cfg::REG_ERR_COUNT, cfg::BANK_STATUS,   cfg::ERR_CE_COUNT,      cfg::ERR_LOC,
+      cfg::REMOTE_EN,     cfg::REMOTE_EN + 4, cfg::REMOTE_DROP_COUNT, cfg::REMOTE_ERR_COUNT};
   uint64_t end = bench.cycle + cycles;
   unsigned ops = 0;
   while (bench.cycle < end) {
@@ -111,7 +113,7 @@ void random_traffic(Bench &bench, unsigned cycles, bool inject) {
       else if (bench.rng() % 20 == 0)
         bench.apb_post(true, cfg::BANK_IDLE, unsigned(bench.rng() % 40));
       else
-        bench.apb_post(false, counters[bench.rng() % 8]);
+        bench.apb_post(false, counters[bench.rng() % 12]);
     }
     bench.step();
   }
@@ -122,8 +124,11 @@ void random_traffic(Bench &bench, unsigned cycles, bool inject) {
   bench.step(100);
   for (unsigned slot : hot) bench.rg_read(slot, 0x100, 15, 3);
   bench.drain();
-  bench.note("%llu doorbells (%llu illegal), %llu claims, %u register operations in %u cycles",
+  bench.note("%llu doorbells (%llu illegal), %llu remote (%llu illegal, %llu REMOTE_EN toggles), "
+             "%llu claims, %u register operations in %u cycles",
              (unsigned long long)mesh.doorbells, (unsigned long long)mesh.illegal,
+             (unsigned long long)remote.remote.doorbells,
+             (unsigned long long)remote.remote.illegal, (unsigned long long)remote.toggles,
              (unsigned long long)cores.claims, ops, cycles);
 }
 

@@ -829,7 +829,8 @@ BC_TEST(swap_ecc_random, 4000000) {
   cores.per_mille = 60;
   cores.max_per_slot = 2;
   cores.complete_pct = 20;
-  bench.agents = {&mesh, &cores};
+  RemoteMesh remote(bench, mesh);
+  bench.agents = {&mesh, &remote, &cores};
 
   unsigned swaps = 0, injections = 0, idle_writes = 0, quiet = 0;
   const uint64_t end = bench.cycle + 30000;
@@ -1002,7 +1003,8 @@ BC_TEST(swap_save_random, 4000000) {
   cores.per_mille = 60;
   cores.max_per_slot = 2;
   cores.complete_pct = 20;
-  bench.agents = {&mesh, &cores};
+  RemoteMesh remote(bench, mesh);
+  bench.agents = {&mesh, &remote, &cores};
   SaveRestore hypervisor(bench);
 
   unsigned swaps = 0, saves = 0, moved = 0;
@@ -1182,12 +1184,15 @@ BC_TEST(everything_random, 6000000) {
   wired.devices.edge_per_mille = 5;
   wired.devices.min_spacing = 64;
   wired.wake.sleep_per_mille = 3;
-  // 12 cycles through the gateway and 13 operations ahead in the queue, with room for a wait
-  // at the bank router
-  wired.scoring.steering_window = 48;
+  // 12 cycles through the gateway, 14 operations ahead in the queue and three of the other
+  // sources taken ahead at the bank router, with room to spare
+  wired.scoring.steering_window = 52;
   wired.wake.wake_latency = 30;
   wired.qchannel.hold_cycles = 60;
-  bench.agents = {&wired.devices, &wired.wake, &wired.qchannel, &mesh, &cores};
+  // the ledger takes every doorbell as a set, so no file is closed to remote ones
+  RemoteMesh remote(bench, mesh);
+  remote.toggle_per_mille = 0;
+  bench.agents = {&wired.devices, &wired.wake, &wired.qchannel, &mesh, &remote, &cores};
 
   unsigned swaps = 0, requests = 0, injections = 0, idle_writes = 0, quiet_requests = 0;
   size_t seen = 0;

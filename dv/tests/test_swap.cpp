@@ -609,7 +609,8 @@ BC_TEST(swap_random, 4000000) {
   cores.per_mille = 80;
   cores.max_per_slot = 2;
   cores.complete_pct = 50;
-  bench.agents = {&mesh, &cores};
+  RemoteMesh remote(bench, mesh);
+  bench.agents = {&mesh, &remote, &cores};
 
   unsigned written = 0;
   for (unsigned round = 0; round < 80; ++round) {

@@ -860,7 +860,10 @@ BC_TEST(wired_mixed_random, 2000000) {
   wired.devices.edge_sources = edge_sources;
   wired.devices.edge_per_mille = 8;
   wired.devices.min_spacing = 64;
-  bench.agents = {&wired.devices, &wired.wake, &wired.qchannel, &mesh, &cores};
+  // the ledger takes every doorbell as a set, so no file is closed to remote ones
+  RemoteMesh remote(bench, mesh);
+  remote.toggle_per_mille = 0;
+  bench.agents = {&wired.devices, &wired.wake, &wired.qchannel, &mesh, &remote, &cores};
 
   uint64_t messages = 0;
   size_t seen = 0;
@@ -885,6 +888,7 @@ BC_TEST(wired_mixed_random, 2000000) {
   bench.agents = {&wired.devices, &wired.wake, &wired.qchannel};
 
   for (auto &entry : bench.db_okay_by_file) doorbells += entry.second.size();
+  for (auto &entry : bench.rd_okay_by_file) doorbells += entry.second.size();
   const unsigned lost = ledger.check(bench, slots);
   bench.note("%llu wired messages, %llu doorbells, %llu claims, %llu completions, %u lost",
              (unsigned long long)messages, (unsigned long long)doorbells,
@@ -897,8 +901,9 @@ namespace {
 // released by an urgent identity, by its timer and by a count of two edges,
 // while doorbells run to the other files of its bank. Each message has
 // reached the bank router 12 cycles after its edge, or 16 for a steered one,
-// and the line must rise within the bound of Moderation counted from 2 cycles
-// later for a bank restart, plus the queue wait of 13 sets ahead.
+// and one more for a doorbell that the router takes ahead of it. The line must
+// rise within the bound of Moderation counted from 2 cycles later for a bank
+// restart, plus the queue wait of 14 sets ahead.
 void edge_releases(Bench &bench, bool steered) {
   WiredBench wired(bench);
   wired.start();
@@ -916,8 +921,8 @@ void edge_releases(Bench &bench, bool steered) {
   const unsigned source = 1;
   const unsigned core_set = 0;
   if (steered) wired.core_set(core_set, {held / FILES_PER_CORE});
-  const uint64_t to_router =
-      wired::QUEUE_BOUND + (steered ? wired::STEERED_LINE_BOUND - wired::FIXED_LINE_BOUND : 0);
+  const uint64_t to_router = wired::QUEUE_BOUND + 1 +
+                             (steered ? wired::STEERED_LINE_BOUND - wired::FIXED_LINE_BOUND : 0);
 
   MeshMaster mesh(bench);
   mesh.rate_pct = 50;
@@ -928,7 +933,7 @@ void edge_releases(Bench &bench, bool steered) {
   // the scoreboard's bounds of the ENABLE writes ahead have to pass first
   bench.step(1600);
 
-  const uint64_t queue_wait = 13 * 2;
+  const uint64_t queue_wait = 14 * 2;
   const char *const kinds[] = {"urgent", "timer", "count"};
   double worst_margin[3] = {-1e9, -1e9, -1e9};
   uint64_t latest[3] = {};
