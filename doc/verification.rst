@@ -148,7 +148,7 @@ that each file carries the load of one hot file at full size. Without that,
 the operations racing on each of the four files of the reduced size gave the
 scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 153 tests run, and at reduced size 122. These tests run at full
+At mid size 155 tests run, and at reduced size 122. These tests run at full
 size only:
 
 .. list-table::
@@ -164,6 +164,8 @@ size only:
      - it toggles the thresholds of four host files in each of two banks, and a bank holds two host files at mid size
    * - ``queue_merge_limit``, ``steer_membership_backlog``, ``wired_level_to_edge``
      - they queue traffic during initialization, which takes 1,024 cycles at full size and 128 at mid size, where it ends before their set-up does
+   * - ``wired_mixed_random_s1``
+     - the seed was added for the allowed states that it took past the scoreboard's limit at full size, and it stayed within it at mid size
 
 At reduced size the ECC tests (``ecc_single``, ``ecc_double``,
 ``ecc_double_twice``, ``ecc_forward_stage``, ``err_irq_enable``,
@@ -220,11 +222,28 @@ give the value seen are kept. The rules are applied as follows:
   same file is ordered before it. Other writes to one file may be ordered
   either way, except that the register port's write channel keeps its order
   per file, beats in address order.
-* A double-bit error injected through ``INJECT`` may land on any row that an
-  operation of the chosen bank changes after it is armed, also one that was
-  queued up to 128 cycles before, and the states before and after the repair
-  are both kept until a read tells them apart. ``INJECT`` may read 0 only
-  after such an operation.
+* An injection through ``INJECT`` may land on the row of any operation of
+  the chosen bank that may execute after it is armed, up to the late bound
+  (below) of the first operation accepted after the arming that surely
+  changes its row. An operation accepted before the arming counts unless its
+  late bound, or the response of a read, came before the arming. For a
+  double-bit error the states before and after the repair are both kept until
+  a read tells them apart. ``INJECT`` may read 0 only after an operation of
+  the bank accepted after the arming or up to 128 cycles before it.
+
+An allowed state holds the file's contents, the open writes that have
+executed in it, the injections whose repair it has seen and the picks of
+wired choices. Wired sets of one identity in one file that carry no choice
+or injection differ only in their acceptance and settling cycles. The
+earlier accepted of two such sets can stand in for the later one in any
+order that executed the later one, and it binds no less, as long as it
+settles no later and no open write must precede the later one alone. Within
+each run of such sets that no open write separates, the scoreboard therefore
+keeps only how many have executed, and takes them as the earliest accepted.
+A set that settles before an earlier one whose states were merged with it
+is flagged, because the merge no longer holds then. A run fails when a file
+has more than 4,096 allowed states or a search more than 65,536 orders.
+Injections since reset have no limit.
 
 A line may rise only within 64 cycles of an allowed state in which its file
 was deliverable, and fall likewise. Each line must equal its file's state 64
@@ -578,9 +597,10 @@ R channels of both ports are held off at random.
      - 30,000 cycles of every register operation, doorbells, dropped and
        illegal accesses, claims, completions, configuration reads and
        ``BANK_IDLE`` changes on 24 files with back-pressure
-   * - ``random_ecc_1``, ``random_ecc_2``, ``random_long``
+   * - ``random_ecc_1``, ``random_ecc_2``, ``random_long``, ``random_long_s2``
      - the same traffic with errors injected at random into the pending words
-       of random banks, for 30,000 and 120,000 cycles
+       of random banks, for 30,000 and 120,000 cycles. ``random_long_s2``
+       runs with seed 2, which arms more than 64 injections
    * - ``random_init_1``, ``random_init_2``
      - the random test from random initial state
    * - ``power_traffic``
@@ -778,8 +798,7 @@ R channels of both ports are held off at random.
        doorbells still have their lines low when the swap ends. Both lines
        keep their levels during the swap and must show their new files 16
        cycles after the first read of ``STATUS.SWAP_BUSY`` as 0, plus one
-       cycle for each file taken ahead in the round-robin pass that ends at
-       the moved file (below)
+       cycle for each file of the bank that can be taken ahead (below)
    * - ``swap_line_queue``
      - 8 swaps of the file of one bank with the highest local index among
        guest files, with a file of another bank or a lower file of the same
@@ -787,20 +806,22 @@ R channels of both ports are held off at random.
        of 30 held files of that bank (``TIMER`` 150, ``PRESCALE`` 0) and
        doorbells to 31 more, all with lower local indices, raise their lines
        together. Each moved line must show its new file within 16 cycles of
-       the first read of ``STATUS.SWAP_BUSY`` as 0 plus one for each file
-       taken ahead in the round-robin pass that ends at the moved file.
-       Walking back from the cycle in which the moved line shows, the
-       changes of other lines of its bank seen since the last busy read are
-       counted while each comes from a file further back from the moved one
-       in local order, wrapping at ``FILES_PER_BANK``. The first change that
-       does not belongs to an earlier pass. A partner in the same bank whose
-       new slot shows no change counts once. Changes sent between the last
-       busy read and the end of the swap can still count, which loosens the
-       bound by those few
+       the first read of ``STATUS.SWAP_BUSY`` as 0 plus one for each file of
+       its bank that can be taken ahead of it. Every file that the test
+       changes changes level once in a round, so these are the partner when
+       it sits in the same bank and each changed file of the bank whose line
+       had not shown its new level by the last busy read. Each counts once
+       however often the bank takes files, because the round robin takes it
+       at most once ahead of the moved file
    * - ``line_fair_bank``
      - local file 63 of a bank made deliverable by a doorbell while lower
-       files of the bank change level. In the first two rounds doorbells and
-       claims keep local files 0 and 1 changing. In the four others
+       files of the bank change level. In the first two rounds a swap of
+       local files 0 and 1, held open by late write data, holds back the
+       changes that doorbells give both files (only file 0 in the second
+       round, where doorbells to local files 2 and 3 follow the one to file
+       63). The line must rise within 16 cycles of the doorbell's handshake
+       plus one for each of those files, and no line of another lower file
+       may change until it rises. In the four others
        ``THRESHOLD`` writes of 1 and 0 flip local files 2 and 3 as well, the
        timer windows of local files 4 to 62 are opened so that they fall due
        in one comparison sweep, and the stream pauses until a read of every
@@ -811,9 +832,7 @@ R channels of both ports are held off at random.
        doorbells), plus the queue wait that the stream may cause and
        ``FILES_PER_BANK - 1``, and at most ``FILES_PER_BANK - 1`` changes of
        other lines of the bank may be seen from 16 cycles after the
-       handshake until it rises. In the first two rounds the doorbell can
-       wait in the bank queue behind the stream, so the count starts after
-       that queue wait as well
+       handshake until it rises
    * - ``line_fair_swap``
      - eight swaps of the guest file with the highest local index of a bank
        with a file of another bank, while doorbells, claims and
@@ -881,11 +900,13 @@ R channels of both ports are held off at random.
      - a level message claimed from a guest slot, the files swapped, and the
        completion written on the old slot's page with the claim result. The
        source, still high, raises its next message into the moved file
-   * - ``wired_mixed_random``
+   * - ``wired_mixed_random``, ``wired_mixed_random_s1``, ``wired_mixed_random_s3``
      - 48 edge, level and steered sources with doorbells and claims on 24
        slots for 30,000 cycles with back-pressure, one steered source per
        core set. Besides the scoreboard, a ledger flags every set made after
-       the last claim of its identity that is not pending at the end
+       the last claim of its identity that is not pending at the end. With
+       seeds 1 and 3 a file holds many unsettled messages of one identity
+       across its claims
    * - ``steer_burst_wake``
      - eight steered edges in one cycle to a set of four sleeping cores. All
        reach one core and exactly one wake handshake runs
@@ -1581,16 +1602,16 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
    * - ``swap_line_backlog``
      - latest change of a swapped slot's line after the first read of
        ``STATUS.SWAP_BUSY`` as 0, past 16 cycles plus one for each file of
-       its bank taken ahead of it in its round-robin pass, with doorbells to
-       118 other files of the two banks in flight
+       its bank that can be taken ahead of it, with doorbells to 118 other
+       files of the two banks in flight
      - at most 0
-     - -14, with up to 4 files ahead
+     - -16, with up to 17 files that can be taken ahead
    * - ``swap_line_queue``
      - the same behind timer releases and doorbells of 61 lower files of one
        bank
      - at most 0
-     - -15, with up to 5 files ahead and the line up to 7 cycles after the
-       swap
+     - -15, with up to 50 files that can be taken ahead and the line up to
+       7 cycles after the swap
    * - ``mod_bank_stream``
      - latest count, timer and urgent release past its bound behind
        doorbells and ``SET_PEND`` writes to every other file of the bank, from
@@ -1872,6 +1893,201 @@ assertion checks each control output for X or Z. The outputs checked are
 the ready, valid and response outputs of both AXI ports (``bresp``,
 ``rresp`` and ``rlast``), ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``,
 ``o_wake_req``, the three Q-Channel outputs and ``o_err_irq``.
+
+Layout runs
+-----------
+
+``make pnr`` synthesizes each run with the layout constraints
+(``syn/layout.sdc``) and places and routes it with the stock
+OpenROAD-flow-scripts flow on ASAP7 under one configuration
+(``syn/config.mk``), at 2,222 ps and at both corners. The full design has
+about 574,000 cells, far past the specification's limit of 40,000 cells for
+a layout in one piece, so the top is laid out at a reduced size, and every
+unit whose paths shorten at that size is laid out alone at full size as
+well.
+
+The reduced top has one core with its four files of 1,024 identities, one
+bank, four wired sources and two core sets (``NUM_CORES=1 FILES_PER_CORE=4
+NUM_IDS=1024 NUM_BANKS=1 NUM_WIRED=4 NUM_CORE_SETS=2``). It keeps every unit.
+Each file keeps its 16 words of 64 identities, so the selection tree and the
+bank pipeline have their full depth, and the bank's 64 rows of 144 bits
+still map to two SRAM macros (``fakeram_256x128`` and ``fakeram7_256x32``)
+through the RAM wrapper. The units at full size are the selection slice with
+its 64-file pick, the slot map with its 512 slots, the route table with its
+256-way select, steering over 128 cores, the wired arbiter over 256 sources,
+moderation and delivery over the 64 files of a bank, the line router over
+512 lines, the power unit over 128 cores, the configuration port, the
+doorbell and register ports with their file decode over 512 files, and the
+bank router over eight banks. The bank itself has no size parameter and is
+laid out whole within the reduced top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - top
+     - size
+     - cells
+     - area (um2)
+     - setup slack, ``WC`` / ``BC`` (ps)
+     - hold slack, ``WC`` / ``BC`` (ps)
+   * - ``top``
+     - ``bc_top``
+     - reduced
+     - 46,469
+     - 7,594
+     - 566 / 938
+     - 34.5 / 7.3
+   * - ``select``
+     - ``bc_select``
+     - full
+     - 19,720
+     - 2,479
+     - 864 / 1,332
+     - 26.1 / 10.3
+   * - ``remap``
+     - ``bc_remap``
+     - full
+     - 33,745
+     - 4,513
+     - 456 / 884
+     - 69.2 / 8.9
+   * - ``route``
+     - ``bc_gateway_route``
+     - full
+     - 42,976
+     - 5,240
+     - 617 / 1,152
+     - 75.4 / 8.7
+   * - ``steering``
+     - ``bc_steering``
+     - full
+     - 15,909
+     - 1,997
+     - 1,051 / 1,192
+     - 31.0 / 8.2
+   * - ``arbiter``
+     - ``bc_wired_arbiter``
+     - full
+     - 2,487
+     - 227
+     - 226 / 779
+     - 82.3 / 11.6
+   * - ``moderation``
+     - ``bc_moderation``
+     - full
+     - 18,805
+     - 2,372
+     - 850 / 1,073
+     - 24.4 / 9.6
+   * - ``deliver``
+     - ``bc_deliver``
+     - full
+     - 29,572
+     - 3,713
+     - 188 / 861
+     - 33.2 / 8.9
+   * - ``lines``
+     - ``bc_line_router``
+     - full
+     - 10,638
+     - 1,169
+     - 960 / 1,363
+     - 72.7 / 41.1
+   * - ``power``
+     - ``bc_power``
+     - full
+     - 3,538
+     - 426
+     - 881 / 1,090
+     - 71.0 / 9.7
+   * - ``config``
+     - ``bc_apb_cfg``
+     - full
+     - 3,457
+     - 394
+     - 656 / 990
+     - 37.5 / 9.5
+   * - ``doorbell``
+     - ``bc_doorbell_port``
+     - full
+     - 3,593
+     - 448
+     - 1,094 / 1,226
+     - 33.5 / 8.7
+   * - ``register``
+     - ``bc_reg_port``
+     - full
+     - 27,343
+     - 3,554
+     - 894 / 1,199
+     - 25.3 / 9.8
+   * - ``router``
+     - ``bc_bank_router``
+     - full
+     - 2,015
+     - 217
+     - 701 / 999
+     - 78.1 / 10.7
+
+
+Cells exclude fill, decap and tap cells. Setup slack is worst at the slow
+corner and hold slack at the fast one in every run. The figures are printed
+by ``syn/layout_figures.py``, which fails on a missing report or section, a
+line it cannot read, a negative slack, an unrouted net or a DRC violation.
+``make pnr-RUN`` lays out one run alone. Each run leaves its routed
+netlist, its constraints and its parameters in ``build/pnr/RUN``
+(``TOP.v``, ``TOP.sdc`` and ``params.txt``), and the whole flow's folders
+below it. Every run was laid out with the current layout constraints.
+
+Run history
+-----------
+
+CI
+~~
+
+In the two CI runs on fresh clones of one commit (see Results), which
+passed in 1,647 s and 1,443 s on 8 cores, the full-size harness build took
+37 s and 44 s, the tests at the three sizes 394 s and 338 s, coverage 624 s
+and 482 s from its start beside the tests, the proofs 1,397 s and 1,181 s
+from their start, and the mutants 207 s and 210 s.
+
+Synthesis
+~~~~~~~~~
+
+The worst path of the ideal-clock view runs from a bank's forwarding window
+to the rescan flags of its selection slice. The path from the register
+port's write data queue through the bank router to a coalescer missed the
+clock by 124 ps until every queue of ``bc_reg_fifo`` kept its oldest entry
+in a head register, so that the consumer reads a flop instead of a mux on
+the read pointer. Depth, order and every latency of the queues are
+unchanged. The layout estimate's latest path runs from ``mark_r`` of
+``bc_deliver`` to the combinational ``o_qactive``. The ideal-clock view has
+moved by up to about 200 ps between runs after small changes far from its
+worst path.
+
+Layout
+~~~~~~
+
+The runs were made one at a time, in calls of ``make pnr-RUN``, and
+``syn/layout_figures.py`` then read all 14 of them. The runs took from under
+a minute to 5 minutes each, about 30 minutes in all, on 4 cores of a shared
+machine, and ``make equiv`` then proved the 14 routed netlists in one run of
+280 s.
+
+All 14 runs were made again after the write compare of ``bc_moderation``
+changed and the hold margin was set, in three lanes of ``make pnr-RUN`` side
+by side on 3 cores each, and took 12 minutes in all. ``make equiv`` then
+proved the 14 new routed netlists equal to the RTL in 153 s. After the head
+register of ``bc_reg_fifo`` and a rewrite of the settings enable of
+``bc_moderation`` (the same logic), the runs ``top``, ``register``,
+``moderation`` and ``deliver`` were laid out again, and ``make equiv``
+proved those four equal to the RTL in 225 s. The other ten runs hold
+neither unit, and their RTL has not changed.
+``moderation`` came out identical. The latest path of
+``deliver`` (``mark_r`` through the line event choice to ``o_unsent``)
+does not pass through moderation, and it came out 72 ps longer than before
+the change from a different gate structure of the same logic.
 
 Formal proofs
 -------------
@@ -3156,6 +3372,72 @@ listed seeds pass. A window of each queued operation's own late bound for
 ``INJECT`` was tried and dropped, because it took ``random_ecc_kinds_2`` at
 full size past the 4,096 allowed states of a file with its listed seed.
 
+These four runs were then added to the list as ``wired_mixed_random_s1``,
+``wired_mixed_random_s3`` and ``random_long_s2``. In
+``wired_mixed_random_s3`` at mid size, file 21 held 13 unsettled wired sets
+of identities 266 and 326 at its claim of cycle 13,202, and its 5,922
+allowed states then had the same contents and differed only in which of
+those sets had executed. ``random_long_s2`` arms more than 64 injections. With the merge of
+wired sets of one identity and the unlimited list of repaired injections
+(see Scoreboard), all four passed, and so did ``random_ecc_kinds_2`` at full
+size with the injection window taken from the late bounds. On the final
+testbench every harness run of ``make -C dv list`` passed with
+``make -C dv run`` (162 at full size, 155 at mid size and 122 at reduced
+size), as did ``model_selftest``. ``unit_bank``, coverage, the proofs and
+the mutants were not run. The four runs took these times, each run alone
+beside other work at a load average near 19 on 8 cores. Before the change
+each ran to its end with the states cut at the limit and failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - before
+     - after
+   * - ``wired_mixed_random_s1``
+     - 19.9 s, 17.8 s
+     - 16.0 s, 14.5 s
+   * - ``wired_mixed_random_s3``
+     - 24.3 s, 18.7 s
+     - 12.8 s, 14.2 s
+   * - ``wired_mixed_random_s3@mid``
+     - 7.3 s, 7.5 s
+     - 3.1 s, 4.0 s
+   * - ``random_long_s2@mid``
+     - 11.8 s, 13.4 s
+     - 12.3 s, 13.7 s
+
+``random_long`` took 51.4 s before and 45.6 s after, and
+``wired_mixed_random`` 20.0 s and 17.8 s, both at full size.
+
+The merged states and the injection window were shown to keep their checks
+on copies of the testbench with deliberate test bugs, each run with
+``make -C dv run``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - deliberate test bug
+     - run
+     - result
+   * - the model leaves the pending word unchanged on a set of an identity
+       that is 5 modulo 16
+     - ``wired_mixed_random_s3@mid``, ``random_long_s2@mid``
+     - 240 and 1,780 read mismatches. The first was a claim of file 20 at
+       cycle 904 that returned 213, a wired identity, where 1,014 was
+       allowed
+   * - a claim of the model leaves its identity pending when the identity
+       is 7 modulo 32
+     - ``wired_mixed_random_s3@mid``, ``random_long_s2@mid``
+     - 243 and 7,876 read mismatches. The first was a claim of file 4 at
+       cycle 905 in ``random_long_s2`` that returned nothing where 71 was
+       allowed
+   * - the scoreboard is not told of a wired set while one of the same
+       identity to the same file is unsettled
+     - ``wired_mixed_random_s3@mid``
+     - 75 read mismatches, the first a claim of file 22 at cycle 1,508 that
+       returned 439 where 1,004 was allowed
+
 With the scoreboard and the swap line bounds as they are now, every line of
 ``make -C dv list`` except ``unit_bank`` passed with ``make -C dv run``: 108
 runs at full size, 74 at mid size and 56 at reduced size.
@@ -3190,7 +3472,7 @@ again after that change, and the other runs hold no ``bc_reg_fifo``. The
 14 runs of ``make pnr`` all routed every net with no DRC violation and no
 negative setup or hold slack at either corner, with the hold repair aiming
 at 10 ps.
-Their figures are listed in the README under Layout. ``make equiv`` proved
+Their figures are listed under Layout runs. ``make equiv`` proved
 all 14 routed netlists equal to the RTL in one run of 153 s, and the four
 runs repeated since in one run of 225 s. ``make gate`` on the netlist with
 the head registers passed ``smoke`` (1,091 cycles, 3,223 scoreboard checks)
@@ -3319,3 +3601,153 @@ set to that unit. The other proofs and mutant rows were not run again. The
 new assertion of ``bc_moderation``, that every window released
 by its own limits is released, was also added to a copy of the design
 before the change, where it fired in ``mod_write_glitch`` at reduced size.
+
+Known issues
+------------
+
+Every item here is listed in ``dv/known_issues.txt``. CI counts each as a
+check of its own and reports it as a known issue without failing.
+
+Bank invariant proofs
+~~~~~~~~~~~~~~~~~~~~~
+
+``make formal`` fails on the four invariants of the bank proofs
+(``bc_bank.nothing_lost``, ``bc_bank.no_duplicate_bank<n>``,
+``bc_bank.correct_choice``, ``bc_bank.line_bound_bank<n>``). PDR and
+k-induction reach no verdict, because no auxiliary invariant relates the
+proof checker's shadow to the copies of the watched row in the queue, the
+pipeline and the window and to the selection's cached best. Their bounded
+checks stop within 600 s at step 12 (``nothing_lost``), 14 or 15
+(``no_duplicate``, banks 0 and 1), 10 (``correct_choice``) and 22 to 23
+(``line_bound``), short of the 36 cycles of the line bound plus a claim,
+its rescan and a line cycle. Running ``no_duplicate`` and ``line_bound``
+one bank at a time gains at most two steps, and the deliberate test bugs
+F2 and F5 are now caught within 600 s, but F3 is still missed. The same
+four invariants run as concurrent assertions in every test. The bank
+rules, the port proofs, the gateway proofs and the delivery slice proof
+pass. CI reports each of the six tasks as a known issue. Their limit of
+600 s counts CPU time, so their depths depend little on the load.
+
+Limitations
+-----------
+
+The limits below are not failures. Each narrows what a proof, a test or a
+run shows.
+
+Proofs
+~~~~~~
+
+* The port properties are proof properties only. Their assumptions are also
+  concurrent assertions in every test, but the properties themselves are
+  not. The bank proofs reach one row per bank, so forwarding between rows
+  and window replacement are left to the tests. The delivery slice proof
+  runs at 4 files a bank.
+* The wired gateway proof runs at 4 sources and the arbiter proof at 12.
+  The latency bound is proved only for a fixed-file edge message that
+  finds the gateway and steering empty, and the proof's capture cell model
+  misses an edge in the cycle the cell is armed again. The latency of level
+  and steered messages, the core that steering picks and the rule that a
+  message after a ``ROUTE`` write uses the new entry are not proved, and the
+  edge property needs the source idle at the first of two edges. The edge
+  and level checks of a test follow one source. The arbiter's wait bound
+  counts a short last group of sources as a full group of 16, and it is
+  proved only at sizes with full groups.
+* The protocol models run at reduced sizes, listed in ``doc/models.rst``.
+
+Build, synthesis and layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The test step names the form of each harness and its build time in the
+  CI log, but does not fail on a slow form (``tools/README.rst``, section
+  Build margin).
+* The full-size design meets the clock by 45.8 ps with ideal
+  clocks before repair and by 31 ps in the layout estimate. Both are small
+  against the moves of about 200 ps seen between runs, and no layout covers
+  the full-size paths between units.
+* The whole design is laid out only at the reduced size, with one
+  bank. The SRAM macros have one Liberty view, which times them alike at
+  both corners. The hold repair aims at 10 ps above zero, because a repair
+  to zero left the reduced top 0.26 ps short at the fast corner on a path
+  of one gate in the bank's read-modify-write stage. With the margin its
+  worst hold slack is 7.3 ps. With the hold buffers the reduced top has
+  46,469 cells and ``route`` 42,976, past the 40,000 cells of a layout in
+  one piece, which neither reaches at synthesis.
+
+Mutant table
+~~~~~~~~~~~~
+
+* Rows M31 to M43 were run before the table holding them was
+  committed. M37 and M45 are proved equivalent only at the full size.
+  ``steer_round_robin`` and ``steer_mixed_sets``, written against M40 and
+  M43, run at full size only, so both rows are now killed by
+  ``wired_mixed_random`` at a smaller size.
+  ``wired_wait_bound`` (M38) catches a starving arbiter but not a moderately
+  unfair one, which only the arbiter proof catches, and the prescaler row of the configuration port's review
+  (a write in the last cycle of a period) can only be checked by its
+  assertion, because no port test can tell it from a write taken a cycle
+  late.
+* Mutant M45 lies in the assertion section of ``bc_power``, so its proof of
+  equivalence says nothing about the design. It was drawn before the draw
+  skipped that section.
+* The candidate stage of ``bc_steering`` keeps its short ``cand_`` names,
+  because two mutant rows sit on those lines.
+* The fixed counts of ``swap_line_queue`` and ``swap_line_backlog`` are
+  large at full size (up to 50 and 17 files that can be taken ahead), as the
+  rule gives for their stimulus, and at mid size few lines of
+  ``swap_line_queue`` change after its swap ends, so its count there is 0
+  or 1. ``line_fair_bank`` kills M49 at mid size through the scoreboard's
+  settled-line check, not through its own count. The random mix of ``steer_mixed_sets`` sends
+  the second message of a core set at least 13 cycles after the first,
+  because the model has no gateway order.
+
+Testbench bounds
+~~~~~~~~~~~~~~~~
+
+* The specification's allowance for a guest file swap behind array beats counts
+  every beat accepted before the transfer, so the bound it gives is loose.
+* Steering decides on ``i_core_awake`` up to 6 cycles before the bank queue
+  (through its synchronizer) only with no back-pressure behind steering.
+* The scoreboard bounds moderation releases by the specification's figures
+  plus the queue wait of at most 13 operations ahead in the bank, each with
+  the most that it can add. A claim ahead counts 2 cycles, 5 more for a
+  read and two rescans of 7 cycles, so behind claims the late check allows
+  up to 273 cycles of queue wait (``mod_claim_stream``). A bank on which an
+  enable-word double-bit injection was armed keeps a chain of rescans
+  through every word of a file (up to 1,547 cycles at full size) until
+  reset. Under steady doorbells to one bank it allows 26
+  (``mod_bank_stream``).
+* A window opened by a wired message is checked late only when the message
+  was alone in the gateway, because only then does the specification bound
+  its way into the bank queue, and only when the release comes after the
+  testbench has taken the message as ordered. Urgent releases by edges are
+  therefore checked by ``wired_moderated`` and, for steered messages whose
+  core the model knows, ``wired_moderated_steered``. Messages raised during
+  initialization are bounded only when no bank gets more than 8 of them and
+  all can have been sent before it ends, because otherwise the gateway may
+  still hold some of them.
+* The queue wait counts the rescans of the operations ahead, but not a
+  rescan still waiting for an operation that finished executing just before.
+  The margins of the item table are relied on to cover it, and no test
+  drives that case to its worst.
+* The testbench runs 155 tests at the mid size and 122 at the reduced size
+  as well as 164 at full size. Thirteen run at full size only: the five
+  performance tests, whose targets are stated at full size, the model and
+  bank self-tests, four tests whose set-up needs the full size and
+  ``wired_mixed_random_s1`` (see Sizes).
+* The scoreboard keeps at most 4,096 allowed states of a file. It merges
+  states that differ only in which of several wired sets of one identity
+  have executed, which holds while such sets settle in the order in which
+  they were accepted, and it fails a run in which they do not.
+* ``INJECT`` reading 0 is checked against an operation of the bank accepted
+  up to 128 cycles before the arming, not against the late bounds that
+  decide where the injection may land.
+* ``everything_random`` makes half of its Q-Channel requests after a quiet
+  spell of 200 cycles, and those are accepted about half the time. The other
+  half, made under load, are all denied.
+* The steering window of the wired model (48 cycles, used by
+  ``everything_random`` and ``steer_wake_race``) is an estimate from the
+  specification's queue wait figures, so it may be looser than the design's
+  limit.
+* ``make coverage`` stops a test at 600 s of wall time. At load averages of
+  17 to 53 ``perf_throughput`` and ``perf_storm`` ran past it in coverage
+  runs outside CI.

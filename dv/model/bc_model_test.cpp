@@ -96,26 +96,29 @@ void test_remote_decode() {
   WriteDecode wrap = decode_remote_write(phase(page(9, 0), 0, 2, 2), beat(5, 0x0F), true, geometry);
   expect(wrap.resp == Resp::SlvErr && !wrap.refused, "WRAP remote doorbell");
 
-  expect(remote_en_index(cfg::REMOTE_EN) == 0 && remote_en_index(cfg::REMOTE_EN + 60) == 15 &&
-             remote_en_index(cfg::REMOTE_EN + 64) < 0 && remote_en_index(cfg::REMOTE_EN + 2) < 0,
+  expect(remote_en_index(BC_CFG_REMOTE_EN(0)) == 0 &&
+             remote_en_index(BC_CFG_REMOTE_EN(15)) == 15 &&
+             remote_en_index(BC_CFG_REMOTE_EN(16)) < 0 &&
+             remote_en_index(BC_CFG_REMOTE_EN(0) + 2) < 0,
          "REMOTE_EN index");
   const Geometry mid{16, 4, 1024, 8, 256, 16};
   expect(remote_en_mask(1, mid) == ~0u && remote_en_mask(2, mid) == 0 &&
              remote_en_mask(0, Geometry{1, 4, 1024, 1, 4, 2}) == 0xF,
          "REMOTE_EN bits of files that exist");
-  for (uint32_t addr : {cfg::REMOTE_DROP_COUNT, cfg::REMOTE_ERR_COUNT, cfg::REMOTE_EN,
-                        cfg::REMOTE_EN + 60})
+  for (uint32_t addr : {BC_CFG_REMOTE_DROP_COUNT, BC_CFG_REMOTE_ERR_COUNT, BC_CFG_REMOTE_EN(0),
+                        BC_CFG_REMOTE_EN(15)})
     expect(cfg_is_mapped(addr), "remote register mapped");
-  for (uint32_t addr : {0x05Cu, 0x07Cu, cfg::REMOTE_EN + 64, cfg::REMOTE_EN + 1})
+  for (uint32_t addr : {BC_CFG_REMOTE_ERR_COUNT + 4, BC_CFG_REMOTE_EN(0) - 4, BC_CFG_REMOTE_EN(16),
+                        BC_CFG_REMOTE_EN(0) + 1})
     expect(!cfg_is_mapped(addr), "address around the remote registers unmapped");
 
   Model model(mid);
   bool slverr = false;
   expect(model.remote_write(aw, beat(5, 0x0F)) == Resp::SlvErr && !model.pending(9, 5),
          "remote doorbell refused after reset");
-  model.apb_write(cfg::REMOTE_EN, 1u << 9);
-  model.apb_write(cfg::REMOTE_EN + 8, ~0u);
-  expect(model.apb_read(cfg::REMOTE_EN + 8, slverr) == 0 && !slverr,
+  model.apb_write(BC_CFG_REMOTE_EN(0), BC_REMOTE_EN_BIT(9));
+  model.apb_write(BC_CFG_REMOTE_EN(2), ~0u);
+  expect(model.apb_read(BC_CFG_REMOTE_EN(2), slverr) == 0 && !slverr,
          "REMOTE_EN of absent files reads 0");
   expect(model.remote_write(aw, beat(5, 0x0F)) == Resp::Okay && model.pending(9, 5),
          "remote doorbell to an open file sets");
@@ -123,15 +126,15 @@ void test_remote_decode() {
   std::vector<uint64_t> data;
   expect(model.remote_read(phase(page(9, 0), 1, 2, 1), data) == Resp::SlvErr && data.size() == 2,
          "remote port read");
-  expect(model.apb_read(cfg::REMOTE_DROP_COUNT, slverr) == 1 &&
-             model.apb_read(cfg::REMOTE_ERR_COUNT, slverr) == 2 &&
+  expect(model.apb_read(BC_CFG_REMOTE_DROP_COUNT, slverr) == 1 &&
+             model.apb_read(BC_CFG_REMOTE_ERR_COUNT, slverr) == 2 &&
              model.apb_read(cfg::DB_DROP_COUNT, slverr) == 0 &&
              model.apb_read(cfg::DB_ERR_COUNT, slverr) == 0,
          "remote counters apart from the doorbell port's");
-  model.apb_write(cfg::REMOTE_ERR_COUNT, 0);
-  expect(model.apb_read(cfg::REMOTE_ERR_COUNT, slverr) == 0, "REMOTE_ERR_COUNT cleared");
+  model.apb_write(BC_CFG_REMOTE_ERR_COUNT, 0);
+  expect(model.apb_read(BC_CFG_REMOTE_ERR_COUNT, slverr) == 0, "REMOTE_ERR_COUNT cleared");
   model.reset();
-  expect(model.apb_read(cfg::REMOTE_EN, slverr) == 0 && !model.remote_open(9),
+  expect(model.apb_read(BC_CFG_REMOTE_EN(0), slverr) == 0 && !model.remote_open(9),
          "reset closes every file");
 }
 
@@ -898,8 +901,8 @@ void test_scoreboard_write_order() {
 // before a write's transfer and answered after its setup phase may see either.
 void test_scoreboard_remote() {
   const unsigned file = 33;
-  const uint32_t bit = 1u << (file % 32);
-  const uint32_t reg = cfg::REMOTE_EN + 4 * (file / 32);
+  const uint32_t bit = BC_REMOTE_EN_BIT(file);
+  const uint32_t reg = BC_CFG_REMOTE_EN(BC_REMOTE_EN_REG(file));
   {
     Bench bench;
     bench.reset_and_init();
@@ -914,14 +917,15 @@ void test_scoreboard_remote() {
            }),
            "OKAY from a closed file flagged");
     bench.step(20);
-    expect(!flags(bench, [&] { bench.apb_read(cfg::REMOTE_ERR_COUNT, 1); }),
+    expect(!flags(bench, [&] { bench.apb_read(BC_CFG_REMOTE_ERR_COUNT, 1); }),
            "the refusal counted");
     bench.apb_write(reg, bit);
     expect(!flags(bench, [&] { bench.apb_read(reg, bit); }), "REMOTE_EN read back");
     bench.remote(file, 41);
     bench.remote(file, 0);
     bench.step(20);
-    expect(!flags(bench, [&] { bench.apb_read(cfg::REMOTE_DROP_COUNT, 1); }), "remote drop counted");
+    expect(!flags(bench, [&] { bench.apb_read(BC_CFG_REMOTE_DROP_COUNT, 1); }),
+           "remote drop counted");
     expect(flags(bench, [&] { bench.apb_read(cfg::DB_DROP_COUNT, 1); }),
            "remote drop in DB_DROP_COUNT flagged");
     expect(flags(bench, [&] { bench.apb_read(cfg::STATUS, 0x5); }),

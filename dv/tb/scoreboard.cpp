@@ -33,8 +33,6 @@ constexpr unsigned DOORBELL_OUTSTANDING = 32;
 constexpr unsigned REGISTER_OUTSTANDING = 8;
 constexpr size_t MAX_CONFIGS = 4096;
 constexpr size_t MAX_NODES = 1u << 16;
-constexpr unsigned MAX_INJECTIONS = 64;
-constexpr uint64_t LANDING_WINDOW = 32;
 constexpr uint64_t QUEUED_WINDOW = 128;
 constexpr uint64_t INJECT_TIMEOUT = 64;
 constexpr uint64_t SWAP_LINE_SLACK = 2;
@@ -58,6 +56,8 @@ struct Op {
   uint64_t result = 0;
   std::vector<unsigned> injections;
   uint64_t choice = 0;
+  // its states were merged with those of a twin while both were unsettled
+  bool merged = false;
 };
 
 // picks holds, per open wired choice executed in this state, the target it
@@ -65,14 +65,17 @@ struct Op {
 struct Config {
   FileState state;
   std::vector<uint64_t> done;
-  uint64_t repaired = 0;
+  // double-bit injections whose repair this state has seen, sorted
+  std::vector<uint64_t> repaired;
   std::vector<std::pair<uint64_t, int>> picks;
   bool deliverable = false;
 };
 
 struct ConfigKey {
   size_t operator()(const Config& config) const {
-    size_t value = config.state.hash() ^ (config.repaired * 0x9E3779B97F4A7C15ull);
+    size_t value = config.state.hash();
+    for (uint64_t index : config.repaired)
+      value = (value ^ (index * 0x9E3779B97F4A7C15ull)) * 0x100000001B3ull;
     for (uint64_t uid : config.done) value = (value ^ uid) * 0x100000001B3ull;
     for (const auto& pick : config.picks)
       value = (value ^ (pick.first * 31 + uint64_t(pick.second + 1))) * 0x100000001B3ull;
@@ -217,6 +220,9 @@ struct InjectRecord {
   bool resolved = false;
   uint64_t stop_cycle = OPEN;
   uint64_t first_write = OPEN;
+  uint64_t first_write_uid = 0;
+  // the cycle by which that write has surely executed, once it is final
+  uint64_t first_write_by = OPEN;
   std::set<unsigned> rows;
   std::map<unsigned, uint32_t> words;
   size_t ue_event = SIZE_MAX;
@@ -448,6 +454,7 @@ struct Scoreboard::Impl {
   uint64_t prescale_cycle = 0;
   std::vector<std::pair<uint64_t, uint32_t>> prescale_history;
   CfgMonitor* monitor = nullptr;
+  uint64_t remote_register_checks = 0;
 
   // power ports
   bool previous_qreqn = true;
@@ -637,14 +644,18 @@ struct Scoreboard::Impl {
     if (chain == Chain::Doorbell || chain == Chain::Remote) op.seq = ++track.doorbell_seq;
     if (chain == Chain::RegWrite) op.seq = ++track.write_seq;
     const unsigned bank = geometry.bank_of(file);
-    // the injection lands on the first write of the bank, so only operations
-    // close behind that one can hold the flipped row
+    // The injection lands on the next write of the bank after the arming, so
+    // an operation accepted once the first operation after the arming that
+    // surely writes has executed cannot hold the flipped row.
     for (unsigned i = 0; i < injections.size(); ++i) {
       InjectRecord& record = injections[i];
       if (record.cancelled || record.injection.bank != bank || start < record.arm_cycle) continue;
       if (record.landed && start > record.stop_cycle) continue;
-      if (record.first_write != OPEN && start > record.first_write + LANDING_WINDOW) continue;
-      if (record.first_write == OPEN && surely_writes(file, fop)) record.first_write = start;
+      if (record.first_write != OPEN && start > first_write_by(record)) continue;
+      if (record.first_write == OPEN && surely_writes(file, fop)) {
+        record.first_write = start;
+        record.first_write_uid = op.uid;
+      }
       op.injections.push_back(i);
     }
 
@@ -737,7 +748,7 @@ struct Scoreboard::Impl {
       switch (read.op.kind) {
         case OpKind::Claim:
         case OpKind::Top:
-          if (identity == (read.result & 0x3FF)) return false;
+          if (identity == BC_CLAIM_ID(read.result)) return false;
           break;
         case OpKind::ReadPend:
         case OpKind::Take:
@@ -854,6 +865,29 @@ struct Scoreboard::Impl {
   uint64_t op_end(unsigned bank, uint64_t uid) const {
     const BankStart* entry = bank_entry(bank, uid);
     return entry == nullptr ? OPEN : entry->end;
+  }
+
+  // the cycle by which an operation of the bank has surely executed, OPEN
+  // while that is not known
+  uint64_t executed_bound(unsigned bank, const BankStart& entry) const {
+    if (op_is_read(entry.op.kind) && entry.end != OPEN) return entry.end;
+    std::map<uint64_t, uint64_t> memo;
+    uint64_t by = line_by(bank, entry.uid, memo);
+    if (entry.wired) {
+      bool final = false;
+      by = std::min(by, settled_by(bank, entry, memo, final));
+    }
+    return by;
+  }
+
+  uint64_t first_write_by(InjectRecord& record) const {
+    if (record.first_write_by != OPEN) return record.first_write_by;
+    const unsigned bank = record.injection.bank;
+    const BankStart* entry = bank_entry(bank, record.first_write_uid);
+    if (entry == nullptr) return OPEN;
+    const uint64_t by = executed_bound(bank, *entry);
+    if (entry->bound != 0) record.first_write_by = by;
+    return by;
   }
 
   // The cycle by which an operation has executed and changed its file's
@@ -1188,19 +1222,19 @@ struct Scoreboard::Impl {
 
     // A claim that finds a double-bit error in the word of its identity returns
     // the identity it selected before the read and clears it in the repaired word.
-    const unsigned claimed = static_cast<unsigned>(value & 0x3FF);
+    const unsigned claimed = static_cast<unsigned>(BC_CLAIM_ID(value));
     if (op.op.kind != OpKind::Claim || claimed == 0) return;
     const unsigned word = claimed / 64;
     for (unsigned index = 0; index < injections.size(); ++index) {
       const InjectRecord& record = injections[index];
       if (!record.injection.pend_double() || record.cancelled || record.resolved) continue;
-      if (node.config.repaired & (uint64_t{1} << index)) continue;
+      if (contains(node.config.repaired, index)) continue;
       auto found = record.words.find(file);
       const bool candidate = found != record.words.end() && (found->second >> word) & 1;
       if (!candidate) continue;
       Node inside = next;
       inside.config.state.pending[word] = repaired_pending(word) & ~(uint64_t{1} << (claimed % 64));
-      inside.config.repaired |= uint64_t{1} << index;
+      insert_sorted(inside.config.repaired, index);
       out.push_back(inside);
     }
   }
@@ -1272,7 +1306,7 @@ struct Scoreboard::Impl {
       const bool pend = record.injection.pend_double();
       const bool en = record.injection.en_double();
       if ((!pend && !en) || record.cancelled || record.resolved) continue;
-      if (node.config.repaired & (uint64_t{1} << index)) continue;
+      if (contains(node.config.repaired, index)) continue;
       uint32_t mask = 0;
       auto found = record.words.find(file);
       if (found != record.words.end()) mask |= found->second;
@@ -1281,7 +1315,7 @@ struct Scoreboard::Impl {
         Node repaired = node;
         if (pend) repaired.config.state.pending[word] = repaired_pending(word);
         if (en) repaired.config.state.enable[word] = REPAIRED_ENABLE;
-        repaired.config.repaired |= uint64_t{1} << index;
+        insert_sorted(repaired.config.repaired, index);
         out.push_back(repaired);
       }
     }
@@ -1407,8 +1441,69 @@ struct Scoreboard::Impl {
     return true;
   }
 
+  // Of two wired sets of one identity, the earlier accepted can take the place
+  // of the later in any order, and the later binds no more while it settles no
+  // earlier and no open write must precede it alone. So within each run of
+  // such twins only the number executed counts, taken as the earliest accepted.
+  // wired_settled() flags twins that settle out of that order.
+  void merge_twins(FileTrack& track, std::vector<Config>& configs) {
+    std::map<std::pair<uint64_t, std::vector<unsigned>>, std::vector<Op*>> groups;
+    for (Op& op : track.ops)
+      if (op.op.kind == OpKind::Set && op.chain == Chain::Wired && op.choice == 0)
+        groups[{op.op.data, op.injections}].push_back(&op);
+    std::vector<const Op*> writes;
+    for (const Op& op : track.ops)
+      if (!op_is_read(op.op.kind) && op.end != OPEN) writes.push_back(&op);
+
+    for (auto& group : groups) {
+      std::vector<Op*>& twins = group.second;
+      if (twins.size() < 2) continue;
+      std::sort(twins.begin(), twins.end(), [](const Op* a, const Op* b) {
+        return a->earliest != b->earliest ? a->earliest < b->earliest : a->uid < b->uid;
+      });
+      bool ordered = true;
+      for (size_t i = 1; i < twins.size(); ++i)
+        ordered = ordered && twins[i - 1]->end <= twins[i]->end;
+      if (!ordered) continue;
+
+      bool changed = false;
+      for (Config& config : configs) {
+        size_t first = 0;
+        while (first < twins.size()) {
+          size_t last = first + 1;
+          while (last < twins.size()) {
+            bool split = false;
+            for (const Op* write : writes)
+              split = split || (write->end >= twins[last - 1]->earliest &&
+                                write->end < twins[last]->earliest &&
+                                !contains(config.done, write->uid));
+            if (split) break;
+            ++last;
+          }
+          size_t executed = 0;
+          for (size_t i = first; i < last; ++i) executed += contains(config.done, twins[i]->uid);
+          for (size_t i = first; i < last; ++i) {
+            const bool want = i - first < executed;
+            if (want == contains(config.done, twins[i]->uid)) continue;
+            if (want)
+              insert_sorted(config.done, twins[i]->uid);
+            else
+              config.done.erase(std::lower_bound(config.done.begin(), config.done.end(),
+                                                 twins[i]->uid));
+            changed = true;
+          }
+          first = last;
+        }
+      }
+      if (!changed) continue;
+      for (Op* twin : twins)
+        if (twin->end == OPEN) twin->merged = true;
+    }
+  }
+
   void store_configs(FileTrack& track, std::vector<Config>&& configs, unsigned file,
                      uint64_t cycle) {
+    merge_twins(track, configs);
     std::unordered_set<Config, ConfigKey, ConfigEqual> unique;
     track.configs.clear();
     for (Config& config : configs) {
@@ -1484,7 +1579,7 @@ struct Scoreboard::Impl {
       if (record.resolved || track.configs.empty()) continue;
       bool all = true;
       for (const Config& config : track.configs)
-        all = all && (config.repaired & (uint64_t{1} << index));
+        all = all && contains(config.repaired, index);
       if (!all) continue;
       record.resolved = true;
       record.landed = true;
@@ -1494,7 +1589,7 @@ struct Scoreboard::Impl {
         FileTrack& elsewhere = files[other];
         std::vector<Config> kept;
         for (const Config& config : elsewhere.configs)
-          if (!(config.repaired & (uint64_t{1} << index))) kept.push_back(config);
+          if (!contains(config.repaired, index)) kept.push_back(config);
         if (!kept.empty() && kept.size() != elsewhere.configs.size())
           elsewhere.configs = std::move(kept);
       }
@@ -1568,8 +1663,8 @@ struct Scoreboard::Impl {
     FileState& state = config.state;
     switch (read.op.kind) {
       case OpKind::Claim: {
-        const unsigned want = static_cast<unsigned>(expected & 0x3FF);
-        const unsigned seen = static_cast<unsigned>(read.result & 0x3FF);
+        const unsigned want = static_cast<unsigned>(BC_CLAIM_ID(expected));
+        const unsigned seen = static_cast<unsigned>(BC_CLAIM_ID(read.result));
         if (want != 0) state.pending[want / 64] |= uint64_t{1} << (want % 64);
         if (seen != 0 && seen < geometry.num_ids && (read.result >> CLAIM_FILE_LSB) == file)
           state.pending[seen / 64] &= ~(uint64_t{1} << (seen % 64));
@@ -1582,10 +1677,10 @@ struct Scoreboard::Impl {
         state.enable[read.op.word] = read.result;
         break;
       case OpKind::ReadThreshold:
-        state.threshold = static_cast<uint32_t>(read.result & 0x3FF);
+        state.threshold = static_cast<uint32_t>(read.result & BC_THRESHOLD_MASK);
         break;
       case OpKind::ReadDeliver:
-        state.deliver = (read.result & 1) != 0;
+        state.deliver = (read.result & BC_DELIVER_ENABLE) != 0;
         break;
       default:
         break;
@@ -1824,7 +1919,7 @@ struct Scoreboard::Impl {
 
   // remote doorbell port
   bool remote_bit(const std::vector<uint32_t>& words, unsigned file) const {
-    return (words[file / 32] >> (file % 32)) & 1;
+    return (words[BC_REMOTE_EN_REG(file)] & BC_REMOTE_EN_BIT(file)) != 0;
   }
 
   // A doorbell whose handshakes both completed after a REMOTE_EN transfer
@@ -1879,7 +1974,7 @@ struct Scoreboard::Impl {
     remote_en_cycle = cycle;
     remote_en[index] = value & remote_en_mask(index, geometry);
     auto widen = [&](WriteTxn& txn) {
-      if (!txn.remote_check || txn.file / 32 != index) return;
+      if (!txn.remote_check || BC_REMOTE_EN_REG(txn.file) != index) return;
       widen_remote(txn, remote_bit(remote_en, txn.file), cycle);
     };
     for (WriteTxn& txn : remote.writes)
@@ -2025,6 +2120,8 @@ struct Scoreboard::Impl {
       return;
     }
     const bool mapped = decode.mapped;
+    if (addr == cfg::REMOTE_DROP_COUNT || addr == cfg::REMOTE_ERR_COUNT || remote_en_index(addr) >= 0)
+      ++remote_register_checks;
     check(slverr == !mapped, "config", "APB %s of 0x%04x at cycle %" PRIu64 ": PSLVERR %d",
           write ? "write" : "read", addr, cycle, slverr);
     if (!mapped) {
@@ -2162,16 +2259,16 @@ struct Scoreboard::Impl {
   void apb_write(uint64_t cycle, uint32_t addr, uint32_t data) {
     switch (addr) {
       case cfg::ERR_CTRL:
-        err_ctrl = data & 1;
+        err_ctrl = data & BC_ERR_CTRL_UE_IRQ;
         err_ctrl_cycle = cycle;
         break;
       case cfg::ERR_STATUS:
-        if (data & 1) ce_status.clear(cycle);
-        if (data & 2) {
+        if (data & BC_ERR_STATUS_CE) ce_status.clear(cycle);
+        if (data & BC_ERR_STATUS_UE) {
           ue_status.clear(cycle);
           ue_irq_seen = false;
         }
-        if (data & 3) loc_known = false;
+        if (data & (BC_ERR_STATUS_CE | BC_ERR_STATUS_UE)) loc_known = false;
         err_status_cycle = cycle;
         break;
       case cfg::ERR_CE_COUNT:
@@ -2199,7 +2296,7 @@ struct Scoreboard::Impl {
         arm(cycle, data);
         break;
       case cfg::BANK_IDLE:
-        bank_idle = data & 0xFF;
+        bank_idle = data & BC_BANK_IDLE_MASK;
         bank_idle_history.push_back({cycle, bank_idle});
         break;
       case cfg::MOD_PRESCALE:
@@ -2222,17 +2319,13 @@ struct Scoreboard::Impl {
   }
 
   void arm(uint64_t cycle, uint32_t data) {
-    const bool was_armed = (inject & 0x80000000u) && !inject_zero_seen;
+    const bool was_armed = (inject & BC_INJECT_ARMED) && !inject_zero_seen;
     inject = data & cfg_write_mask(cfg::INJECT);
     inject_zero_seen = false;
     if (was_armed && !injections.empty()) injections.back().stop_cycle = cycle;
-    if (!(inject & 0x80000000u)) return;
+    if (!(inject & BC_INJECT_ARMED)) return;
     const Injection injection = Injection::from_register(inject);
     if (injection.bank >= geometry.num_banks || !injection.any()) return;
-    if (injections.size() >= MAX_INJECTIONS) {
-      fail("capacity", "more than %u injections since reset", MAX_INJECTIONS);
-      return;
-    }
     InjectRecord record;
     record.injection = injection;
     record.arm_cycle = cycle;
@@ -2242,9 +2335,9 @@ struct Scoreboard::Impl {
       settled_memo.clear();
     }
 
-    // operations still queued in the bank when it is armed can take the flip
+    // operations that may not have executed when it is armed can take the flip
     for (const BankStart& start : bank_starts[injection.bank]) {
-      if (start.start + QUEUED_WINDOW < cycle) continue;
+      if (executed_bound(injection.bank, start) < cycle) continue;
       const FileState& state = files[start.file].configs.front().state;
       for (unsigned word = 0; word < geometry.words(); ++word) {
         const bool touched =
@@ -2269,8 +2362,9 @@ struct Scoreboard::Impl {
         check(value == cfg::ID_VALUE, "config", "ID read 0x%08x", value);
         break;
       case cfg::STATUS: {
-        const bool done = value & 1;
-        check((value & ~7u) == 0, "config", "STATUS read 0x%08x", value);
+        const bool done = value & BC_STATUS_INIT_DONE;
+        check((value & ~(BC_STATUS_INIT_DONE | BC_STATUS_SWAP_BUSY | BC_STATUS_REMOTE_BUSY)) == 0,
+              "config", "STATUS read 0x%08x", value);
         busy_seen(cycle, (value & cfg::STATUS_SWAP_BUSY) != 0, "STATUS.SWAP_BUSY");
         remote_busy_seen(cycle, (value & cfg::STATUS_REMOTE_BUSY) != 0);
         if (done) {
@@ -2290,9 +2384,10 @@ struct Scoreboard::Impl {
         check(value == err_ctrl, "config", "ERR_CTRL read 0x%08x, expected 0x%08x", value, err_ctrl);
         break;
       case cfg::ERR_STATUS: {
-        check((value & ~3u) == 0, "config", "ERR_STATUS read 0x%08x", value);
-        const bool ce = value & 1;
-        const bool ue = value & 2;
+        check((value & ~(BC_ERR_STATUS_CE | BC_ERR_STATUS_UE)) == 0, "config",
+              "ERR_STATUS read 0x%08x", value);
+        const bool ce = value & BC_ERR_STATUS_CE;
+        const bool ue = value & BC_ERR_STATUS_UE;
         check(ce ? ce_status.high(cycle) > 0 : ce_status.low(cycle) == 0, "memory error",
               "ERR_STATUS.CE read %d at cycle %" PRIu64, ce, cycle);
         check(ue ? ue_status.high(cycle) > 0 : ue_status.low(cycle) == 0, "memory error",
@@ -2305,7 +2400,9 @@ struct Scoreboard::Impl {
         const ErrLoc loc = ErrLoc::from_register(value);
         const bool any_possible = ce_status.high(cycle) > 0 || ue_status.high(cycle) > 0;
         const bool any_known = ce_status.low(cycle) > 0 || ue_status.low(cycle) > 0;
-        check((value & 0x7FFF8000u) == 0, "memory error", "ERR_LOC read 0x%08x", value);
+        check((value & ~(BC_ERR_LOC_VALUE(~0u, ~0u) | BC_ERR_LOC_ENABLE_WORD | BC_ERR_LOC_DOUBLE |
+                         BC_ERR_LOC_VALID)) == 0,
+              "memory error", "ERR_LOC read 0x%08x", value);
         if (!loc.valid) {
           check(value == 0 && !any_known && !loc_known, "memory error",
                 "ERR_LOC read 0x%08x at cycle %" PRIu64 " while an error is recorded", value, cycle);
@@ -2333,18 +2430,18 @@ struct Scoreboard::Impl {
         check_tally(ue_count, cycle, value, "ERR_UE_COUNT");
         break;
       case cfg::INJECT: {
-        const uint32_t fields = inject & 0x7FFFFFFFu;
-        check((value & 0x7FFFFFFFu) == fields, "config", "INJECT read 0x%08x, written 0x%08x", value,
+        const uint32_t fields = inject & ~BC_INJECT_ARMED;
+        check((value & ~BC_INJECT_ARMED) == fields, "config", "INJECT read 0x%08x, written 0x%08x", value,
               inject);
-        const bool armed = value & 0x80000000u;
+        const bool armed = value & BC_INJECT_ARMED;
         if (armed) {
-          check((inject & 0x80000000u) && !inject_zero_seen, "memory error",
+          check((inject & BC_INJECT_ARMED) && !inject_zero_seen, "memory error",
                 "INJECT armed again at cycle %" PRIu64 " after it read 0", cycle);
           if (!injections.empty() && injections.back().first_write != OPEN)
             check(cycle <= injections.back().first_write + INJECT_TIMEOUT, "memory error",
                   "INJECT still armed at cycle %" PRIu64 ", after a write to bank %u at %" PRIu64,
                   cycle, injections.back().injection.bank, injections.back().first_write);
-        } else if ((inject & 0x80000000u) && !inject_zero_seen) {
+        } else if ((inject & BC_INJECT_ARMED) && !inject_zero_seen) {
           inject_zero_seen = true;
           if (!injections.empty()) {
             InjectRecord& record = injections.back();
@@ -2988,6 +3085,20 @@ struct Scoreboard::Impl {
     if (file >= files.size()) return;
     Op* op = find_op(files[file], uid);
     if (op == nullptr || op->end != OPEN) return;
+    if (op->merged) {
+      for (const Op& twin : files[file].ops) {
+        const bool earlier = twin.earliest < op->earliest ||
+                             (twin.earliest == op->earliest && twin.uid < op->uid);
+        if (!twin.merged || twin.end != OPEN || !earlier || twin.op.data != op->op.data ||
+            twin.injections != op->injections)
+          continue;
+        fail("capacity",
+             "file %u: a wired set of identity %" PRIu64 " settled at cycle %" PRIu64
+             " before an earlier one whose states were merged with it",
+             file, op->op.data, cycle);
+        break;
+      }
+    }
     op->end = cycle;
     note_answered(file, *op);
     note_end(file, uid, cycle);
@@ -3099,6 +3210,8 @@ uint64_t Scoreboard::wired_maybe(uint64_t cycle, unsigned file, unsigned identit
 }
 
 void Scoreboard::set_cfg_monitor(CfgMonitor* monitor) { impl_->monitor = monitor; }
+
+uint64_t Scoreboard::remote_register_checks() const { return impl_->remote_register_checks; }
 
 unsigned Scoreboard::file_in_slot(unsigned slot) const { return impl_->map_slot(slot); }
 

@@ -98,6 +98,8 @@ class Scoreboard {
 
   bool passed() const;
   uint64_t checks() const;
+  // APB transfers to the remote port's counters and REMOTE_EN registers checked
+  uint64_t remote_register_checks() const;
   uint64_t mismatches() const;
   std::string summary() const;
 

@@ -8,7 +8,7 @@
 
 #include "agents.h"
 #include "bench.h"
-#include "registers.h"
+#include "bc_regs.h"
 
 namespace bc {
 
@@ -50,16 +50,14 @@ inline void remote_open(Bench &bench, unsigned file, bool open) {
 }
 
 inline void remote_open_all(Bench &bench) {
-  for (unsigned reg = 0; reg * 32 < NUM_FILES; ++reg) {
-    const unsigned files = std::min(32u, NUM_FILES - reg * 32);
-    bench.apb_write(uint16_t(BC_CFG_REMOTE_EN(reg)), files == 32 ? ~0u : (1u << files) - 1);
-  }
+  for (unsigned reg = 0; reg <= BC_REMOTE_EN_REG(NUM_FILES - 1); ++reg)
+    bench.apb_write(uint16_t(BC_CFG_REMOTE_EN(reg)), remote_en_mask(reg, built_size()));
 }
 
 inline void enable_all(Bench &bench, unsigned slot, bool deliver = true) {
   std::vector<uint64_t> ones(WORDS, ~0ull);
-  bench.rg_write(slot, 0x180, ones, 3);
-  if (deliver) bench.rg_write32(slot, 0x018, 1);
+  bench.rg_write(slot, BC_RG_ENABLE(0), ones, 3);
+  if (deliver) bench.rg_write32(slot, BC_RG_DELIVER, 1);
 }
 
 inline void enable_slots(Bench &bench, const std::vector<unsigned> &slots) {
@@ -77,7 +75,7 @@ inline bool wait_line(Bench &bench, unsigned slot, bool level, unsigned limit) {
 }
 
 inline uint32_t claim_now(Bench &bench, unsigned slot) {
-  return uint32_t(bench.rg_read_now(slot, 0x000));
+  return uint32_t(bench.rg_read_now(slot, BC_RG_CLAIM));
 }
 
 // every slot of the cores named, folded into the cores built, and among them
