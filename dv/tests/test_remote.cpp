@@ -311,22 +311,23 @@ BC_TEST(remote_close_take, 1000000) {
   std::vector<unsigned> targets;
   for (unsigned bank = 0; bank < NUM_BANKS; ++bank) targets.push_back(files_in_bank(bank, 1));
 
+  // local traffic keeps away from every target, so a TAKE finds only its own round's sets
+  std::vector<unsigned> others;
+  for (unsigned file = 0; file < NUM_FILES; ++file)
+    if (std::find(targets.begin(), targets.end(), file) == targets.end()) others.push_back(file);
   unsigned target = targets[0];
   std::vector<Ring> rings;
   RemoteStream stream(bench);
   stream.backlog = 12;
-  stream.pick_file = [&] {
-    return bench.rng() % 2 ? target : unsigned(bench.rng() % NUM_FILES);
-  };
+  // REMOTE_BUSY covers the doorbells of every file, so remote traffic to other files could hold
+  // it at 1 for as long as it runs
+  stream.pick_file = [&] { return target; };
   stream.on_submit = [&](unsigned file, uint32_t identity, const TxnPtr &txn) {
     rings.push_back({file, identity, txn});
   };
   MeshMaster mesh(bench);
   mesh.rate_pct = 50;
-  mesh.pick_file = [&] {
-    unsigned file = unsigned(bench.rng() % NUM_FILES);
-    return file == target ? (file + 1) % NUM_FILES : file;
-  };
+  mesh.pick_file = [&] { return others[bench.rng() % others.size()]; };
   bench.agents = {&stream, &mesh};
 
   unsigned rounds = 0, polls_worst = 0, sets_seen = 0, late_refused = 0;
