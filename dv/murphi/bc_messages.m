@@ -6,6 +6,8 @@ const
   QUEUE_DEPTH : 2;
   PIPE_DEPTH : 1;
   MESH_SLOTS : 1;
+  REMOTE_SLOTS : 2;
+  REMOTE_IDENTITY : 3;
   HYPERVISOR : 1;
 
 type
@@ -18,9 +20,11 @@ type
   qcount_t : 0..QUEUE_DEPTH;
   pindex_t : 0..PIPE_DEPTH-1;
   pcount_t : 0..PIPE_DEPTH;
+  rindex_t : 0..REMOTE_SLOTS-1;
+  rcount_t : 0..REMOTE_SLOTS;
   mask_t : array [bit_t] of boolean;
 
-  op_t : enum { SET, CLAIM, TOP, TAKE_PEND, WRITE_EN };
+  op_t : enum { SET, CLAIM, TAKE_PEND };
 
   entry_t : record
     op : op_t;
@@ -28,6 +32,7 @@ type
     mask : mask_t;
     core : core_t;
     before : array [core_t] of boolean;
+    remote : boolean;
   end;
 
   update_t : record
@@ -43,6 +48,11 @@ type
   read_state_t : enum { R_IDLE, R_ACCEPTED, R_QUEUED, R_RESPONSE };
   write_state_t : enum { W_IDLE, W_ACCEPTED };
 
+  remote_state_t : enum { RW_ADDRESSED, RW_ADMITTED, RW_REFUSED };
+
+  -- software view of the file's remote enable and its save sequence
+  save_phase_t : enum { HV_OPEN, HV_CLOSED, HV_DRAINED, HV_SAVING, HV_SAVED };
+
   response_t : record
     op : op_t;
     word : word_t;
@@ -56,7 +66,6 @@ type
     rd_word : word_t;
     resp : response_t;
     wr : write_state_t;
-    wr_op : op_t;
     wr_word : word_t;
     wr_mask : mask_t;
     image_valid : boolean;
@@ -69,6 +78,9 @@ var
   enable : array [word_t] of mask_t;
 
   mesh : array [slot_t] of record st : mesh_state_t; identity : id_t; end;
+  remote : array [rindex_t] of remote_state_t;
+  remote_count : rcount_t;
+  save_phase : save_phase_t;
   cores : array [core_t] of core_port_t;
 
   queue : array [qindex_t] of entry_t;
@@ -92,6 +104,21 @@ var
 function word_of(i : id_t) : word_t; begin return i / WORD_BITS; end;
 function bit_of(i : id_t) : bit_t; begin return i % WORD_BITS; end;
 
+function remote_enabled() : boolean;
+begin
+  return save_phase = HV_OPEN;
+end;
+
+function remote_busy() : boolean;
+begin
+  return exists k : rindex_t do k < remote_count & remote[k] = RW_ADMITTED endexists;
+end;
+
+function sealed() : boolean;
+begin
+  return save_phase = HV_DRAINED | save_phase = HV_SAVING | save_phase = HV_SAVED;
+end;
+
 function reference_best() : id_t;
 begin
   for i : id_t do
@@ -109,7 +136,7 @@ begin
     if cores[c].rd = R_RESPONSE & cores[c].rd_op = TAKE_PEND then
       if cores[c].resp.word = word_of(i) & cores[c].resp.data[bit_of(i)] then return true; end;
     end;
-    if cores[c].wr = W_ACCEPTED & cores[c].wr_op = SET then
+    if cores[c].wr = W_ACCEPTED then
       if cores[c].wr_word = word_of(i) & cores[c].wr_mask[bit_of(i)] then return true; end;
     end;
   end;
@@ -180,6 +207,19 @@ begin
   e.op := op;
   e.word := w;
   for c : core_t do e.before[c] := false; end;
+  if op = SET then e.remote := false; end;
+end;
+
+procedure pop_remote();
+begin
+  for k : rindex_t do
+    if k + 1 < remote_count then
+      remote[k] := remote[k + 1];
+    else
+      undefine remote[k];
+    end;
+  end;
+  remote_count := remote_count - 1;
 end;
 
 procedure pop_queue();
@@ -205,7 +245,7 @@ begin
 end;
 
 -- set push with the merge rule; returns the entry index it landed in
-function push_set(w : word_t; m : mask_t) : qindex_t;
+function push_set(w : word_t; m : mask_t; from_remote : boolean) : qindex_t;
 var target : qcount_t; found : boolean;
 begin
   found := false;
@@ -222,11 +262,13 @@ begin
   end;
   if found then
     for b : bit_t do queue[target].mask[b] := queue[target].mask[b] | m[b]; end;
+    queue[target].remote := queue[target].remote | from_remote;
     return target;
   end;
   assert queue_count < QUEUE_DEPTH "queue overflow";
   new_entry(queue[queue_count], SET, w);
   queue[queue_count].mask := m;
+  queue[queue_count].remote := from_remote;
   queue_count := queue_count + 1;
   return queue_count - 1;
 end;
@@ -239,7 +281,7 @@ begin
   cores[c].rd := R_RESPONSE;
   cores[c].resp.op := op;
   cores[c].resp.word := w;
-  if op = CLAIM | op = TOP then
+  if op = CLAIM then
     cores[c].resp.identity := identity;
   else
     cores[c].resp.data := data;
@@ -277,6 +319,9 @@ begin
   rescan_request := false;
   undefine rescan_word;
   for i : id_t do live[i] := false; saved[i] := false; end;
+  undefine remote;
+  remote_count := 0;
+  save_phase := HV_OPEN;
 end;
 
 -- mesh doorbells
@@ -298,10 +343,73 @@ ruleset s : slot_t do
   var m : mask_t; k : qindex_t;
   begin
     for b : bit_t do m[b] := b = bit_of(mesh[s].identity); end;
-    k := push_set(word_of(mesh[s].identity), m);
+    k := push_set(word_of(mesh[s].identity), m, false);
     mesh[s].st := DB_IDLE;
     undefine mesh[s].identity;
   end;
+end;
+
+-- remote doorbells
+rule "remote address handshake"
+  remote_count < REMOTE_SLOTS & remote_enabled()
+==>
+begin
+  remote[remote_count] := RW_ADDRESSED;
+  remote_count := remote_count + 1;
+end;
+
+-- the port pairs at the data handshake and checks one cycle later, so the
+-- check sees every enable write whose transfer completed by the data
+ruleset k : rindex_t do
+  rule "remote data handshake and check"
+    k < remote_count & remote[k] = RW_ADDRESSED
+    & forall j : rindex_t do j < k -> remote[j] != RW_ADDRESSED endforall
+  ==>
+  begin
+    if remote_enabled() then
+      remote[k] := RW_ADMITTED;
+    elsif k = 0 then
+      pop_remote();
+    else
+      remote[k] := RW_REFUSED;
+    end;
+  end;
+end;
+
+-- responses leave in address order and are taken at the earliest, so a
+-- refusal waits only behind an older set that has not entered the queue
+rule "remote push and response"
+  remote_count > 0 & remote[0] = RW_ADMITTED & queue_count < QUEUE_DEPTH
+==>
+var m : mask_t; landed : qindex_t;
+begin
+  if sealed() then error "remote set entered the queue after REMOTE_BUSY read 0"; end;
+  for b : bit_t do m[b] := b = bit_of(REMOTE_IDENTITY); end;
+  landed := push_set(word_of(REMOTE_IDENTITY), m, true);
+  pop_remote();
+  while remote_count > 0 & remote[0] = RW_REFUSED do pop_remote(); end;
+end;
+
+-- save sequence on the configuration port
+rule "remote enable clear"
+  save_phase = HV_OPEN
+==>
+begin
+  save_phase := HV_CLOSED;
+end;
+
+rule "status read"
+  save_phase = HV_CLOSED
+==>
+begin
+  if !remote_busy() then save_phase := HV_DRAINED; end;
+end;
+
+rule "remote enable set"
+  save_phase = HV_SAVED & !cores[HYPERVISOR].image_valid & cores[HYPERVISOR].wr = W_IDLE
+==>
+begin
+  save_phase := HV_OPEN;
 end;
 
 -- register port reads
@@ -309,17 +417,17 @@ ruleset c : core_t; op : op_t; w : word_t do
   rule "read address handshake"
     cores[c].rd = R_IDLE & cores[c].wr = W_IDLE
     & (c = HYPERVISOR -> (op = TAKE_PEND & w = NUM_WORDS - 1))
-    & (c != HYPERVISOR -> (op = CLAIM | op = TOP))
-    & ((op != CLAIM & op != TOP) | w = 0)
-    & (op != TAKE_PEND | !cores[c].image_valid)
+    & (c != HYPERVISOR -> (op = CLAIM & w = 0))
+    & (op != TAKE_PEND | (!cores[c].image_valid & save_phase = HV_DRAINED))
   ==>
   begin
+    if op = TAKE_PEND then save_phase := HV_SAVING; end;
     cores[c].rd := R_ACCEPTED;
     cores[c].rd_op := op;
     if op = TAKE_PEND then cores[c].rd_word := w; end;
     for k : qindex_t do
       if k < queue_count then
-        if queue[k].op = SET | queue[k].op = WRITE_EN then queue[k].before[c] := true; end;
+        if queue[k].op = SET then queue[k].before[c] := true; end;
       end;
     end;
   end;
@@ -345,6 +453,7 @@ ruleset c : core_t do
   begin
     if cores[c].resp.op != cores[c].rd_op then error "response of another read"; end;
     if cores[c].rd_op = TAKE_PEND then
+      save_phase := HV_SAVED;
       cores[c].image_valid := true;
       cores[c].image_word := cores[c].resp.word;
       cores[c].image := cores[c].resp.data;
@@ -356,27 +465,12 @@ ruleset c : core_t do
   end;
 end;
 
--- bulk enable write of the upper word, toggling its better identity
-ruleset m : boolean do
-  rule "write address handshake"
-    cores[HYPERVISOR].wr = W_IDLE & cores[HYPERVISOR].rd = R_IDLE
-  ==>
-  begin
-    cores[HYPERVISOR].wr := W_ACCEPTED;
-    cores[HYPERVISOR].wr_op := WRITE_EN;
-    cores[HYPERVISOR].wr_word := NUM_WORDS - 1;
-    cores[HYPERVISOR].wr_mask[0] := m;
-    cores[HYPERVISOR].wr_mask[1] := true;
-  end;
-end;
-
 ruleset c : core_t do
   rule "restore address handshake"
     cores[c].wr = W_IDLE & cores[c].rd = R_IDLE & cores[c].image_valid
   ==>
   begin
     cores[c].wr := W_ACCEPTED;
-    cores[c].wr_op := SET;
     cores[c].wr_word := cores[c].image_word;
     cores[c].wr_mask := cores[c].image;
     cores[c].image_valid := false;
@@ -389,16 +483,8 @@ ruleset c : core_t do
   ==>
   var k : qindex_t;
   begin
-    if cores[c].wr_op = SET then
-      k := push_set(cores[c].wr_word, cores[c].wr_mask);
-    else
-      k := queue_count;
-      new_entry(queue[k], cores[c].wr_op, cores[c].wr_word);
-      queue[k].mask := cores[c].wr_mask;
-      queue_count := queue_count + 1;
-    end;
+    k := push_set(cores[c].wr_word, cores[c].wr_mask, false);
     cores[c].wr := W_IDLE;
-    undefine cores[c].wr_op;
     undefine cores[c].wr_word;
     undefine cores[c].wr_mask;
   end;
@@ -416,7 +502,7 @@ end;
 
 rule "queue issue"
   queue_count > 0 & !rescan_request & pipe_count < PIPE_DEPTH
-  & ((queue[0].op != CLAIM & queue[0].op != TOP) | (pipe_count = 0 & best_known()))
+  & (queue[0].op != CLAIM | (pipe_count = 0 & best_known()))
 ==>
 var e : entry_t; w : word_t; identity : id_t; u : update_t; data : mask_t; none : mask_t;
 begin
@@ -424,7 +510,7 @@ begin
   w := e.word;
   for b : bit_t do none[b] := false; end;
 
-  if e.op != SET & e.op != WRITE_EN then
+  if e.op != SET then
     for k : qindex_t do
       if k > 0 & k < queue_count then
         if queue[k].before[e.core] then error "read ordered ahead of a completed write"; end;
@@ -445,11 +531,15 @@ begin
       end;
     end;
     push_pipe(row_update(w, false));
-  case WRITE_EN:
-    enable[w] := e.mask;
-    force_identity_zero();
-    push_pipe(row_update(w, false));
   case TAKE_PEND:
+    for k : qindex_t do
+      if k > 0 & k < queue_count then
+        if queue[k].op = SET & queue[k].remote & queue[k].word = w then
+          error "save missed a remote set queued behind it";
+        end;
+      end;
+    end;
+    if remote_busy() then error "save missed a remote set not yet queued"; end;
     data := pend[w];
     for b : bit_t do
       if pend[w][b] then saved[w * WORD_BITS + b] := true; end;
@@ -458,9 +548,9 @@ begin
     end;
     respond(e.core, e.op, w, 0, data);
     push_pipe(row_update(w, false));
-  case CLAIM, TOP:
+  case CLAIM:
     identity := selected();
-    assert identity = reference_best() "claim or top missed the best deliverable identity";
+    assert identity = reference_best() "claim missed the best deliverable identity";
     if identity != 0 then
       assert pend[word_of(identity)][bit_of(identity)] "returned identity not pending";
     end;
@@ -468,7 +558,7 @@ begin
     u.touched := false;
     undefine u.word; undefine u.nonzero; undefine u.multi; undefine u.best;
     u.rescan := false;
-    if e.op = CLAIM & identity != 0 then
+    if identity != 0 then
       assert live[identity] "identity claimed twice";
       assert !rescan_outstanding "claim issued while a rescan is outstanding";
       live[identity] := false;
@@ -557,3 +647,18 @@ liveness "bank drains"
 
 liveness "best becomes known"
   best_known();
+
+liveness "remote port drains"
+  remote_count = 0;
+
+liveness "save completes"
+  save_phase = HV_SAVED;
+
+cover "data held back across the clear"
+  remote_count > 0 & remote[0] = RW_ADDRESSED & save_phase = HV_SAVING;
+
+cover "status read while busy"
+  save_phase = HV_CLOSED & remote_busy();
+
+cover "refusal waits behind an admitted set"
+  remote_count = REMOTE_SLOTS & remote[0] = RW_ADMITTED & remote[1] = RW_REFUSED;
