@@ -966,6 +966,59 @@ void test_scoreboard_remote() {
                                           std::to_string(variant));
   }
 
+  // a doorbell paired in the cycle of the closing transfer sees the closed file,
+  // and one paired the cycle before may see either value
+  for (int variant = 0; variant < 3; ++variant) {
+    Bench bench;
+    bench.reset_and_init();
+    bench.apb_write(reg, bit);
+    bench.step(4);
+    bench.board.aw(Port::Remote, bench.cycle, 4, page(file, 0), 0, 2, 1);
+    bench.board.w(Port::Remote, bench.cycle, 70, 0x0F, true);
+    if (variant == 2) bench.step();
+    bench.board.apb(bench.cycle, true, reg, 0, 0, false);
+    bench.design.apb_write(reg, 0);
+    const bool okay = variant != 0;
+    if (okay && variant == 2) bench.design.set(file, 70);
+    bench.step(3);
+    bench.board.b(Port::Remote, bench.cycle, 4, okay ? 0 : 2);
+    bench.step(30);
+    expect((bench.board.mismatches() != 0) == (variant == 1),
+           variant == 0   ? "refusal of a doorbell paired with the closing transfer"
+           : variant == 1 ? "OKAY of a doorbell paired with the closing transfer flagged"
+                          : "OKAY of a doorbell paired the cycle before the closing transfer");
+  }
+
+  // REMOTE_BUSY counts only the doorbells checked by the last REMOTE_EN write
+  {
+    const unsigned other = file + 1;
+    Bench bench;
+    bench.reset_and_init();
+    bench.apb_write(reg, bit | BC_REMOTE_EN_BIT(other));
+    bench.step(4);
+    bench.board.aw(Port::Remote, bench.cycle, 4, page(other, 0), 0, 2, 1);
+    bench.board.w(Port::Remote, bench.cycle, 80, 0x0F, true);
+    bench.design.set(other, 80);
+    bench.step(2);
+    bench.apb_write(reg, BC_REMOTE_EN_BIT(other));
+    expect(!flags(bench, [&] { bench.apb_read(cfg::STATUS, 0x5); }),
+           "REMOTE_BUSY 1 behind an unanswered doorbell checked before the write");
+    bench.board.b(Port::Remote, bench.cycle, 4, 0);
+    bench.step(2);
+    expect(flags(bench, [&] { bench.apb_read(cfg::STATUS, 0x5); }),
+           "REMOTE_BUSY 1 after the answer of the last counted doorbell flagged");
+    bench.board.aw(Port::Remote, bench.cycle, 4, page(other, 0), 0, 2, 1);
+    bench.board.w(Port::Remote, bench.cycle, 81, 0x0F, true);
+    bench.design.set(other, 81);
+    bench.step(2);
+    expect(flags(bench, [&] { bench.apb_read(cfg::STATUS, 0x5); }),
+           "REMOTE_BUSY 1 behind a doorbell checked after the write flagged");
+    expect(!flags(bench, [&] { bench.apb_read(cfg::STATUS, 0x1); }),
+           "REMOTE_BUSY 0 with another file's doorbell held");
+    bench.board.b(Port::Remote, bench.cycle, 4, 0);
+    bench.step(30);
+  }
+
   // REMOTE_BUSY 0 after the closing write puts every earlier remote set before a later TAKE
   for (int variant = 0; variant < 2; ++variant) {
     Bench bench;

@@ -243,6 +243,7 @@ struct WriteTxn {
   // remote port: the REMOTE_EN values its check may meet, and its response
   // while that is judged
   bool remote_check = false;
+  bool check_waiting = false;
   bool may_open = false;
   bool may_close = false;
   uint64_t paired = OPEN;
@@ -392,9 +393,7 @@ struct Scoreboard::Impl {
   // answered remote doorbells whose response waits to be judged
   std::deque<WriteTxn> remote_verdicts;
   std::vector<uint32_t> remote_en;
-  std::vector<uint32_t> remote_en_before;
   uint64_t remote_en_cycle = OPEN;
-  uint64_t last_remote_b = 0;
   uint64_t apb_setup = 0;
 
   // configuration registers
@@ -509,9 +508,7 @@ struct Scoreboard::Impl {
     remote = PortState{};
     remote_verdicts.clear();
     remote_en.assign(cfg::REMOTE_EN_REGS, 0);
-    remote_en_before = remote_en;
     remote_en_cycle = OPEN;
-    last_remote_b = 0;
     err_ctrl = 0;
     inject = 0;
     inject_zero_seen = false;
@@ -1825,7 +1822,7 @@ struct Scoreboard::Impl {
     state.writes.pop_front();
     check(txn.id == id, "response id", "%s port B id 0x%x at cycle %" PRIu64 ", expected 0x%x",
           port_name(port), id, cycle, txn.id);
-    if (port == Port::Remote) last_remote_b = cycle;
+    if (txn.check_waiting) check_remote(txn);
     if (txn.remote_check) {
       txn.b_cycle = cycle;
       txn.b_resp = resp;
@@ -1922,8 +1919,9 @@ struct Scoreboard::Impl {
     return (words[BC_REMOTE_EN_REG(file)] & BC_REMOTE_EN_BIT(file)) != 0;
   }
 
-  // A doorbell whose handshakes both completed after a REMOTE_EN transfer
-  // sees the new value, so at pairing only the writes of this cycle are in doubt.
+  // A doorbell paired in the cycle of a REMOTE_EN transfer or later sees the
+  // new value. The transfer is reported after the handshakes of its cycle, so
+  // the check waits for the end of the cycle.
   void finalize_remote(WriteTxn& txn, uint64_t cycle) {
     txn.decode = decode_doorbell_write(txn.aw, txn.beats, geometry);
     if (txn.decode.counted_error) {
@@ -1931,12 +1929,14 @@ struct Scoreboard::Impl {
       remote_err_events.push_back(Event{cycle, OPEN, COUNT_LAG});
       return;
     }
-    txn.remote_check = true;
     txn.paired = cycle;
-    const bool now = remote_bit(remote_en, txn.file);
-    const bool before = remote_en_cycle == cycle ? remote_bit(remote_en_before, txn.file) : now;
-    widen_remote(txn, now, cycle);
-    widen_remote(txn, before, cycle);
+    txn.check_waiting = true;
+  }
+
+  void check_remote(WriteTxn& txn) {
+    txn.check_waiting = false;
+    txn.remote_check = true;
+    widen_remote(txn, remote_bit(remote_en, txn.file), txn.paired);
   }
 
   // the check of a doorbell may also meet this REMOTE_EN value
@@ -1970,7 +1970,6 @@ struct Scoreboard::Impl {
   }
 
   void remote_en_written(uint64_t setup, uint64_t cycle, unsigned index, uint32_t value) {
-    if (remote_en_cycle != cycle) remote_en_before = remote_en;
     remote_en_cycle = cycle;
     remote_en[index] = value & remote_en_mask(index, geometry);
     auto widen = [&](WriteTxn& txn) {
@@ -2052,12 +2051,30 @@ struct Scoreboard::Impl {
     }
   }
 
-  // A doorbell is held from its handshakes until its set enters the queue,
-  // before its response.
+  // REMOTE_BUSY counts a doorbell that passed its check by the cycle of the
+  // last REMOTE_EN transfer and whose set is not yet in its bank queue. The
+  // set is in its queue before the response, so a doorbell answered by the
+  // first cycle of the read's access phase no longer counts. Nothing in the
+  // specification bounds when an unanswered doorbell enters its queue, so
+  // one of those may always hold the bit at 1.
+  bool remote_may_count(const WriteTxn& txn, uint64_t access) const {
+    if (!txn.remote_check || !txn.may_open || txn.decode.dropped) return false;
+    if (remote_en_cycle == OPEN || txn.paired >= remote_en_cycle) return false;
+    if (txn.b_cycle == OPEN) return true;
+    const bool refused = txn.b_resp == static_cast<unsigned>(Resp::SlvErr);
+    return !refused && txn.b_cycle > access;
+  }
+
   void remote_busy_seen(uint64_t cycle, bool busy) {
     if (busy) {
-      check(!remote.writes.empty() || last_remote_b + 1 >= apb_setup, "remote",
-            "STATUS.REMOTE_BUSY read 1 at cycle %" PRIu64 " with no remote doorbell open", cycle);
+      const uint64_t access = apb_setup + 1;
+      bool held = false;
+      for (const WriteTxn& txn : remote.writes) held = held || remote_may_count(txn, access);
+      for (const WriteTxn& txn : remote_verdicts) held = held || remote_may_count(txn, access);
+      check(held, "remote",
+            "STATUS.REMOTE_BUSY read 1 at cycle %" PRIu64 ", but every remote doorbell checked "
+            "by the last REMOTE_EN write (cycle %" PRIu64 ") was answered or refused by then",
+            cycle, remote_en_cycle == OPEN ? 0 : remote_en_cycle);
       return;
     }
     remote_quiet(cycle);
@@ -3039,6 +3056,8 @@ struct Scoreboard::Impl {
     }
     if (!reset_seen) return;
 
+    for (WriteTxn& txn : remote.writes)
+      if (txn.check_waiting) check_remote(txn);
     for (const Ended& each : ended) finish_read(each.file, each.uid, cycle);
     ended.clear();
     if (cycle >= REMOTE_VERDICT_WAIT) judge_remote_until(cycle - REMOTE_VERDICT_WAIT);
