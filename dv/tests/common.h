@@ -13,7 +13,7 @@
 namespace bc {
 
 inline uint32_t claim_value(unsigned file, unsigned identity) {
-  return identity == 0 ? 0 : (file << 16) | identity;
+  return identity == 0 ? 0 : BC_CLAIM_VALUE(file, identity);
 }
 
 // reset, initialization and the usual random handshake timing
@@ -92,8 +92,8 @@ inline void core_slots(std::initializer_list<unsigned> cores, std::vector<unsign
 }
 
 // fields of a claim result
-inline uint32_t identity_of(uint32_t result) { return result & 0x3FF; }
-inline unsigned file_of(uint32_t result) { return (result >> 16) & 0x1FF; }
+inline uint32_t identity_of(uint32_t result) { return BC_CLAIM_ID(result); }
+inline unsigned file_of(uint32_t result) { return BC_CLAIM_FILE(result); }
 
 // the file that is number index among the files of a bank
 inline unsigned files_in_bank(unsigned bank, unsigned index) {
