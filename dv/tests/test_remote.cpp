@@ -396,6 +396,106 @@ BC_TEST(remote_close_take, 1000000) {
              rounds, polls_worst, sets_seen, (unsigned long long)refusals, late_refused);
 }
 
+// A full-rate remote stream to file B goes on after file A is closed. Only
+// doorbells checked by the closing write count in REMOTE_BUSY, so the bit
+// falls while B's stream runs, and a TAKE of A after the read of 0 holds every
+// set to A that was answered OKAY. Each of the port's 32 writes enters its
+// queue after at most 14 operations of 2 cycles, and a STATUS read takes at
+// least 2 cycles, which bounds the reads.
+BC_TEST(remote_busy_other_files, 1000000) {
+  constexpr unsigned OPERATIONS_AHEAD = 14;
+  constexpr unsigned OPERATION_CYCLES = 2;
+  constexpr unsigned READ_CYCLES = 2;
+  constexpr unsigned READ_LIMIT =
+      PORT_WRITES * OPERATIONS_AHEAD * OPERATION_CYCLES / READ_CYCLES + 1;
+  start_remote(bench);
+
+  unsigned file_a = 0, file_b = 0;
+  bool closed = false;
+  std::vector<Ring> rings;
+  RemoteStream stream(bench);
+  stream.pick_file = [&] { return closed || (bench.rng() & 1) ? file_b : file_a; };
+  stream.on_submit = [&](unsigned file, uint32_t identity, const TxnPtr &txn) {
+    rings.push_back({file, identity, txn});
+  };
+  bench.agents = {&stream};
+
+  unsigned polls_worst = 0, sets_seen = 0, refused = 0;
+  uint64_t stream_during_polls = 0;
+  for (unsigned round = 0; round < 8; ++round) {
+    const unsigned bank = round % NUM_BANKS;
+    const unsigned other_bank = round % 2 ? bank : (bank + 1) % NUM_BANKS;
+    file_a = files_in_bank(bank, 1);
+    file_b = files_in_bank(other_bank, 2);
+    rings.clear();
+    closed = false;
+    stream.enabled = true;
+    bench.step(150 + unsigned(bench.rng() % 100));
+
+    ApbPtr close = write_remote_en(bench, file_a, false);
+    closed = true;
+    unsigned polls = 0;
+    uint32_t status = 0;
+    uint64_t last_poll = close->done_cycle;
+    do {
+      ApbPtr read = bench.apb_post(false, BC_CFG_STATUS);
+      bench.wait(read);
+      status = read->rdata;
+      last_poll = read->done_cycle;
+      ++polls;
+    } while ((status & BC_STATUS_REMOTE_BUSY) && polls < READ_LIMIT);
+    bench.check(!(status & BC_STATUS_REMOTE_BUSY),
+                "round %u: REMOTE_BUSY still 1 after %u reads with the stream on file %u", round,
+                polls, file_b);
+    polls_worst = std::max(polls_worst, polls);
+    TxnPtr take = bench.rg_read(file_a, BC_RG_TAKE(0), uint8_t(WORDS - 1), 3);
+    bench.wait(take);
+
+    for (const Ring &ring : rings)
+      if (ring.file == file_b && ring.txn->addr_done && ring.txn->addr_cycle > close->done_cycle &&
+          ring.txn->addr_cycle <= last_poll)
+        ++stream_during_polls;
+    stream.enabled = false;
+    bench.drain();
+    const std::vector<uint64_t> after = read_words(bench, file_a, BC_RG_PENDING(0));
+
+    std::vector<uint64_t> okay(WORDS, 0);
+    for (const Ring &ring : rings) {
+      if (ring.file != file_a) continue;
+      if (ring.txn->resp != RESP_OKAY) {
+        bench.check(ring.txn->resp == RESP_SLVERR, "round %u: doorbell to file %u answered %u",
+                    round, file_a, ring.txn->resp);
+        ++refused;
+        continue;
+      }
+      okay[ring.identity / 64] |= bit_of(ring.identity);
+      bench.check(accepted_cycle(ring.txn) < close->done_cycle,
+                  "round %u: doorbell of identity %u accepted after the close, answered OKAY",
+                  round, ring.identity);
+      bench.check((take->rdata[ring.identity / 64] & bit_of(ring.identity)) != 0,
+                  "round %u: identity %u of file %u answered OKAY and missing from TAKE", round,
+                  ring.identity, file_a);
+      ++sets_seen;
+    }
+    for (unsigned word = 0; word < WORDS; ++word) {
+      bench.check((take->rdata[word] & ~okay[word]) == 0,
+                  "round %u: TAKE[%u] 0x%016llx holds bits no answered doorbell set (0x%016llx)",
+                  round, word, (unsigned long long)take->rdata[word], (unsigned long long)okay[word]);
+      bench.check(after[word] == 0, "round %u: PENDING[%u] 0x%016llx after the TAKE of a closed file",
+                  round, word, (unsigned long long)after[word]);
+    }
+    read_words(bench, file_b, BC_RG_TAKE(0));
+    write_remote_en(bench, file_a, true);
+  }
+  bench.agents.clear();
+  bench.check(sets_seen > 0, "no doorbell to a closed file was answered OKAY");
+  bench.check(stream_during_polls > 0, "no doorbell to the open file was accepted while polling");
+  bench.note("8 closes beside a full-rate stream to another file, REMOTE_BUSY 0 after up to %u "
+             "of %u allowed STATUS reads, %llu doorbells to the open file during the reads, %u "
+             "sets in the TAKE, %u refused",
+             polls_worst, READ_LIMIT, (unsigned long long)stream_during_polls, sets_seen, refused);
+}
+
 // A bank takes one operation a cycle from all sources, so both ports on one
 // bank share it, and each port alone on its own bank runs at full rate. The
 // traffic of each port stays in one row, so the bank queue merges it and
