@@ -108,11 +108,13 @@ struct WriteBeat {
   uint32_t strb = 0;
 };
 
-// one write transaction of either AXI port after decoding
+// one write transaction of an AXI port after decoding
 struct WriteDecode {
   Resp resp = Resp::Okay;
   bool counted_error = false;
   bool dropped = false;
+  // a legal remote doorbell to a file closed to remote doorbells
+  bool refused = false;
   unsigned file = 0;
   std::vector<FileOp> ops;
 };
@@ -128,6 +130,10 @@ struct ReadDecode {
 WriteDecode decode_doorbell_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats,
                                   const Geometry& geometry);
 ReadDecode decode_doorbell_read(const AddrPhase& ar, const Geometry& geometry);
+// the remote port decodes like the doorbell port and refuses a legal doorbell
+// to a file whose REMOTE_EN bit is 0
+WriteDecode decode_remote_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats,
+                                bool file_open, const Geometry& geometry);
 WriteDecode decode_register_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats,
                                   const Geometry& geometry);
 ReadDecode decode_register_read(const AddrPhase& ar, const Geometry& geometry);
@@ -157,6 +163,10 @@ constexpr uint32_t SRAM_READS = BC_CFG_SRAM_READS;
 constexpr uint32_t SRAM_WRITES = BC_CFG_SRAM_WRITES;
 constexpr uint32_t WIRED_DROP_COUNT = BC_CFG_WIRED_DROP_COUNT;
 constexpr uint32_t MOD_PRESCALE = BC_CFG_MOD_PRESCALE;
+constexpr uint32_t REMOTE_DROP_COUNT = BC_CFG_REMOTE_DROP_COUNT;
+constexpr uint32_t REMOTE_ERR_COUNT = BC_CFG_REMOTE_ERR_COUNT;
+constexpr uint32_t REMOTE_EN = BC_CFG_REMOTE_EN(0);
+constexpr unsigned REMOTE_EN_REGS = BC_REMOTE_EN_REGS;
 constexpr uint32_t MODERATION = BC_CFG_MODERATION(0);
 constexpr uint32_t SLOT_FILE = BC_CFG_SLOT_FILE(0);
 constexpr uint32_t SWAP = BC_CFG_SWAP;
@@ -166,6 +176,7 @@ constexpr uint32_t ID_VALUE = BC_CFG_ID_VALUE;
 constexpr uint32_t BANK_IDLE_RESET = BC_BANK_IDLE_RESET;
 constexpr uint32_t STATUS_INIT_DONE = BC_STATUS_INIT_DONE;
 constexpr uint32_t STATUS_SWAP_BUSY = BC_STATUS_SWAP_BUSY;
+constexpr uint32_t STATUS_REMOTE_BUSY = BC_STATUS_REMOTE_BUSY;
 constexpr uint32_t PRESCALE_MASK = BC_MOD_PRESCALE_MASK;
 constexpr uint32_t MODERATION_MASK = BC_MOD_VALUE(~0u, ~0u, ~0u);
 constexpr uint32_t SWAP_BUSY = BC_SWAP_BUSY;
@@ -188,6 +199,11 @@ struct CfgDecode {
 CfgDecode decode_cfg(uint32_t addr, const Geometry& geometry);
 bool cfg_is_mapped(uint32_t addr, const Geometry& geometry);
 bool cfg_may_wait(uint32_t addr, const Geometry& geometry);
+
+// REMOTE_EN registers: the index of a register address, or -1, and the bits
+// of the files that exist
+int remote_en_index(uint32_t addr);
+uint32_t remote_en_mask(unsigned index, const Geometry& geometry);
 
 namespace reg {
 constexpr uint32_t CLAIM = BC_RG_CLAIM;
@@ -309,8 +325,11 @@ class Model {
   const Geometry& geometry() const { return geometry_; }
 
   Resp doorbell_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats);
+  Resp remote_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats);
   Resp register_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats);
   Resp doorbell_read(const AddrPhase& ar, std::vector<uint64_t>& data);
+  Resp remote_read(const AddrPhase& ar, std::vector<uint64_t>& data);
+  bool remote_open(unsigned file) const;
   Resp register_read(const AddrPhase& ar, std::vector<uint64_t>& data);
 
   // configuration port with initialization done and no memory error pending
@@ -378,6 +397,9 @@ class Model {
   uint32_t db_drop_count_ = 0;
   uint32_t db_err_count_ = 0;
   uint32_t reg_err_count_ = 0;
+  uint32_t remote_drop_count_ = 0;
+  uint32_t remote_err_count_ = 0;
+  std::vector<uint32_t> remote_en_;
   uint32_t bank_idle_ = cfg::BANK_IDLE_RESET;
 };
 

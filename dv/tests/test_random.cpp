@@ -113,11 +113,13 @@ void random_traffic(Bench &bench, unsigned cycles, bool inject) {
   cores.per_mille = 120 * share / hot_count;
   cores.max_per_slot = 2;
   cores.complete_pct = 30;
-  bench.agents = {&mesh, &cores};
+  RemoteMesh remote(bench, mesh);
+  bench.agents = {&mesh, &remote, &cores};
 
   static const uint16_t counters[] = {
-      BC_CFG_STATUS,        BC_CFG_ERR_STATUS,  BC_CFG_DB_DROP_COUNT, BC_CFG_DB_ERR_COUNT,
-      BC_CFG_REG_ERR_COUNT, BC_CFG_BANK_STATUS, BC_CFG_ERR_CE_COUNT,  BC_CFG_ERR_LOC};
+      BC_CFG_STATUS,        BC_CFG_ERR_STATUS,    BC_CFG_DB_DROP_COUNT,     BC_CFG_DB_ERR_COUNT,
+      BC_CFG_REG_ERR_COUNT, BC_CFG_BANK_STATUS,   BC_CFG_ERR_CE_COUNT,      BC_CFG_ERR_LOC,
+      BC_CFG_REMOTE_EN(0),     BC_CFG_REMOTE_EN(1), BC_CFG_REMOTE_DROP_COUNT, BC_CFG_REMOTE_ERR_COUNT};
   uint64_t end = bench.cycle + cycles;
   unsigned ops = 0;
   while (bench.cycle < end) {
@@ -133,7 +135,7 @@ void random_traffic(Bench &bench, unsigned cycles, bool inject) {
       else if (bench.rng() % 20 == 0)
         bench.apb_post(true, BC_CFG_BANK_IDLE, unsigned(bench.rng() % 40));
       else
-        bench.apb_post(false, counters[bench.rng() % 8]);
+        bench.apb_post(false, counters[bench.rng() % 12]);
     }
     bench.step();
   }
@@ -144,8 +146,11 @@ void random_traffic(Bench &bench, unsigned cycles, bool inject) {
   bench.step(100);
   for (unsigned slot : hot) bench.rg_read(slot, BC_RG_PENDING(0), 15, 3);
   bench.drain();
-  bench.note("%llu doorbells (%llu illegal), %llu claims, %u register operations in %u cycles",
+  bench.note("%llu doorbells (%llu illegal), %llu remote (%llu illegal, %llu REMOTE_EN toggles), "
+             "%llu claims, %u register operations in %u cycles",
              (unsigned long long)mesh.doorbells, (unsigned long long)mesh.illegal,
+             (unsigned long long)remote.remote.doorbells,
+             (unsigned long long)remote.remote.illegal, (unsigned long long)remote.toggles,
              (unsigned long long)cores.claims, ops, cycles);
 }
 
