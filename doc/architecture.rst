@@ -185,15 +185,22 @@ at the router, as the doorbell port does.
    * - 1
      - check stage, against ``REMOTE_EN`` as it stands after the edge that ends cycle 0
    * - 2
-     - push register, set offered to the bank router, ``REMOTE_BUSY`` high
+     - push register, set offered to the bank router
    * - last cycle before the router takes the set
-     - ``REMOTE_BUSY`` still high, the set enters the bank queue at the end of this cycle
+     - the set enters the bank queue at the end of this cycle
 
-``REMOTE_BUSY`` is the OR of the set bits of the push register and the skid
-entry of the remote port, which hold every set that has passed the check
-until the router takes it. It is read combinationally into ``STATUS``. A
-doorbell still in the check stage is left out, because it sees any
-``REMOTE_EN`` write that completed before a ``STATUS`` read could begin.
+The push register and the skid entry each carry a busy mark, and
+``REMOTE_BUSY`` is the OR of the two marks. A ``REMOTE_EN`` write marks, at
+the edge that completes it, every set that has passed the check by then: the
+sets in the push register and the skid entry, and the set leaving the check
+stage in that cycle, whose mark goes with it into the push register or the
+skid entry. A mark moves with its set and is gone once the router takes the
+set. Sets checked after the write arrive unmarked, so remote traffic to open
+files leaves the bit alone, and a refused or dropped doorbell is never
+marked because it holds no set. Sets leave in the order of their checks, so
+the marked sets are always the oldest ones held, and the skid entry is
+marked only while the push register is. The marks are flops, and ``STATUS``
+reads their OR combinationally in the access phase.
 
 The remote port has its own drop and error outputs, counted in
 ``REMOTE_DROP_COUNT`` and ``REMOTE_ERR_COUNT`` with the rules of the doorbell

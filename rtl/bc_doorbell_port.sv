@@ -306,7 +306,35 @@ module bc_doorbell_port
     assign arrive = check_valid_r;
     assign check_stall = check_valid_r && !main_free;
     assign o_remote_en = enable_r;
-    assign o_remote_busy = (main_valid_r && main_r.is_set) || (skid_valid_r && skid_r.is_set);
+
+    // busy marks
+    // A REMOTE_EN write marks every set that has passed the check by the end
+    // of its cycle, the one in the check stage included. Sets checked later
+    // stay unmarked, so remote traffic to open files cannot hold the status.
+    logic main_mark_r;
+    logic skid_mark_r;
+    logic main_mark;
+    logic skid_mark;
+    logic arriving_mark;
+
+    assign main_mark = main_valid_r && (main_mark_r || (i_remote_en_write && main_r.is_set));
+    assign skid_mark = skid_valid_r && (skid_mark_r || (i_remote_en_write && skid_r.is_set));
+    assign arriving_mark = arrive && i_remote_en_write && txn_arriving.is_set;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        main_mark_r <= 1'b0;
+        skid_mark_r <= 1'b0;
+      end else if (main_free) begin
+        main_mark_r <= skid_valid_r ? skid_mark : arriving_mark;
+        skid_mark_r <= 1'b0;
+      end else begin
+        main_mark_r <= main_mark;
+        skid_mark_r <= arrive ? arriving_mark : skid_mark;
+      end
+    end
+
+    assign o_remote_busy = main_mark_r || skid_mark_r;
   end else begin : g_no_check
     assign check_valid_r = 1'b0;
     assign check_r = '0;
@@ -484,12 +512,32 @@ module bc_doorbell_port
     ))
     else $error("checked doorbell lost or passed on the way to the skid entry");
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> o_remote_busy)
-    else $error("checked set offered while not shown as busy");
+    // busy marks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     g_check.main_mark_r |-> main_valid_r && main_r.is_set)
+    else $error("busy mark on a push register without a set");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     skid_valid_r && skid_r.is_set |-> o_remote_busy)
-    else $error("checked set in the skid entry not shown as busy");
+                     g_check.skid_mark_r |-> skid_valid_r && skid_r.is_set && g_check.main_mark_r)
+    else $error("busy mark on the skid entry alone or without a set");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_remote_en_write && o_req_valid && !i_req_ready |=> o_remote_busy)
+    else $error("set held across a REMOTE_EN write not shown as busy");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_remote_en_write && (skid_valid_r && skid_r.is_set
+                     || check_valid_r && txn_arriving.is_set) |=> o_remote_busy)
+    else $error("set held across a REMOTE_EN write not shown as busy");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !i_remote_en_write && !o_remote_busy |=> !o_remote_busy)
+    else $error("REMOTE_BUSY raised without a REMOTE_EN write");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_remote_busy && !i_remote_en_write && i_req_ready
+                     && !(skid_valid_r && g_check.skid_mark_r) |=> !o_remote_busy)
+    else $error("REMOTE_BUSY held after its last marked set left");
   end
 `endif
 

@@ -351,6 +351,37 @@ module bc_formal_doorbell
     end
   end
 
+  // sets counted in REMOTE_BUSY
+  // Sets reach the router in the order of their checks, so the sets checked
+  // by the last REMOTE_EN write are always the oldest ones held.
+  logic passed_set;
+  logic [OWED_W-1:0] checked_r;
+  logic [OWED_W-1:0] counted_r;
+
+  logic main_mark;
+  logic skid_mark;
+
+  assign passed_set = REMOTE && paired_r && fresh_set && !fresh_closed;
+
+  if (REMOTE) begin : g_marks
+    assign main_mark = dut.g_check.main_mark_r;
+    assign skid_mark = dut.g_check.skid_mark_r;
+  end else begin : g_no_marks
+    assign main_mark = 1'b0;
+    assign skid_mark = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      checked_r <= '0;
+      counted_r <= '0;
+    end else begin
+      checked_r <= checked_r + OWED_W'(passed_set) - OWED_W'(push_hs);
+      if (en_write) counted_r <= checked_r + OWED_W'(passed_set) - OWED_W'(push_hs);
+      else counted_r <= counted_r - OWED_W'(push_hs && counted_r != '0);
+    end
+  end
+
   // one watched write, picked as it completes
   typedef enum logic [1:0] {
     WATCH_IDLE,
@@ -617,6 +648,12 @@ module bc_formal_doorbell
                     && int'(dut.aw_hold_r[k].local_file) < NUM_FILES / NUM_BANKS);
         end
         assert (paired_r == dut.check_valid_r);
+        assert (int'(checked_r) == int'(dut.main_valid_r && dut.main_r.is_set)
+                + int'(dut.skid_valid_r && dut.skid_r.is_set));
+        assert (int'(counted_r) == int'(main_mark) + int'(skid_mark));
+        assert (counted_r <= checked_r);
+        if (main_mark) assert (dut.main_valid_r && dut.main_r.is_set);
+        if (skid_mark) assert (main_mark && dut.skid_valid_r && dut.skid_r.is_set);
         assert (!dut.check_valid_r || !dut.skid_valid_r);
         assert (int'(unpaired_r) == tail_count - int'(dut.main_valid_r) - int'(dut.skid_valid_r)
                 - int'(dut.check_valid_r));
@@ -663,9 +700,8 @@ module bc_formal_doorbell
 `endif
 
 `ifdef PROOF_REMOTE_BUSY
-      // every set that passed its check shows as busy until its push
-      if (write_watch_r == WATCH_ON && write_pair_r == PAIR_DONE && write_set && !write_pushed_r)
-        assert (remote_busy);
+      // busy exactly while a set checked by the last REMOTE_EN write waits
+      assert (remote_busy == (counted_r != '0));
 `endif
 
 `ifdef PROOF_READ
