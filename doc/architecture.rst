@@ -169,11 +169,16 @@ the path through the bank router into the bank queues past the clock period
 by about 0.3 ns in synthesis.
 
 The check stage holds an entry for one cycle only. Its entry goes to the
-push register when that frees, and to the skid entry otherwise, so a pairing
-waits in a cycle in which the stage is full and the push register stays
-full. The port therefore keeps its rate of one doorbell a cycle while the
-router takes its sets, and loses one cycle for each cycle that a set waits
-at the router, as the doorbell port does.
+push register when that frees, and to the skid entry otherwise. A pairing
+waits only in a cycle in which the push register stays full and the skid
+entry or the stage holds an entry. In the cycle in which the skid entry
+moves up to the push register, a pairing goes ahead, because its doorbell
+reaches the push register or the skid entry only a cycle later. The port
+therefore keeps its rate of one doorbell a cycle while the router takes its
+sets, and loses one cycle for each cycle that a set waits at the router, as
+the doorbell port does. The ready of the router reaches the pairing of the
+remote port through this rule, while the doorbell port pairs from the state
+of its skid entry alone.
 
 .. list-table::
    :header-rows: 1

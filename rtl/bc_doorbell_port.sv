@@ -128,7 +128,7 @@ module bc_doorbell_port
   logic main_free;
   logic check_valid_r;
   txn_t check_r;
-  logic check_stall;
+  logic room;
   logic arrive;
   txn_t txn_arriving;
 
@@ -192,7 +192,7 @@ module bc_doorbell_port
   assign w_cur_valid = w_count_r != '0 || w_hs;
   assign w_cur = w_count_r != '0 ? w_hold_r[0] : w_in;
 
-  assign fire = aw_cur_valid && w_cur_valid && !skid_valid_r && !check_stall;
+  assign fire = aw_cur_valid && w_cur_valid && room;
   assign last_beat = aw_beat_r == aw_cur.len;
   assign complete = fire && last_beat;
 
@@ -252,9 +252,9 @@ module bc_doorbell_port
   // A paired doorbell spends one cycle in a check stage, where the enable of
   // its file is selected, before it reaches the push register. The select
   // would not fit in the push register's cycle, whose request runs on through
-  // the bank router into the bank queues. A pairing waits while the stage
-  // holds an entry that the push register cannot take, because that entry
-  // then fills the skid entry, so the stage never holds one for two cycles.
+  // the bank router into the bank queues. A pairing waits only while the push
+  // register stays full and the skid entry or the stage is taken, so the stage
+  // never holds an entry for two cycles.
   if (REMOTE) begin : g_check
     localparam int PLACE_W = LOCAL_W + BANK_W;
 
@@ -304,7 +304,7 @@ module bc_doorbell_port
     end
 
     assign arrive = check_valid_r;
-    assign check_stall = check_valid_r && !main_free;
+    assign room = main_free || (!skid_valid_r && !check_valid_r);
     assign o_remote_en = enable_r;
 
     // busy marks
@@ -340,7 +340,7 @@ module bc_doorbell_port
     assign check_r = '0;
     assign arrive = complete;
     assign txn_arriving = txn_new;
-    assign check_stall = 1'b0;
+    assign room = !skid_valid_r;
     assign o_remote_en = '0;
     assign o_remote_busy = 1'b0;
 
