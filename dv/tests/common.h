@@ -8,18 +8,19 @@
 
 #include "agents.h"
 #include "bench.h"
+#include "bc_regs.h"
 
 namespace bc {
 
 inline uint32_t claim_value(unsigned file, unsigned identity) {
-  return identity == 0 ? 0 : (file << 16) | identity;
+  return identity == 0 ? 0 : BC_CLAIM_VALUE(file, identity);
 }
 
 // reset, initialization and the usual random handshake timing
 inline void start(Bench &bench, int ready_pct = 70) {
   bench.reset(4);
   bench.wait_init();
-  for (auto *master : {&bench.db, &bench.rg}) {
+  for (auto *master : {&bench.db, &bench.rd, &bench.rg}) {
     master->knobs.aw_gap_pct = 20;
     master->knobs.w_gap_pct = 20;
     master->knobs.ar_gap_pct = 20;
@@ -30,7 +31,7 @@ inline void start(Bench &bench, int ready_pct = 70) {
 }
 
 inline void tight(Bench &bench) {
-  for (auto *master : {&bench.db, &bench.rg}) {
+  for (auto *master : {&bench.db, &bench.rd, &bench.rg}) {
     master->knobs.aw_gap_pct = 0;
     master->knobs.w_gap_pct = 0;
     master->knobs.ar_gap_pct = 0;
@@ -38,6 +39,19 @@ inline void tight(Bench &bench) {
   }
   bench.set_backpressure(100);
   bench.apb.gap_pct = 0;
+}
+
+// REMOTE_EN of one file, read, modified and written back
+inline void remote_open(Bench &bench, unsigned file, bool open) {
+  const uint16_t addr = uint16_t(BC_CFG_REMOTE_EN(BC_REMOTE_EN_REG(file)));
+  uint32_t value = bench.apb_read(addr);
+  value = open ? value | BC_REMOTE_EN_BIT(file) : value & ~BC_REMOTE_EN_BIT(file);
+  bench.apb_write(addr, value);
+}
+
+inline void remote_open_all(Bench &bench) {
+  for (unsigned reg = 0; reg <= BC_REMOTE_EN_REG(NUM_FILES - 1); ++reg)
+    bench.apb_write(uint16_t(BC_CFG_REMOTE_EN(reg)), remote_en_mask(reg, built_size()));
 }
 
 inline void enable_all(Bench &bench, unsigned slot, bool deliver = true) {
@@ -78,8 +92,8 @@ inline void core_slots(std::initializer_list<unsigned> cores, std::vector<unsign
 }
 
 // fields of a claim result
-inline uint32_t identity_of(uint32_t result) { return result & 0x3FF; }
-inline unsigned file_of(uint32_t result) { return (result >> 16) & 0x1FF; }
+inline uint32_t identity_of(uint32_t result) { return BC_CLAIM_ID(result); }
+inline unsigned file_of(uint32_t result) { return BC_CLAIM_FILE(result); }
 
 // the file that is number index among the files of a bank
 inline unsigned files_in_bank(unsigned bank, unsigned index) {

@@ -486,10 +486,15 @@ struct Traffic {
   std::vector<unsigned> hot;
   unsigned share;
   MeshMaster mesh;
+  RemoteMesh remote;
   CoreClaimer cores;
 
   Traffic(Bench &bench_in, unsigned hot_count)
-      : bench(bench_in), share(std::min(NUM_FILES, hot_count)), mesh(bench_in), cores(bench_in) {
+      : bench(bench_in),
+        share(std::min(NUM_FILES, hot_count)),
+        mesh(bench_in),
+        remote(bench_in, mesh),
+        cores(bench_in) {
     for (unsigned n = 0; n < hot_count; ++n) hot.push_back(unsigned(bench.rng() % NUM_FILES));
     enable_slots(bench, hot);
     mesh.enabled = true;
@@ -503,7 +508,7 @@ struct Traffic {
     cores.per_mille = 120 * share / hot_count;
     cores.max_per_slot = 2;
     cores.complete_pct = 30;
-    bench.agents = {&mesh, &cores};
+    bench.agents = {&mesh, &remote, &cores};
     register_limit = std::max(1u, 6 * share / hot_count);
   }
 
@@ -526,9 +531,11 @@ struct Traffic {
   unsigned register_limit = 1;
 };
 
-const uint16_t counters[] = {BC_CFG_DB_DROP_COUNT, BC_CFG_DB_ERR_COUNT, BC_CFG_REG_ERR_COUNT,
-                             BC_CFG_ERR_CE_COUNT,  BC_CFG_ERR_UE_COUNT, BC_CFG_ERR_STATUS,
-                             BC_CFG_ERR_LOC,       BC_CFG_STATUS};
+const uint16_t counters[] = {BC_CFG_DB_DROP_COUNT,     BC_CFG_DB_ERR_COUNT, BC_CFG_REG_ERR_COUNT,
+                             BC_CFG_ERR_CE_COUNT,      BC_CFG_ERR_UE_COUNT, BC_CFG_ERR_STATUS,
+                             BC_CFG_ERR_LOC,           BC_CFG_STATUS,       BC_CFG_REMOTE_DROP_COUNT,
+                             BC_CFG_REMOTE_ERR_COUNT};
+constexpr unsigned COUNTERS = sizeof counters / sizeof counters[0];
 
 }  // namespace
 
@@ -551,6 +558,7 @@ BC_TEST(random_stall, 3000000) {
         if (kind == 1) bench.db.knobs.bready_pct = 100;
         if (kind == 2) bench.rg.knobs.rready_pct = 100;
         if (kind == 3) bench.rg.knobs.bready_pct = 100;
+        if (kind == 4) bench.rd.knobs.bready_pct = 100;
         phase_end = bench.cycle + 20 + bench.rng() % 400;
         ++stalls;
       } else {
@@ -560,9 +568,10 @@ BC_TEST(random_stall, 3000000) {
     }
     traffic.step_register_port();
     if (bench.apb.idle() && bench.rng() % 30 == 0) {
-      const uint16_t addr = counters[bench.rng() % 8];
+      const uint16_t addr = counters[bench.rng() % COUNTERS];
       if (bench.rng() % 4 == 0 && addr != BC_CFG_STATUS && addr != BC_CFG_ERR_LOC) {
-        bench.apb_post(true, addr, addr == BC_CFG_ERR_STATUS ? 3 : uint32_t(bench.rng()));
+        const uint32_t both = BC_ERR_STATUS_CE | BC_ERR_STATUS_UE;
+        bench.apb_post(true, addr, addr == BC_CFG_ERR_STATUS ? both : uint32_t(bench.rng()));
         ++clears;
       } else {
         bench.apb_post(false, addr);
@@ -648,7 +657,7 @@ BC_TEST(random_ecc_kinds, 3000000) {
         bench.apb_post(true, addr, addr == BC_CFG_ERR_STATUS ? uint32_t(1 + bench.rng() % 3) : 0);
         ++clears;
       } else {
-        bench.apb_post(false, counters[bench.rng() % 8]);
+        bench.apb_post(false, counters[bench.rng() % COUNTERS]);
       }
     }
     bench.step();
@@ -1224,7 +1233,10 @@ BC_TEST(swap_wired_random, 4000000) {
   wired.devices.edge_sources = edge_sources;
   wired.devices.edge_per_mille = 6;
   wired.devices.min_spacing = 64;
-  bench.agents = {&wired.devices, &wired.wake, &wired.qchannel, &mesh, &cores};
+  // the ledger takes every doorbell as a set, so no file is closed to remote ones
+  RemoteMesh remote(bench, mesh);
+  remote.toggle_per_mille = 0;
+  bench.agents = {&wired.devices, &wired.wake, &wired.qchannel, &mesh, &remote, &cores};
 
   unsigned swaps = 0, settings = 0;
   size_t seen = 0;
@@ -1659,7 +1671,8 @@ BC_TEST(swap_power_random, 4000000) {
   wake.wake_latency = 30;
   QChannelController qchannel(bench);
   qchannel.hold_cycles = 60;
-  bench.agents = {&mesh, &cores, &wake, &qchannel};
+  RemoteMesh remote(bench, mesh);
+  bench.agents = {&mesh, &remote, &cores, &wake, &qchannel};
 
   unsigned swaps = 0, requests = 0;
   const uint64_t end = bench.cycle + 30000;

@@ -113,11 +113,15 @@ void random_traffic(Bench &bench, unsigned cycles, bool inject) {
   cores.per_mille = 120 * share / hot_count;
   cores.max_per_slot = 2;
   cores.complete_pct = 30;
-  bench.agents = {&mesh, &cores};
+  RemoteMesh remote(bench, mesh);
+  bench.agents = {&mesh, &remote, &cores};
 
   static const uint16_t counters[] = {
-      BC_CFG_STATUS,        BC_CFG_ERR_STATUS,  BC_CFG_DB_DROP_COUNT, BC_CFG_DB_ERR_COUNT,
-      BC_CFG_REG_ERR_COUNT, BC_CFG_BANK_STATUS, BC_CFG_ERR_CE_COUNT,  BC_CFG_ERR_LOC};
+      BC_CFG_STATUS,           BC_CFG_ERR_STATUS,       BC_CFG_DB_DROP_COUNT,
+      BC_CFG_DB_ERR_COUNT,     BC_CFG_REG_ERR_COUNT,    BC_CFG_BANK_STATUS,
+      BC_CFG_ERR_CE_COUNT,     BC_CFG_ERR_LOC,          BC_CFG_REMOTE_EN(0),
+      BC_CFG_REMOTE_EN(1),     BC_CFG_REMOTE_DROP_COUNT, BC_CFG_REMOTE_ERR_COUNT};
+  constexpr unsigned COUNTERS = sizeof counters / sizeof counters[0];
   uint64_t end = bench.cycle + cycles;
   unsigned ops = 0;
   while (bench.cycle < end) {
@@ -127,13 +131,14 @@ void random_traffic(Bench &bench, unsigned cycles, bool inject) {
       ++ops;
     }
     if (bench.apb.idle() && bench.rng() % 50 == 0) {
-      if (inject && bench.rng() % 40 == 0)
-        bench.apb_post(true, BC_CFG_INJECT,
-                       unsigned(bench.rng() % 64) | (unsigned(bench.rng() % 8) << 16) | (1u << 31));
-      else if (bench.rng() % 20 == 0)
+      if (inject && bench.rng() % 40 == 0) {
+        const unsigned bit = unsigned(bench.rng() % 64);
+        const unsigned bank = unsigned(bench.rng() % 8);
+        bench.apb_post(true, BC_CFG_INJECT, BC_INJECT_VALUE(bank, bit, 0, false));
+      } else if (bench.rng() % 20 == 0)
         bench.apb_post(true, BC_CFG_BANK_IDLE, unsigned(bench.rng() % 40));
       else
-        bench.apb_post(false, counters[bench.rng() % 8]);
+        bench.apb_post(false, counters[bench.rng() % COUNTERS]);
     }
     bench.step();
   }
@@ -144,8 +149,11 @@ void random_traffic(Bench &bench, unsigned cycles, bool inject) {
   bench.step(100);
   for (unsigned slot : hot) bench.rg_read(slot, BC_RG_PENDING(0), 15, 3);
   bench.drain();
-  bench.note("%llu doorbells (%llu illegal), %llu claims, %u register operations in %u cycles",
+  bench.note("%llu doorbells (%llu illegal), %llu remote (%llu illegal, %llu REMOTE_EN toggles), "
+             "%llu claims, %u register operations in %u cycles",
              (unsigned long long)mesh.doorbells, (unsigned long long)mesh.illegal,
+             (unsigned long long)remote.remote.doorbells,
+             (unsigned long long)remote.remote.illegal, (unsigned long long)remote.toggles,
              (unsigned long long)cores.claims, ops, cycles);
 }
 

@@ -1,5 +1,3 @@
-#include <array>
-
 #include "common.h"
 
 namespace bc {
@@ -174,55 +172,9 @@ BC_TEST(reg_errors, 200000) {
   bench.note("%u erroneous register port accesses answered and counted", cases);
 }
 
-// The counters and access bits of the remote doorbell port, which no test
-// here drives. The counters stay 0 and REMOTE_EN keeps the bits of the files
-// built.
-class RemoteRegisters : public CfgMonitor {
- public:
-  explicit RemoteRegisters(Bench &bench) : bench_(bench) { bench_.sb.set_cfg_monitor(this); }
-  ~RemoteRegisters() override { bench_.sb.set_cfg_monitor(nullptr); }
-
-  bool apb(uint64_t cycle, bool write, uint32_t addr, uint32_t wdata, uint32_t rdata,
-           bool slverr) override {
-    const bool counter = addr == BC_CFG_REMOTE_DROP_COUNT || addr == BC_CFG_REMOTE_ERR_COUNT;
-    const bool access =
-        addr >= BC_CFG_REMOTE_EN(0) && addr < BC_CFG_REMOTE_EN(BC_REMOTE_EN_REGS) && addr % 4 == 0;
-    if (!counter && !access) return false;
-    ++checked;
-    bench_.check(!slverr, "cycle %llu: %s of 0x%04x answered PSLVERR", (unsigned long long)cycle,
-                 write ? "write" : "read", addr);
-    const unsigned reg = (addr - BC_CFG_REMOTE_EN(0)) / 4;
-    if (write) {
-      if (access) enable_[reg] = wdata & files_of(reg);
-      return true;
-    }
-    const uint32_t expected = access ? enable_[reg] : 0;
-    bench_.check(rdata == expected, "cycle %llu: read of 0x%04x gave 0x%08x, expected 0x%08x",
-                 (unsigned long long)cycle, addr, rdata, expected);
-    return true;
-  }
-
-  void reset() override { enable_.fill(0); }
-
-  unsigned checked = 0;
-
- private:
-  // bits of the files built in register reg
-  static uint32_t files_of(unsigned reg) {
-    uint32_t bits = 0;
-    for (unsigned file = 32 * reg; file < 32 * reg + 32 && file < NUM_FILES; ++file)
-      bits |= BC_REMOTE_EN_BIT(file);
-    return bits;
-  }
-
-  Bench &bench_;
-  std::array<uint32_t, BC_REMOTE_EN_REGS> enable_{};
-};
-
 // every response of the doorbell port
 BC_TEST(db_errors, 200000) {
   start(bench, 60);
-  RemoteRegisters remote(bench);
   MeshMaster mesh(bench);
   for (int n = 0; n < 300; ++n) mesh.submit_illegal();
   for (uint32_t identity : {0u, 1024u, 1025u, 0x10000u, 0xFFFFFFFFu}) bench.doorbell(12, identity);
@@ -235,8 +187,10 @@ BC_TEST(db_errors, 200000) {
   }
 
   // the doorbell port's drops and errors count in its own counters only
+  const uint64_t checked = bench.sb.remote_register_checks();
   for (uint16_t addr : {BC_CFG_REMOTE_DROP_COUNT, BC_CFG_REMOTE_ERR_COUNT}) bench.apb_read(addr);
-  bench.check(remote.checked == 2, "%u remote counter reads checked", remote.checked);
+  bench.check(bench.sb.remote_register_checks() == checked + 2, "%llu remote counter reads checked",
+              (unsigned long long)(bench.sb.remote_register_checks() - checked));
   bench.note("%llu illegal accesses, 5 dropped and 50 legal doorbells",
              (unsigned long long)mesh.illegal);
 }
@@ -244,7 +198,7 @@ BC_TEST(db_errors, 200000) {
 // every configuration register
 BC_TEST(apb_map, 50000) {
   start(bench, 100);
-  RemoteRegisters remote(bench);
+  const uint64_t checked = bench.sb.remote_register_checks();
   std::vector<uint16_t> mapped = {BC_CFG_ID,
                                   BC_CFG_STATUS,
                                   BC_CFG_ERR_CTRL,
@@ -272,8 +226,7 @@ BC_TEST(apb_map, 50000) {
   for (uint16_t addr : mapped) bench.apb_read(addr);
   for (uint16_t addr : unmapped) bench.apb_read(addr);
   for (uint16_t addr : {0x008, 0x05C, 0x0C0, 0x1800, 0xFFFC}) bench.apb_write(addr, 0xFFFFFFFF);
-  const uint32_t status = bench.apb_read(BC_CFG_STATUS);
-  bench.check(!(status & BC_STATUS_REMOTE_BUSY), "STATUS.REMOTE_BUSY set with no remote doorbell");
+  bench.apb_read(BC_CFG_STATUS);
 
   // unit windows at both ends of their index range
   for (uint16_t addr :
@@ -302,8 +255,9 @@ BC_TEST(apb_map, 50000) {
   bench.apb_write(BC_CFG_INJECT, 0);
   bench.apb_write(BC_CFG_BANK_IDLE, BC_BANK_IDLE_RESET);
   bench.apb_read(BC_CFG_BANK_IDLE);
-  bench.check(remote.checked == 4 * (2 + BC_REMOTE_EN_REGS) + 2 + BC_REMOTE_EN_REGS,
-              "%u remote register transfers checked", remote.checked);
+  const uint64_t remote = bench.sb.remote_register_checks() - checked;
+  bench.check(remote == 4 * (2 + BC_REMOTE_EN_REGS) + 2 + BC_REMOTE_EN_REGS,
+              "%llu remote register transfers checked", (unsigned long long)remote);
   bench.note("%zu mapped, 7 window and %zu unmapped configuration addresses", mapped.size(),
              unmapped.size());
 }
