@@ -374,7 +374,7 @@ synth:
 # a layout in one piece, so the top runs at a reduced size and the units
 # whose paths shrink with it run alone at full size.
 PNR_RUNS ?= select remap route steering arbiter moderation deliver lines power config \
-	doorbell register router top
+	doorbell remote register router top
 PNR_TOP_top := bc_top
 PNR_PARAMS_top := NUM_CORES=1 FILES_PER_CORE=4 NUM_IDS=1024 NUM_BANKS=1 NUM_WIRED=4 \
 	NUM_CORE_SETS=2
@@ -389,6 +389,8 @@ PNR_TOP_lines := bc_line_router
 PNR_TOP_power := bc_power
 PNR_TOP_config := bc_apb_cfg
 PNR_TOP_doorbell := bc_doorbell_port
+PNR_TOP_remote := bc_doorbell_port
+PNR_PARAMS_remote := REMOTE=1
 PNR_TOP_register := bc_reg_port
 PNR_TOP_router := bc_bank_router
 PNR_DIR := $(BUILD)/pnr
