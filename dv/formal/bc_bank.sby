@@ -2,8 +2,10 @@
 row_source_bank0
 row_source_bank1
 sram_access
-nothing_lost
-correct_choice
+nothing_lost_bank0
+nothing_lost_bank1
+correct_choice_bank0
+correct_choice_bank1
 no_duplicate_bank0
 no_duplicate_bank1
 line_bound_bank0
@@ -13,22 +15,33 @@ line_bound_bank1
 row_source_bank0: mode prove
 row_source_bank1: mode prove
 sram_access: mode prove
-nothing_lost: mode bmc
-correct_choice: mode bmc
-no_duplicate_bank0: mode bmc
-no_duplicate_bank1: mode bmc
+nothing_lost_bank0: mode prove
+nothing_lost_bank1: mode prove
+correct_choice_bank0: mode prove
+correct_choice_bank1: mode prove
+no_duplicate_bank0: mode prove
+no_duplicate_bank1: mode prove
 line_bound_bank0: mode bmc
 line_bound_bank1: mode bmc
-depth 36
+line_bound_bank0: depth 36
+line_bound_bank1: depth 36
+nothing_lost_bank0: depth 1
+nothing_lost_bank1: depth 1
+correct_choice_bank0: depth 1
+correct_choice_bank1: depth 1
+no_duplicate_bank0: depth 1
+no_duplicate_bank1: depth 1
 
 [engines]
 row_source_bank0: abc scorr; dc2; pdr
 row_source_bank1: abc scorr; dc2; pdr
 sram_access: abc pdr
-nothing_lost: abc bmc3
-correct_choice: abc bmc3
-no_duplicate_bank0: abc bmc3
-no_duplicate_bank1: abc bmc3
+nothing_lost_bank0: smtbmc bitwuzla
+nothing_lost_bank1: smtbmc bitwuzla
+correct_choice_bank0: smtbmc bitwuzla
+correct_choice_bank1: smtbmc bitwuzla
+no_duplicate_bank0: smtbmc bitwuzla
+no_duplicate_bank1: smtbmc bitwuzla
 line_bound_bank0: abc bmc3
 line_bound_bank1: abc bmc3
 
@@ -36,10 +49,12 @@ line_bound_bank1: abc bmc3
 row_source_bank0: read_slang -D PROOF_ROW_SOURCE -G WATCH_BANK=0 -F bc_bank.f
 row_source_bank1: read_slang -D PROOF_ROW_SOURCE -G WATCH_BANK=1 -F bc_bank.f
 sram_access: read_slang -D PROOF_SRAM_ACCESS -F bc_bank.f
-nothing_lost: read_slang -D PROOF_NOTHING_LOST -F bc_bank.f
-correct_choice: read_slang -D PROOF_CORRECT_CHOICE -F bc_bank.f
-no_duplicate_bank0: read_slang -D PROOF_NO_DUPLICATE -G WATCH_BANK=0 -F bc_bank.f
-no_duplicate_bank1: read_slang -D PROOF_NO_DUPLICATE -G WATCH_BANK=1 -F bc_bank.f
+nothing_lost_bank0: read_slang -D PROOF_NOTHING_LOST -D PROOF_COPIES -G WATCH_BANK=0 -F bc_bank.f
+nothing_lost_bank1: read_slang -D PROOF_NOTHING_LOST -D PROOF_COPIES -G WATCH_BANK=1 -F bc_bank.f
+correct_choice_bank0: read_slang -D PROOF_CORRECT_CHOICE -D PROOF_COPIES -G WATCH_BANK=0 -F bc_bank.f
+correct_choice_bank1: read_slang -D PROOF_CORRECT_CHOICE -D PROOF_COPIES -G WATCH_BANK=1 -F bc_bank.f
+no_duplicate_bank0: read_slang -D PROOF_NO_DUPLICATE -D PROOF_COPIES -G WATCH_BANK=0 -F bc_bank.f
+no_duplicate_bank1: read_slang -D PROOF_NO_DUPLICATE -D PROOF_COPIES -G WATCH_BANK=1 -F bc_bank.f
 line_bound_bank0: read_slang -D PROOF_LINE_BOUND -G WATCH_BANK=0 -F bc_bank.f
 line_bound_bank1: read_slang -D PROOF_LINE_BOUND -G WATCH_BANK=1 -F bc_bank.f
 prep -flatten -top bc_formal_bank

@@ -51,6 +51,12 @@ module bc_formal_bank
     if (WATCH_BANK >= 0) assume (file_bank(free_file, $clog2(NUM_BANKS)) == BANK_W'(WATCH_BANK));
   end
 
+  // The proofs with the auxiliary invariants arm no injection, because the
+  // repair of an injected error may rightly change a row.
+`ifdef PROOF_COPIES
+  always_comb assume (inject_valid == '0);
+`endif
+
   // bank slices
   logic                             slice_push_valid[NUM_BANKS];
   bank_op_t                         slice_push_op   [NUM_BANKS];
@@ -173,7 +179,9 @@ module bc_formal_bank
       .NUM_CORES     (NUM_CORES),
       .FILES_PER_CORE(FILES_PER_CORE),
       .NUM_IDS       (NUM_IDS),
-      .NUM_BANKS     (NUM_BANKS)
+      .NUM_BANKS     (NUM_BANKS),
+      .QUEUE_DEPTH   (QUEUE_DEPTH),
+      .WATCH_BANK    (WATCH_BANK)
   ) u_proof_checker (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
