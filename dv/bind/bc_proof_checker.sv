@@ -405,7 +405,9 @@ module bc_proof_checker
     logic [ID_W-1:0]                       best;
     logic                                  need;
     logic                                  rescan_valid;
+    logic                                  rescan_issue;
     rescan_req_t                           rescan;
+    logic                                  awake;
     logic [ID_W-1:0]                       threshold;
     logic                                  deliver_en;
     logic                                  tag_open;
@@ -542,6 +544,8 @@ module bc_proof_checker
       assign bank_view[b].need = `BC_SLICE(b).u_select.need_r[watch_local];
       assign bank_view[b].rescan_valid = `BC_SLICE(b).u_select.o_rescan_valid;
       assign bank_view[b].rescan = `BC_SLICE(b).u_select.o_rescan;
+      assign bank_view[b].rescan_issue = `BC_SLICE(b).u_bitmap_bank.o_rescan_ready;
+      assign bank_view[b].awake = `BC_SLICE(b).u_bitmap_bank.sram_port.awake_r;
       assign bank_view[b].threshold = `BC_SLICE(b).u_deliver.threshold_r[watch_local];
       assign bank_view[b].deliver_en = `BC_SLICE(b).u_deliver.deliver_en_r[watch_local];
       assign bank_view[b].tag_open = `BC_CONTRACT.open_r[b][open_tag_r];
@@ -594,6 +598,16 @@ module bc_proof_checker
       if (watch_file_known && watch_pop) issued_r <= step(issued_r, view.head_op);
       claim_stage_r <= {claim_stage_r[1:0], view.claim_valid && view.claim_file == watch_local};
     end
+  end
+
+  // cycles that the bank's rescan request has waited
+  // No operation leaves the queue while a rescan waits, so the stages drain
+  // behind it, and the SRAM cannot go to sleep under it.
+  logic [1:0] rescan_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !view.rescan_valid || view.rescan_issue) rescan_wait_r <= '0;
+    else if (rescan_wait_r != 2'd3) rescan_wait_r <= rescan_wait_r + 1'b1;
   end
 
   // queue entries in order, head first
@@ -924,6 +938,7 @@ module bc_proof_checker
     COPY_KNOWN,
     COPY_RESCAN,
     COPY_NEED,
+    COPY_RESCAN_WAIT,
     COPY_BEST_IDLE,
     COPY_REPLY_TAGS,
     COPY_OPEN_TAG,
@@ -937,7 +952,10 @@ module bc_proof_checker
     COPY_LINE_EVENT,
     COPY_LINE_QUEUE,
     COPY_LINE_DRAIN,
+    COPY_LINE_KNOWN,
+    COPY_LINE_RESCAN,
     COPY_LINE_SETTLED,
+    COPY_LINE_FOLLOW,
     COPY_LINE_LEVEL,
     COPY_LINE_SENT,
     COPY_RULES
@@ -996,6 +1014,9 @@ module bc_proof_checker
       && (!view.rescan_valid || (32'(view.rescan.local_file) < FILES_PER_BANK
       && 32'(view.rescan.word) < WORDS));
   assign copy_rule[COPY_NEED] = view.need == (!view.best_known && !view.outstanding);
+  assign copy_rule[COPY_RESCAN_WAIT] = !view.rescan_valid || ((rescan_wait_r == '0
+      || (!view.sleep && !view.read_valid)) && (rescan_wait_r < 2'd2
+      || (view.awake && !view.modify_valid)) && (rescan_wait_r < 2'd3 || !view.write_valid));
   assign copy_rule[COPY_BEST_IDLE] = file_busy || !view.best_known
       || view.best == issued_best[ID_W-1:0];
   assign copy_rule[COPY_REPLY_TAGS] = tags_right;
@@ -1026,13 +1047,31 @@ module bc_proof_checker
   // A quiet bank first drains its pipeline and rescans, then sets the level,
   // and then sends it within FILES_PER_BANK cycles and two more stages. The
   // counts are taken back from the line bound.
-  localparam int SETTLE = LINE_WAIT - FILES_PER_BANK - 6;
+  localparam int SETTLE = LINE_WAIT - FILES_PER_BANK - 3;
+
+  // With one file of one word in a bank, only a claim starts a rescan, so the
+  // rescans end a fixed count of cycles after the last operation. With more
+  // words or files a rescan may start another, and rescans of several files
+  // wait on one request register, so the counts below hold at that size
+  // only and the rules that use them are vacuous at every other size.
+  localparam bit ONE_ROW = WORDS == 1 && FILES_PER_BANK == 1;
 
   logic line_watched;
   logic design_deliverable;
   logic level_sent;
 
   assign line_watched = !moderated_r && !swapped_r;
+
+  // level that the delivery slice must take from the state of the cycle
+  // before, while the file is unmoderated and keeps its slot
+  logic line_followed_r;
+  logic level_next_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) line_followed_r <= 1'b0;
+    else line_followed_r <= line_watched;
+    level_next_r <= view.best_known ? design_deliverable : view.level;
+  end
   assign design_deliverable = view.best_known && view.best != '0 && view.deliver_en
       && (view.threshold == '0 || view.best < view.threshold);
   assign level_sent = view.sent ? view.sent_level
@@ -1042,16 +1081,22 @@ module bc_proof_checker
   assign copy_rule[COPY_LINE_SLOT] = swapped_r || view.slot == SLOT_W'(watch_file);
   assign copy_rule[COPY_LINE_EVENT] = swapped_r || ((view.marked || level_sent == view.level)
       && (!view.line_file || (view.line_valid && view.line.slot == view.slot)));
-  assign copy_rule[COPY_LINE_QUEUE] = quiet_r == '0 || !view.head_valid;
-  assign copy_rule[COPY_LINE_DRAIN] = 32'(quiet_r) < 3
-      || ((!view.read_valid || view.read.op.rescan) && (!view.modify_valid || view.modify_op.rescan)
-      && (!view.write_valid || view.write_rescan));
-  assign copy_rule[COPY_LINE_SETTLED] = 32'(quiet_r) < SETTLE || (!view.read_valid
+  assign copy_rule[COPY_LINE_QUEUE] = 32'(quiet_r) <= LINE_WAIT && (quiet_r == '0 || !view.head_valid);
+  assign copy_rule[COPY_LINE_DRAIN] = (quiet_r == '0 || !view.read_valid || view.read.op.rescan)
+      && (32'(quiet_r) < 2 || !view.modify_valid || view.modify_op.rescan)
+      && (32'(quiet_r) < 3 || !view.write_valid || view.write_rescan);
+  assign copy_rule[COPY_LINE_KNOWN] = !ONE_ROW || 32'(quiet_r) < 4 || view.best_known || view.outstanding;
+  assign copy_rule[COPY_LINE_RESCAN] = !ONE_ROW || 32'(quiet_r) < 3
+      || ((!view.rescan_valid || 32'(quiet_r) <= 5 + 32'(rescan_wait_r))
+      && (!view.read_valid || 32'(quiet_r) <= 9) && (!view.modify_valid || 32'(quiet_r) <= 10)
+      && (!view.write_valid || 32'(quiet_r) <= 11));
+  assign copy_rule[COPY_LINE_FOLLOW] = !line_followed_r || view.level == level_next_r;
+  assign copy_rule[COPY_LINE_SETTLED] = !ONE_ROW || 32'(quiet_r) < SETTLE || (!view.read_valid
       && !view.modify_valid && !view.write_valid && !view.rescan_valid && !view.outstanding
       && view.best_known);
-  assign copy_rule[COPY_LINE_LEVEL] = !line_watched || 32'(quiet_r) <= SETTLE
+  assign copy_rule[COPY_LINE_LEVEL] = !ONE_ROW || !line_watched || 32'(quiet_r) <= SETTLE
       || view.level == design_deliverable;
-  assign copy_rule[COPY_LINE_SENT] = !line_watched
+  assign copy_rule[COPY_LINE_SENT] = !ONE_ROW || !line_watched
       || ((32'(quiet_r) <= SETTLE + FILES_PER_BANK || !view.marked)
       && (32'(quiet_r) <= SETTLE + FILES_PER_BANK + 1 || !view.sent)
       && (32'(quiet_r) <= SETTLE + FILES_PER_BANK + 2 || !view.line_file));

@@ -21,10 +21,10 @@ correct_choice_bank0: mode prove
 correct_choice_bank1: mode prove
 no_duplicate_bank0: mode prove
 no_duplicate_bank1: mode prove
-line_bound_bank0: mode bmc
-line_bound_bank1: mode bmc
-line_bound_bank0: depth 36
-line_bound_bank1: depth 36
+line_bound_bank0: mode prove
+line_bound_bank1: mode prove
+line_bound_bank0: depth 1
+line_bound_bank1: depth 1
 nothing_lost_bank0: depth 1
 nothing_lost_bank1: depth 1
 correct_choice_bank0: depth 1
@@ -37,13 +37,21 @@ row_source_bank0: abc scorr; dc2; pdr
 row_source_bank1: abc scorr; dc2; pdr
 sram_access: abc pdr
 nothing_lost_bank0: smtbmc bitwuzla
+nothing_lost_bank0: abc pdr
 nothing_lost_bank1: smtbmc bitwuzla
+nothing_lost_bank1: abc pdr
 correct_choice_bank0: smtbmc bitwuzla
+correct_choice_bank0: abc pdr
 correct_choice_bank1: smtbmc bitwuzla
+correct_choice_bank1: abc pdr
 no_duplicate_bank0: smtbmc bitwuzla
+no_duplicate_bank0: abc pdr
 no_duplicate_bank1: smtbmc bitwuzla
-line_bound_bank0: abc bmc3
-line_bound_bank1: abc bmc3
+no_duplicate_bank1: abc pdr
+line_bound_bank0: smtbmc bitwuzla
+line_bound_bank0: abc pdr
+line_bound_bank1: smtbmc bitwuzla
+line_bound_bank1: abc pdr
 
 [script]
 row_source_bank0: read_slang -D PROOF_ROW_SOURCE -G WATCH_BANK=0 -F bc_bank.f
@@ -55,8 +63,8 @@ correct_choice_bank0: read_slang -D PROOF_CORRECT_CHOICE -D PROOF_COPIES -G WATC
 correct_choice_bank1: read_slang -D PROOF_CORRECT_CHOICE -D PROOF_COPIES -G WATCH_BANK=1 -F bc_bank.f
 no_duplicate_bank0: read_slang -D PROOF_NO_DUPLICATE -D PROOF_COPIES -G WATCH_BANK=0 -F bc_bank.f
 no_duplicate_bank1: read_slang -D PROOF_NO_DUPLICATE -D PROOF_COPIES -G WATCH_BANK=1 -F bc_bank.f
-line_bound_bank0: read_slang -D PROOF_LINE_BOUND -G WATCH_BANK=0 -F bc_bank.f
-line_bound_bank1: read_slang -D PROOF_LINE_BOUND -G WATCH_BANK=1 -F bc_bank.f
+line_bound_bank0: read_slang -D PROOF_LINE_BOUND -D PROOF_COPIES -G WATCH_BANK=0 -F bc_bank.f
+line_bound_bank1: read_slang -D PROOF_LINE_BOUND -D PROOF_COPIES -G WATCH_BANK=1 -F bc_bank.f
 prep -flatten -top bc_formal_bank
 memory_map
 opt -fast

@@ -57,6 +57,14 @@ module bc_formal_bank
   always_comb assume (inject_valid == '0);
 `endif
 
+  // Moderation only delays a line, so the proofs of the replies keep every
+  // moderation setting at 0.
+`ifndef PROOF_LINE_BOUND
+`ifdef PROOF_COPIES
+  always_comb assume (mod_cfg_valid == '0);
+`endif
+`endif
+
   // bank slices
   logic                             slice_push_valid[NUM_BANKS];
   bank_op_t                         slice_push_op   [NUM_BANKS];
