@@ -23,14 +23,14 @@ no_duplicate_bank0: mode prove
 no_duplicate_bank1: mode prove
 line_bound_bank0: mode prove
 line_bound_bank1: mode prove
-line_bound_bank0: depth 1
-line_bound_bank1: depth 1
-nothing_lost_bank0: depth 1
-nothing_lost_bank1: depth 1
-correct_choice_bank0: depth 1
-correct_choice_bank1: depth 1
-no_duplicate_bank0: depth 1
-no_duplicate_bank1: depth 1
+line_bound_bank0: depth 6
+line_bound_bank1: depth 6
+nothing_lost_bank0: depth 6
+nothing_lost_bank1: depth 6
+correct_choice_bank0: depth 6
+correct_choice_bank1: depth 6
+no_duplicate_bank0: depth 6
+no_duplicate_bank1: depth 6
 
 [engines]
 row_source_bank0: abc scorr; dc2; pdr
