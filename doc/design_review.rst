@@ -22,10 +22,10 @@ interface specification now states it, and the test that covers it. Test
 names are those of the test plan in Verification. Findings whose unit is not
 yet present say which tests are still to come. A property is one of the
 four invariants of the proof checker, which runs as a concurrent assertion in
-every test and as a bounded check on the bank slices, the proofs
-``bc_bank.nothing_lost`` and ``bc_bank.correct_choice`` and, for each bank
-``n``, ``bc_bank.no_duplicate_bank<n>`` and ``bc_bank.line_bound_bank<n>``
-(see Formal proofs in Verification). The single-owner
+every test and is proved by induction on the bank slices, for each bank
+``n`` the proofs ``bc_bank.nothing_lost_bank<n>``,
+``bc_bank.no_duplicate_bank<n>``, ``bc_bank.correct_choice_bank<n>`` and
+``bc_bank.line_bound_bank<n>`` (see Formal proofs in Verification). The single-owner
 rules are the proofs ``bc_bank.sram_access`` and
 ``bc_bank.row_source_bank<n>``, the port rules the proofs ``doorbell.*``,
 ``register.*`` and ``power.*``, and the line event choice of the round-robin

@@ -1899,24 +1899,19 @@ limit of ``bc_sram_1rw``, so the wrapper's own flop array is proved. The
 coalescer depth (``QUEUE_DEPTH``) is 2 at the proof size, the smallest that
 the coalescer allows.
 
-The proofs ``no_duplicate``, ``line_bound`` and ``row_source`` run once for
-each bank, as the tasks ``<proof>_bank0`` and ``<proof>_bank1``. A run of
-one bank builds the slice of that bank only (harness parameter
-``WATCH_BANK``), and the watched file is taken from it. The other bank's
-queue, injection, slot writes, freezes and moderation requests are tied to
-idle, and its line events are left out of the line router. The slices share
-no state, and the inputs that they share (the injection pattern, the idle
-limit, the moderation tick and the moderation request) stay free, so the
-watched file meets every case that it meets beside a busy second bank, and
-the two runs together cover both banks. The split leaves out one case, a
-line event of the other bank that names the watched file's slot. A bank
-sends events only for the slots of its own files until a swap, which ends
-the line check, and the scoreboard checks every line in every test. A run of
-one bank carries about half the state, which makes each step of a bounded
-check two to three times cheaper. ``nothing_lost``, ``correct_choice`` and
-``sram_access`` still run on both banks together. Within 600 s the split
-gains the first two no step, while every further bounded check adds 600 s of
-a core to ``make formal``.
+The four invariants and ``row_source`` run once for each bank, as the
+tasks ``<proof>_bank0`` and ``<proof>_bank1``. A run of one bank builds the
+slice of that bank only (harness parameter ``WATCH_BANK``), and the watched
+file is taken from it. The other bank's queue, injection, slot writes,
+freezes and moderation requests are tied to idle, and its line events are
+left out of the line router. The slices share no state, and the inputs that
+they share (the idle limit, the moderation tick and the moderation request)
+stay free, so the watched file meets every case that it meets beside a busy
+second bank, and the two runs together cover both banks. The split leaves
+out one case, a line event of the other bank that names the watched file's
+slot. A bank sends events only for the slots of its own files until a swap,
+which ends the line check, and the scoreboard checks every line in every
+test. ``sram_access`` runs on both banks together.
 
 The clock gate is read as its cell model, a latch and an AND gate. Yosys's
 ``formalff -declockgate`` turns that pattern into a clock enable of every
@@ -2034,6 +2029,180 @@ the queue added, as Interrupt lines allows, but it starts at
 the queue rather than at the port's handshakes. The port's share of the 16
 cycles is measured by ``perf_line_latency``.
 
+Auxiliary invariants
+~~~~~~~~~~~~~~~~~~~~
+
+The four properties are not inductive on their own, because a state that
+no run reaches (a stale copy of the watched row in the window, say) breaks
+them in one step. The checker therefore keeps a second shadow of the
+watched file, ``issued_r``, updated by the operations of the file as they
+leave the bank queue, and asserts the invariants below, which tie both
+shadows to every copy of the watched row and file that the bank holds.
+Each is one expression, asserted in the same task as the property, and in
+every test as one concurrent assertion over the vector ``copy_rule``, whose
+failing bits name the invariants by their position in ``copy_rule_e``. The
+line invariants are asserted in the ``line_bound`` tasks only, and in every
+test. The rules hold while no injection has been armed in the watched bank,
+so a test checks them up to its first injection there.
+
+Five line invariants count cycles of rescans (``COPY_LINE_KNOWN``,
+``COPY_LINE_RESCAN``, ``COPY_LINE_SETTLED``, ``COPY_LINE_LEVEL`` and
+``COPY_LINE_SENT``). They apply only where a bank holds one file of one
+word, as at the proof size, where only a claim starts a rescan. At the test
+sizes a rescan may start another and the rescans of several files wait on
+one request register, so their counts do not hold there (a run of
+``random_3`` at reduced size broke ``COPY_LINE_KNOWN`` and
+``COPY_LINE_RESCAN`` before they were limited), and these five are vacuous
+in the tests. Every other invariant is checked in every test.
+
+The watched row is the row of the watched file and word. A stage holds it
+when it is valid, has a row and names that row. The youngest copy is the
+value after the read stage's operation when the read stage holds the row,
+else the modify stage's result, else the write stage's value, else the
+decoded SRAM row. The value that the selection slice has seen is the
+decoded SRAM row, or the result of a claim of the file that is still in a
+stage. A proof reads the SRAM row from the wrapper's flop array and a test
+from the arrays of the macro models. The checker takes the state of each
+bank once and selects the watched bank, so the invariants add one
+assertion to the harness at every size. With them the full-size harness
+built in the simulator's fast form, its build step taking 41 s of CPU
+time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - invariant
+     - ties together
+   * - ``COPY_QUEUE_COUNT``
+     - the queue count, the head valid flag, the full flag, the store valid
+       bits (a run from the read pointer) and the write pointer
+   * - ``COPY_QUEUE_ENTRY``
+     - each queue entry and the queue rules: a kind of ``op_kind_e``, a file
+       and word of the bank, and the merge flag only on a ``SET``
+   * - ``COPY_QUEUE_FENCE``
+     - a mergeable entry and every younger entry of its file, which is a
+       ``SET`` of another word
+   * - ``COPY_QUEUE_ORDER``
+     - the shadow of the queue entry and ``issued_r`` with the queued
+       operations of the file applied in queue order (merged sets as one)
+   * - ``COPY_ISSUED_ID0``
+     - identity 0 of ``issued_r``, never pending or enabled
+   * - ``COPY_STAGE_ROWS``
+     - the operation of each stage: a file of the bank, a row that matches
+       its file and word, a rescan or register write in its own form, and
+       an SRAM write only with a row
+   * - ``COPY_READ_SOURCE``
+     - the source data of the read stage, when it holds the watched row,
+       and the modify stage's result or the older copies behind it
+   * - ``COPY_MODIFY_SOURCE``
+     - the input data of the modify stage, when it holds the watched row,
+       and the write stage's value or the SRAM row
+   * - ``COPY_WRITE_UNCHANGED``
+     - the value of a write stage that holds the watched row and does not
+       write, and the SRAM row
+   * - ``COPY_WRITE_CODE``
+     - the check bits of the write stage and its data
+   * - ``COPY_WRITE_SCAN``
+     - the non-zero, multiple and best-bit flags of the write stage and its
+       data, which form the row update
+   * - ``COPY_SRAM_CODE``
+     - the check bits of the watched SRAM row and its data, after
+       initialization
+   * - ``COPY_SRAM_READ``
+     - the macro output of a read in the read stage and the SRAM row
+   * - ``COPY_WINDOW_ROW``
+     - every window entry of the watched row and the SRAM row
+   * - ``COPY_WINDOW_ONCE``
+     - the window entries, which hold distinct rows
+   * - ``COPY_YOUNGEST``
+     - the youngest copy of the watched row and the word of ``issued_r``
+   * - ``COPY_FILE_REGS``
+     - threshold and delivery enable of ``issued_r`` and the youngest of a
+       register write in the stages and the delivery slice's registers
+   * - ``COPY_INIT``
+     - before the end of initialization: empty stages and window, no
+       sleep, ``issued_r`` at zero, selection state at reset
+   * - ``COPY_SLEEP``
+     - the wrapper's sleep exit flag, never set, and empty stages and reply
+       register while the SRAM sleeps
+   * - ``COPY_CLAIM_OLDEST``
+     - a claim of the watched file in a stage and that stage's operation (a
+       one-bit clear of the file) and the later stages, which hold no
+       operation of the file
+   * - ``COPY_SUMMARY``
+     - the summary bit of the watched word and the value that the
+       selection slice has seen
+   * - ``COPY_CACHED``
+     - the cached bit and multiple flag of the watched word and the value
+       that the selection slice has seen
+   * - ``COPY_CACHED_LOWEST``
+     - the cached word and the summary bits, none set below it
+   * - ``COPY_KNOWN``
+     - the known flag, the cached valid flag, the summary bits and the best
+       identity
+   * - ``COPY_RESCAN``
+     - the outstanding flag and the rescan request and rescan operations of
+       the file in the stages, at most one in all
+   * - ``COPY_NEED``
+     - the registered rescan need and the known and outstanding flags
+   * - ``COPY_RESCAN_WAIT``
+     - the cycles that the bank's rescan request has waited, counted up to
+       three, and the SRAM sleep, the wake flag and the stages, which drain
+       behind it because no operation leaves the queue meanwhile
+   * - ``COPY_BEST_IDLE``
+     - a known best of a file with no operation in a stage and the best of
+       ``issued_r``, which a claim takes
+   * - ``COPY_REPLY_TAGS``
+     - the tags of the operations with a reply in the queue, the read stage
+       and the reply register, distinct and open in the queue rules
+   * - ``COPY_OPEN_TAG``
+     - the watched reply and its tag, open in the queue rules
+   * - ``COPY_OPEN_ONCE``
+     - the watched reply and the one place that holds it: a queue entry,
+       the read stage or the reply register
+   * - ``COPY_OPEN_QUEUE``
+     - the expected result of a queued watched reply and ``issued_r`` with
+       the older queued operations applied
+   * - ``COPY_OPEN_READ``
+     - the expected result of a watched read in the read stage and its
+       source data
+   * - ``COPY_OPEN_REPLY``
+     - the expected result of the watched reply and the reply register
+   * - ``COPY_OPEN_EXPECT``
+     - the expected result and the expected pending bit of the watched
+       reply
+   * - ``COPY_LINE_LIMITS``
+     - the watched file's moderation limits, 0 while the line is checked,
+       and a limit write in flight
+   * - ``COPY_LINE_SLOT``
+     - the slot of the watched file, its own file number until a swap
+   * - ``COPY_LINE_EVENT``
+     - the line level of the file and the level on its way to ``o_irq``
+       (choice, event register or line), when no change is marked
+   * - ``COPY_LINE_QUEUE``
+     - the quiet count, at most the bound, and an empty queue
+   * - ``COPY_LINE_DRAIN``
+     - the quiet count and the stages, which hold only rescans from one,
+       two and three quiet cycles on
+   * - ``COPY_LINE_KNOWN``
+     - the quiet count and a best that is known or has a rescan outstanding
+       from four quiet cycles on
+   * - ``COPY_LINE_RESCAN``
+     - the quiet count and the rescan request (no new one after five quiet
+       cycles) and the rescans in the stages
+   * - ``COPY_LINE_SETTLED``
+     - the quiet count and empty stages, no rescan and a known best from
+       ``LINE_WAIT - FILES_PER_BANK - 3`` quiet cycles on
+   * - ``COPY_LINE_FOLLOW``
+     - the level of the file and the deliverable state of the cycle before,
+       while the file is unmoderated and keeps its slot
+   * - ``COPY_LINE_LEVEL``
+     - the level of the file and its deliverable state, once settled
+   * - ``COPY_LINE_SENT``
+     - the quiet count and the change mark, the choice and the event
+       register, cleared in turn within ``FILES_PER_BANK`` cycles more
+
 Assumptions
 ~~~~~~~~~~~
 
@@ -2080,6 +2249,39 @@ not guarantee.
      - choice of the checker, not a limit of the design
      - none needed
 
+Cuts
+~~~~
+
+The tasks of the four invariants cut the inputs below, each because no
+auxiliary invariant needs it. Everything else stays free, and the tasks keep
+forwarding, set merging, the claim interlock, rescans, light sleep and
+initialization.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - cut
+     - reason
+     - covered by
+   * - no injection is armed (``inject_valid`` held at 0), in all four
+     - the repair of an injected error may rightly change a row, and a
+       single-bit error leaves an SRAM row whose check bits do not match its
+       data. The properties already stopped at a double-bit injection. With
+       no error there is no scrub write either, so the scrub path is cut with
+       the injection
+     - ``ecc_single``, ``ecc_double``, ``ecc_double_twice``,
+       ``ecc_forward``, ``ecc_forward_stage``, ``random_ecc_1`` and
+       ``random_ecc_2``, in which the four properties run and the auxiliary
+       invariants stop at the first injection in the watched bank
+   * - no moderation request (``mod_cfg_valid`` held at 0), so every
+       moderation setting stays 0, in ``nothing_lost``, ``no_duplicate`` and
+       ``correct_choice``
+     - moderation only delays a line. Neither a reply nor a row depends on
+       it
+     - the ``line_bound`` tasks, which keep the requests, and the ``mod_``
+       tests
+
 Engines and depths
 ~~~~~~~~~~~~~~~~~~
 
@@ -2091,100 +2293,38 @@ runs at load averages near 20, one of them on the harness before the split.
 On one bank plain PDR took from 113 s to 502 s, and PDR after signal
 correspondence from 46 s to 113 s in four runs.
 
-The four invariants reach no verdict. PDR gave none for any of them: on
-both banks it stopped at frames 4 to 6 after 11 minutes, and with the
-other bank tied off at frames 5 to 7 after 7 minutes, the line proof at
-frame 17 in both. k-induction (smtbmc with Yices) failed its induction step
-at 12 cycles within 30 s, because no assertion relates the shadow to the
-copies of the watched row in the queue, the pipeline and the window, and an
-unreachable state with a stale copy is always a counterexample to
-induction. The auxiliary invariants that would close the induction must
-relate the shadow to every copy of the watched row (the merged entries of
-the coalescer, the issue, read, modify and write stages, the window and the
-SRAM row) and to the cached best of the selection, whose claims the shadow
-predicts. They have not been written. The four invariants therefore run as
-bounded checks (``abc bmc3``).
+The four invariants are proved by k-induction with Bitwuzla (``smtbmc
+bitwuzla``) at an induction length of 6, with every auxiliary invariant
+asserted beside the property, so that each is assumed in the steps before
+the one it is checked in. The base case covers the first 6 steps, reset
+included. ``abc pdr`` runs beside the induction in the same task, and the
+first engine with a verdict ends the task. For the design as it is, the
+induction gives the verdict. A deliberate test bug that shows within the
+first 6 steps (F1) is caught by the base case, and the deeper ones (F2 to
+F5, 10 steps and more) by PDR, because a base case deep enough to reach
+them took far longer than PDR did.
 
-A bounded check must cover the line bound plus a claim, its rescan and one
-line cycle. The depth is 36 cycles:
+Bitwuzla and the length were chosen on ``nothing_lost_bank0`` and
+``line_bound_bank0``. At a length of 1 both proved in 84 to 100 s of process
+time, and at lengths of 3, 4 and 6 in 60 to 71 s, because the longer
+induction step is found unsatisfiable sooner. At lengths of 10 and 12 the
+base case alone took about 45 s for each step past the seventh, and more
+for each further step, so it was stopped. With Yices the step at a length
+of 1 was still waiting on its solver after about 7 minutes and was stopped,
+and at a length of 4 it reached no verdict within 600 s. Without
+``COPY_LINE_KNOWN`` and ``COPY_LINE_RESCAN`` the line induction failed at
+every length tried (1 to 5), with a rescan request left waiting in an
+unreachable state. PDR alone reached frame 6 of the line task in 6 minutes
+and was stopped. The quiet-count invariants of the line (``COPY_LINE_DRAIN``
+to ``COPY_LINE_SENT``) carry the line bound from one step to the next, so
+the line task needs no induction longer than the others.
 
-.. list-table::
-   :header-rows: 1
-
-   * - part
-     - cycles
-   * - reset, then the awake flag and the single row of initialization
-     - 3
-   * - line bound of the checker
-     - 16
-   * - claim, from its push to its reply, at most the specification's claim
-       latency
-     - 10
-   * - rescan after the claim: issue, read, modify and write stages and the
-       selection update
-     - 5
-   * - line cycle: delivery flop and line router
-     - 2
-   * - total, the depth of the bounded checks
-     - 36
-
-None of the four bounded checks reaches that depth within the limit of
-600 s. The deepest step that each reached is given under Runs, and a check
-that stops there fails ``make formal``. From step 9 on (step 21 for the
-line check), each step costs two to three times as much as the one before
-it, and a step of the line check far more, so a model that is two or four
-times cheaper gains one step at most. The attempts below were run task by
-task with ``dv/formal/run.sh``, at most three side by side, on 8 cores at
-load averages of 5 to 35. A figure is the deepest step finished within
-600 s. A figure with a time comes from a run that was stopped early, once it
-was seen to fall behind, and gives the deepest step finished by that time.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - attempt
-     - ``nothing_lost``
-     - ``no_duplicate``
-     - ``correct_choice``
-     - ``line_bound``
-   * - both banks, ``abc bmc3``, in the last ``make formal`` before the
-       split by bank
-     - 12
-     - 13
-     - 10
-     - 22
-   * - both banks, ``abc bmc3``, run again
-     - 12, and 11 in 74 s in a run stopped early
-     -
-     -
-     -
-   * - one bank a run, ``abc bmc3``, bank 0
-     - 12 in 69 s
-     - 15 in two runs
-     - 11
-     - 23, and 22 in a second run
-   * - one bank a run, ``abc bmc3``, bank 1
-     - 12
-     - 14
-     - 10
-     - 22
-   * - both banks, smtbmc with Bitwuzla, and with Yices
-     - 10 in 112 s, and 10 in 101 s
-     -
-     -
-     -
-   * - one bank, ABC rewriting and signal correspondence (``dc2``,
-       ``scorr``) ahead of ``abc bmc3``
-     - 11 in 58 s, against 26 s without
-     -
-     -
-     -
-
-One further run measured the error injection alone and is not a proof: on
-one bank with the injection inputs tied off, ``nothing_lost`` finished step
-12 in 48 s against 69 s with them, so the SECDED repair path is not what
-limits the depth.
+Before the auxiliary invariants, the four invariants ran as bounded checks
+(``abc bmc3``) and stopped at steps 10 to 23 within 600 s, short of the 36
+cycles that the line bound, a claim, its rescan and a line cycle need. PDR
+then stopped at frames 4 to 7, and k-induction with Yices failed its
+induction step at 12 cycles, because no assertion related the shadow to the
+copies of the watched row.
 
 Runs
 ~~~~
@@ -2210,16 +2350,20 @@ listed as a known issue cannot hide the failure of another. Each
 harness names its sources in its own ``[files]`` section, relative to
 ``dv/formal``, so a copy of the tree proves the copy.
 
-The tasks that run on one bank were run one at a time with
-``dv/formal/run.sh``, the script that ``make formal`` runs for each task, at
-most three side by side on 8 cores at load averages of 5 to 35. ``make
-formal`` has not been run as a whole since the split by bank, so its total
-time with the split is not measured. The rows marked last ``make formal``
-and the rows of the other harnesses are those of the last ``make formal``
-before the split, on 8 cores that other jobs shared (a CI run and other
-builds). It took 646 s, within its 15 minutes, and ended with 16 passed, 4
-failed. The four invariants of the bank proofs were the failures. The
-harness of the proofs on both banks builds them as it did then.
+The rows of the bank tasks come from one ``make formal FORMAL_JOBS=3`` on
+a clean build, on 8 cores that other jobs shared (among them
+``make formal-bugs`` with three rows at a time) at load averages of 10 to
+15. It passed all 33 tasks in 645 s, the tasks of the other harnesses in 0
+to 180 s, and their rows give the figures of the runs described after the
+table. A bank task's time is its wall-clock time, and the process time that
+SymbiYosys reports for it was 67 to 79 s for each of the eight induction
+tasks, 75 s and 153 s for ``row_source`` and 10 s for ``sram_access``. In an
+induction task PDR is started beside the induction as the make job server
+gives it a slot, and is stopped at the verdict. The eight induction tasks
+together take far less CPU time than the six bounded checks that they
+replace, which used 600 s each. An earlier ``make formal FORMAL_JOBS=3`` at
+an induction length of 1 also passed all 33 tasks, in 1,101 s at the same
+load, with the induction tasks at 87 to 159 s.
 
 .. list-table::
    :header-rows: 1
@@ -2237,64 +2381,78 @@ harness of the proofs on both banks builds them as it did then.
      - ``abc pdr`` after ``scorr`` and ``dc2``
      - unbounded
      - proved
-     - 46 s
+     - 77 s
    * - ``bc_bank.row_source_bank1``
      - ``bc_formal_bank``
      - all of Assumptions
      - ``abc pdr`` after ``scorr`` and ``dc2``
      - unbounded
      - proved
-     - 113 s
+     - 154 s
    * - ``bc_bank.sram_access``
      - ``bc_formal_bank``
      - all of Assumptions
      - ``abc pdr``
      - unbounded
      - proved
-     - 38 s (last ``make formal``)
-   * - ``bc_bank.nothing_lost``
+     - 10 s
+   * - ``bc_bank.nothing_lost_bank0``
      - ``bc_formal_bank``
-     - all of Assumptions
-     - ``abc bmc3``
-     - 36 cycles
-     - no verdict, no counterexample up to step 12 (13 cycles)
-     - stopped at 600 s (last ``make formal``)
-   * - ``bc_bank.correct_choice``
+     - all of Assumptions and Cuts
+     - smtbmc (Bitwuzla) k-induction with the auxiliary invariants, ``abc
+       pdr`` beside it
+     - k = 6, unbounded
+     - proved
+     - 70 s
+   * - ``bc_bank.nothing_lost_bank1``
      - ``bc_formal_bank``
-     - all of Assumptions
-     - ``abc bmc3``
-     - 36 cycles
-     - no verdict, no counterexample up to step 10 (11 cycles)
-     - stopped at 600 s (last ``make formal``)
+     - all of Assumptions and Cuts
+     - as ``bc_bank.nothing_lost_bank0``
+     - k = 6, unbounded
+     - proved
+     - 59 s
    * - ``bc_bank.no_duplicate_bank0``
      - ``bc_formal_bank``
-     - all of Assumptions
-     - ``abc bmc3``
-     - 36 cycles
-     - no verdict, no counterexample up to step 15 (16 cycles)
-     - stopped at 600 s
+     - all of Assumptions and Cuts
+     - as ``bc_bank.nothing_lost_bank0``
+     - k = 6, unbounded
+     - proved
+     - 100 s
    * - ``bc_bank.no_duplicate_bank1``
      - ``bc_formal_bank``
-     - all of Assumptions
-     - ``abc bmc3``
-     - 36 cycles
-     - no verdict, no counterexample up to step 14 (15 cycles)
-     - stopped at 600 s
+     - all of Assumptions and Cuts
+     - as ``bc_bank.nothing_lost_bank0``
+     - k = 6, unbounded
+     - proved
+     - 101 s
+   * - ``bc_bank.correct_choice_bank0``
+     - ``bc_formal_bank``
+     - all of Assumptions and Cuts
+     - as ``bc_bank.nothing_lost_bank0``
+     - k = 6, unbounded
+     - proved
+     - 77 s
+   * - ``bc_bank.correct_choice_bank1``
+     - ``bc_formal_bank``
+     - all of Assumptions and Cuts
+     - as ``bc_bank.nothing_lost_bank0``
+     - k = 6, unbounded
+     - proved
+     - 94 s
    * - ``bc_bank.line_bound_bank0``
      - ``bc_formal_bank``
-     - all of Assumptions
-     - ``abc bmc3``
-     - 36 cycles
-     - no verdict, no counterexample up to step 22 (23 cycles), and up to
-       step 23 in an earlier run
-     - stopped at 600 s
+     - all of Assumptions and Cuts
+     - as ``bc_bank.nothing_lost_bank0``, with the line invariants
+     - k = 6, unbounded
+     - proved
+     - 112 s
    * - ``bc_bank.line_bound_bank1``
      - ``bc_formal_bank``
-     - all of Assumptions
-     - ``abc bmc3``
-     - 36 cycles
-     - no verdict, no counterexample up to step 22 (23 cycles)
-     - stopped at 600 s
+     - all of Assumptions and Cuts
+     - as ``bc_bank.line_bound_bank0``
+     - k = 6, unbounded
+     - proved
+     - 115 s
    * - ``doorbell.set``
      - ``bc_formal_doorbell``
      - doorbell port rules
@@ -2393,10 +2551,6 @@ harness of the proofs on both banks builds them as it did then.
      - unbounded
      - proved
      - 4 s
-
-The first step of a
-bounded check is the reset cycle, so step ``n`` is cycle ``n + 1``. The
-deepest steps above fall well short of the 36 cycles that the bound needs.
 
 The seven tasks of ``doorbell`` and ``register`` were run again with
 ``dv/formal/run.sh`` once their AXI rule had moved into
@@ -2866,15 +3020,17 @@ counts a row only when the proof fails with a counterexample trace. The
 target is not part of CI. These are test bugs for the proofs and never a
 setting of the design.
 
-Rows F1 to F7 were run again after the split by bank, one at a time with
-``dv/formal/bug.sh``, at most three side by side at load averages of 5 to
-35. The other rows are those of one ``make formal-bugs`` on the same shared
-machine, at load averages between 34 and 54, where the front end alone took
-most of each row's time. A bug in a unit is present in both slices, so the
-run of one bank catches it. Run alone earlier, F6 was caught in 42 s and F7 in
-45 s. Run alone later with a limit of 2,400 s, F2 was caught at step 14 in
-459 s and F5 at step 23 in 245 s, and F3 was still missed, with no
-counterexample up to step 11. After the port harnesses took their AXI rule
+Rows F1 to F7 were run again once the bank proofs had their auxiliary
+invariants, with ``make formal-bugs FORMAL_BUGS="F1 F2 F3 F4 F5 F6 F7"``
+three side by side, beside the ``make formal`` above. Every row was caught
+with a counterexample trace. F1 fails in the base case at step 3, where the
+queue no longer holds the merged set (``COPY_QUEUE_ORDER``). For F2 to F5
+the induction step fails and PDR, which runs beside it, gives the trace. F6
+and F7 are caught by the PDR of their own proofs. A bug in a unit is
+present in both slices, so the run of one bank catches it. The base case
+of F1 ended after 6 s, but SymbiYosys then waited on the make job server,
+which had given PDR no slot yet, until another row ended, so its time is
+that of the whole wait. After the port harnesses took their AXI rule
 from ``bc_formal_axi_hold``, rows F20 to F26 were run again with
 ``dv/formal/bug.sh`` beside other jobs, and every one was caught with a
 counterexample trace, in 3 to 540 s. Rows F50 to F59 were run with
@@ -2902,37 +3058,36 @@ to 50 s.
      - deliberate test bug
      - result
    * - F1
-     - ``bc_bank.nothing_lost``
+     - ``bc_bank.nothing_lost_bank0``
      - ``bc_coalescer``: a set merged into a queued set is dropped
-     - caught, with a counterexample trace, in 54 s
+     - caught, with a counterexample trace from the base case, in 619 s
    * - F2
      - ``bc_bank.no_duplicate_bank0``
      - ``bc_bank_issue``: a claim leaves its identity pending
-     - caught, with a counterexample trace, in 269 s
+     - caught, with a counterexample trace from PDR, in 319 s
    * - F3
-     - ``bc_bank.correct_choice``
+     - ``bc_bank.correct_choice_bank0``
      - ``bc_select``: the cached best stays valid after a claim
-     - missed, no counterexample up to step 10 at 600 s. The second claim
-       that meets the stale best comes only after the first claim's rescan,
-       deeper than the check reaches. A run of bank 0 alone reached step 11
-       with the bug in place and missed it too
+     - caught, with a counterexample trace from PDR, in 227 s. The
+       invariant ``COPY_KNOWN`` fails in the cycle after the claim, before
+       any second claim
    * - F4
      - ``bc_bank.line_bound_bank1``
      - ``bc_deliver``: the line ignores the delivery enable
-     - caught, with a counterexample trace, in 26 s
+     - caught, with a counterexample trace from PDR, in 392 s
    * - F5
      - ``bc_bank.line_bound_bank0``
      - ``bc_deliver``: the line ignores the threshold
-     - caught, with a counterexample trace, in 161 s
+     - caught, with a counterexample trace from PDR, in 363 s
    * - F6
      - ``bc_bank.sram_access``
      - ``bc_bank_sram``: the bank issues in the cycle after light sleep, when
        the macro takes no access
-     - caught, with a counterexample trace, in 44 s
+     - caught, with a counterexample trace, in 17 s
    * - F7
      - ``bc_bank.row_source_bank1``
      - ``bc_bank_issue``: a row found in the window is taken from no source
-     - caught, with a counterexample trace, in 30 s
+     - caught, with a counterexample trace, in 33 s
    * - F20
      - ``doorbell.set``
      - ``bc_doorbell_port``: an erroneous doorbell with a legal identity still sets it
