@@ -3326,7 +3326,9 @@ every harness in the simulator's fast form, coverage passed all 163 checks
 with 763 of 763 lines and 1,132 of 1,134 branches, 25 of the 31 proofs
 passed while the six bounded bank tasks stopped at their CPU limit as
 listed, and all 46 mutant rows passed. A run on the commit before, which
-started the proofs in list order eight at a time, passed in 1,667 s.
+started the proofs in list order eight at a time, passed in 1,667 s. The
+bank proofs have since been given their auxiliary invariants and pass (see
+Formal proofs), and ``.ci/run`` has not been run again since.
 Earlier runs of ``.ci/run`` with every coverage test at full size took
 2,165 s and 2,046 s, with 315 test runs.
 
