@@ -728,8 +728,7 @@ module bc_proof_checker
                       (view.source_pend & view.pend_keep) | view.pend_set};
   assign youngest = read_holds ? read_post : modify_value;
 
-  // the selection slice has seen every row update, and a claim in flight
-  // already
+  // value seen by the selection slice, which applies a claim at its issue
   assign selected = claim_stage_r[0] && read_holds ? read_post
       : claim_stage_r[1] && modify_holds ? {view.new_en, view.new_pend}
       : claim_stage_r[2] && write_holds ? write_value : {sram_en, sram_pend};
