@@ -124,6 +124,11 @@ module bc_doorbell_port
   txn_t main_r;
   logic skid_valid_r;
   txn_t skid_r;
+  logic skid_load;
+  txn_t skid_in;
+  logic skid_refill;
+  logic spare_valid_r;
+  txn_t spare_r;
   logic retire;
   logic main_free;
   logic check_valid_r;
@@ -252,9 +257,9 @@ module bc_doorbell_port
   // A paired doorbell spends one cycle in a check stage, where the enable of
   // its file is selected, before it reaches the push register. The select
   // would not fit in the push register's cycle, whose request runs on through
-  // the bank router into the bank queues. A pairing waits only while the push
-  // register stays full and the skid entry or the stage is taken, so the stage
-  // never holds an entry for two cycles.
+  // the bank router into the bank queues. A spare entry behind the skid entry
+  // gives a doorbell in the stage a place whatever the router does, so the
+  // pairing waits on flops alone and the router's ready stays off it.
   if (REMOTE) begin : g_check
     localparam int PLACE_W = LOCAL_W + BANK_W;
 
@@ -304,8 +309,25 @@ module bc_doorbell_port
     end
 
     assign arrive = check_valid_r;
-    assign room = main_free || (!skid_valid_r && !check_valid_r);
+    assign room = !skid_valid_r || (!spare_valid_r && !check_valid_r);
     assign o_remote_en = enable_r;
+
+    // spare entry
+    // The stage's entry moves up behind the youngest entry held, so with the
+    // skid entry full and the push register staying it waits in the spare.
+    assign skid_load = main_free ? skid_valid_r : arrive && !skid_valid_r;
+    assign skid_in = spare_valid_r ? spare_r : txn_arriving;
+    assign skid_refill = spare_valid_r || (skid_valid_r && arrive);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) spare_valid_r <= 1'b0;
+      else if (main_free) spare_valid_r <= 1'b0;
+      else if (arrive && skid_valid_r) spare_valid_r <= 1'b1;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (arrive && skid_valid_r) spare_r <= txn_arriving;
+    end
 
     // busy marks
     // A REMOTE_EN write marks every set that has passed the check by the end
@@ -313,40 +335,51 @@ module bc_doorbell_port
     // stay unmarked, so remote traffic to open files cannot hold the status.
     logic main_mark_r;
     logic skid_mark_r;
+    logic spare_mark_r;
     logic main_mark;
     logic skid_mark;
+    logic spare_mark;
     logic arriving_mark;
 
     assign main_mark = main_valid_r && (main_mark_r || (i_remote_en_write && main_r.is_set));
     assign skid_mark = skid_valid_r && (skid_mark_r || (i_remote_en_write && skid_r.is_set));
+    assign spare_mark = spare_valid_r && (spare_mark_r || (i_remote_en_write && spare_r.is_set));
     assign arriving_mark = arrive && i_remote_en_write && txn_arriving.is_set;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        main_mark_r <= 1'b0;
-        skid_mark_r <= 1'b0;
+        main_mark_r  <= 1'b0;
+        skid_mark_r  <= 1'b0;
+        spare_mark_r <= 1'b0;
       end else if (main_free) begin
-        main_mark_r <= skid_valid_r ? skid_mark : arriving_mark;
-        skid_mark_r <= 1'b0;
+        main_mark_r  <= skid_valid_r ? skid_mark : arriving_mark;
+        skid_mark_r  <= spare_valid_r ? spare_mark : skid_valid_r && arriving_mark;
+        spare_mark_r <= 1'b0;
       end else begin
-        main_mark_r <= main_mark;
-        skid_mark_r <= arrive ? arriving_mark : skid_mark;
+        main_mark_r  <= main_mark;
+        skid_mark_r  <= skid_valid_r ? skid_mark : arriving_mark;
+        spare_mark_r <= spare_valid_r ? spare_mark : skid_valid_r && arriving_mark;
       end
     end
 
-    assign o_remote_busy = main_mark_r || skid_mark_r;
+    assign o_remote_busy = main_mark_r || skid_mark_r || spare_mark_r;
   end else begin : g_no_check
     assign check_valid_r = 1'b0;
     assign check_r = '0;
     assign arrive = complete;
     assign txn_arriving = txn_new;
     assign room = !skid_valid_r;
+    assign skid_load = !main_free && arrive;
+    assign skid_in = txn_arriving;
+    assign skid_refill = 1'b0;
+    assign spare_valid_r = 1'b0;
+    assign spare_r = '0;
     assign o_remote_en = '0;
     assign o_remote_busy = 1'b0;
 
     logic unused_remote;
     assign unused_remote = ^{i_remote_en_index, i_remote_en_write, i_remote_en_wdata, check_valid_r,
-                             check_r};
+                             check_r, spare_valid_r, spare_r};
   end
 
   // push register with a skid entry
@@ -359,7 +392,7 @@ module bc_doorbell_port
       skid_valid_r <= 1'b0;
     end else if (main_free) begin
       main_valid_r <= skid_valid_r || arrive;
-      skid_valid_r <= 1'b0;
+      skid_valid_r <= skid_refill;
     end else if (arrive) begin
       skid_valid_r <= 1'b1;
     end
@@ -367,7 +400,7 @@ module bc_doorbell_port
 
   always_ff @(posedge i_clk) begin
     if (main_free) main_r <= skid_valid_r ? skid_r : txn_arriving;
-    if (!main_free && arrive) skid_r <= txn_arriving;
+    if (skid_load) skid_r <= skid_in;
   end
 
   assign o_req_valid = main_valid_r && main_r.is_set;
@@ -485,32 +518,50 @@ module bc_doorbell_port
 
   if (REMOTE) begin : g_check_rules
     logic refuse;
-    assign refuse = check_valid_r && !g_check.open && check_r.resp == AXI_RESP_OKAY;
+    logic to_main;
+    logic to_skid;
+    logic to_spare;
+    assign refuse   = check_valid_r && !g_check.open && check_r.resp == AXI_RESP_OKAY;
+    assign to_main  = check_valid_r && main_free && !skid_valid_r;
+    assign to_skid  = check_valid_r && (main_free ? skid_valid_r : !skid_valid_r);
+    assign to_spare = check_valid_r && !main_free && skid_valid_r;
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     refuse && main_free |=> main_r.resp == AXI_RESP_SLVERR && !o_req_valid)
+                     refuse && to_main |=> main_r.resp == AXI_RESP_SLVERR && !o_req_valid)
     else $error("legal doorbell to a closed file not refused");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     refuse && !main_free |=> skid_r.resp == AXI_RESP_SLVERR && !skid_r.is_set)
+                     refuse && to_skid |=> skid_r.resp == AXI_RESP_SLVERR && !skid_r.is_set)
     else $error("legal doorbell to a closed file not refused");
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) check_valid_r |-> !skid_valid_r)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     refuse && to_spare |=> spare_r.resp == AXI_RESP_SLVERR && !spare_r.is_set)
+    else $error("legal doorbell to a closed file not refused");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) check_valid_r |-> !spare_valid_r)
     else $error("checked doorbell with no room behind the push register");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> skid_valid_r)
+    else $error("spare entry without a skid entry");
 
     // a checked doorbell keeps its place in the response order
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     check_valid_r && main_free |=> main_valid_r && !skid_valid_r
-                     && main_r.id == $past(
+                     to_main |=> main_valid_r && !skid_valid_r && main_r.id == $past(
         check_r.id
     ))
     else $error("checked doorbell lost or passed on the way to the push register");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     check_valid_r && !main_free |=> skid_valid_r && skid_r.id == $past(
+                     to_skid |=> skid_valid_r && !spare_valid_r && skid_r.id == $past(
         check_r.id
     ))
     else $error("checked doorbell lost or passed on the way to the skid entry");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     to_spare |=> spare_valid_r && spare_r.id == $past(
+        check_r.id
+    ))
+    else $error("checked doorbell lost or passed on the way to the spare entry");
 
     // busy marks
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -518,8 +569,15 @@ module bc_doorbell_port
     else $error("busy mark on a push register without a set");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     g_check.skid_mark_r |-> skid_valid_r && skid_r.is_set && g_check.main_mark_r)
-    else $error("busy mark on the skid entry alone or without a set");
+                     g_check.skid_mark_r |-> skid_valid_r && skid_r.is_set
+                     && (g_check.main_mark_r || !main_r.is_set))
+    else $error("busy mark on the skid entry behind an unmarked set or without a set");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     g_check.spare_mark_r |-> spare_valid_r && spare_r.is_set
+                     && (g_check.skid_mark_r || !skid_r.is_set)
+                     && (g_check.main_mark_r || !main_r.is_set))
+    else $error("busy mark on the spare entry behind an unmarked set or without a set");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      i_remote_en_write && o_req_valid && !i_req_ready |=> o_remote_busy)
@@ -527,6 +585,7 @@ module bc_doorbell_port
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      i_remote_en_write && (skid_valid_r && skid_r.is_set
+                     || spare_valid_r && spare_r.is_set
                      || check_valid_r && txn_arriving.is_set) |=> o_remote_busy)
     else $error("set held across a REMOTE_EN write not shown as busy");
 
@@ -536,7 +595,8 @@ module bc_doorbell_port
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      o_remote_busy && !i_remote_en_write && i_req_ready
-                     && !(skid_valid_r && g_check.skid_mark_r) |=> !o_remote_busy)
+                     && !(skid_valid_r && g_check.skid_mark_r)
+                     && !(spare_valid_r && g_check.spare_mark_r) |=> !o_remote_busy)
     else $error("REMOTE_BUSY held after its last marked set left");
   end
 `endif

@@ -360,15 +360,18 @@ module bc_formal_doorbell
 
   logic main_mark;
   logic skid_mark;
+  logic spare_mark;
 
   assign passed_set = REMOTE && paired_r && fresh_set && !fresh_closed;
 
   if (REMOTE) begin : g_marks
-    assign main_mark = dut.g_check.main_mark_r;
-    assign skid_mark = dut.g_check.skid_mark_r;
+    assign main_mark  = dut.g_check.main_mark_r;
+    assign skid_mark  = dut.g_check.skid_mark_r;
+    assign spare_mark = dut.g_check.spare_mark_r;
   end else begin : g_no_marks
-    assign main_mark = 1'b0;
-    assign skid_mark = 1'b0;
+    assign main_mark  = 1'b0;
+    assign skid_mark  = 1'b0;
+    assign spare_mark = 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -501,10 +504,10 @@ module bc_formal_doorbell
     end
   end
 
-  // Induction lemmas of the write path. While its push register and skid
-  // entry are full the port leaves pairs in its holding queues that the
-  // shadow has already taken, so the shadow queues equal what is left of the
-  // holding queues after the same pairing.
+  // Induction lemmas of the write path. While its push register and the
+  // entries behind it are full the port leaves pairs in its holding queues
+  // that the shadow has already taken, so the shadow queues equal what is
+  // left of the holding queues after the same pairing.
 `ifndef PROOF_READ
   typedef struct packed {
     logic is_set;
@@ -553,6 +556,11 @@ module bc_formal_doorbell
           entry_of(dut.skid_r.id, dut.skid_r.resp, dut.skid_r.is_set, dut.skid_r.req);
       tail_count++;
     end
+    if (dut.spare_valid_r) begin
+      tail[tail_count] =
+          entry_of(dut.spare_r.id, dut.spare_r.resp, dut.spare_r.is_set, dut.spare_r.req);
+      tail_count++;
+    end
     if (dut.check_valid_r) begin
       tail[tail_count] = entry_of(dut.txn_arriving.id, dut.txn_arriving.resp,
                                   dut.txn_arriving.is_set, dut.txn_arriving.req);
@@ -587,17 +595,21 @@ module bc_formal_doorbell
     int position;
     if (rst_n) begin
       assert (!dut.skid_valid_r || dut.main_valid_r);
+      assert (!dut.spare_valid_r || dut.skid_valid_r);
       assert (dut.aw_count_r <= 2 && dut.w_count_r <= 2);
       assert (dut.aw_count_r != '0 || dut.aw_beat_r == '0);
       assert (dut.aw_count_r == '0 || dut.aw_beat_r <= dut.aw_hold_r[0].len);
       assert (dut.b_count_r <= 32 && dut.outstanding_r <= 32);
       assert (dut.b_rd_ptr_r + dut.b_count_r[4:0] == dut.b_wr_ptr_r);
       assert (32'(dut.outstanding_r) == 32'(dut.b_count_r) + 32'(dut.main_valid_r)
-              + 32'(dut.skid_valid_r) + 32'(dut.check_valid_r) + 32'(dut.aw_count_r));
+              + 32'(dut.skid_valid_r) + 32'(dut.spare_valid_r) + 32'(dut.check_valid_r)
+              + 32'(dut.aw_count_r));
       if (dut.main_valid_r && dut.main_r.is_set)
         assert (dut.main_r.req.op.kind == OP_SET && dut.main_r.req.op.sets == SET_COUNT_W'(1));
       if (dut.skid_valid_r && dut.skid_r.is_set)
         assert (dut.skid_r.req.op.kind == OP_SET && dut.skid_r.req.op.sets == SET_COUNT_W'(1));
+      if (dut.spare_valid_r && dut.spare_r.is_set)
+        assert (dut.spare_r.req.op.kind == OP_SET && dut.spare_r.req.op.sets == SET_COUNT_W'(1));
 
       assert (int'(aw_count_r) == int'(dut.aw_count_r) - held_aw);
       assert (int'(w_count_r) == int'(dut.w_count_r) - held_w);
@@ -649,23 +661,30 @@ module bc_formal_doorbell
         end
         assert (paired_r == dut.check_valid_r);
         assert (int'(checked_r) == int'(dut.main_valid_r && dut.main_r.is_set)
-                + int'(dut.skid_valid_r && dut.skid_r.is_set));
-        assert (int'(counted_r) == int'(main_mark) + int'(skid_mark));
+                + int'(dut.skid_valid_r && dut.skid_r.is_set)
+                + int'(dut.spare_valid_r && dut.spare_r.is_set));
+        assert (int'(counted_r) == int'(main_mark) + int'(skid_mark) + int'(spare_mark));
         assert (counted_r <= checked_r);
         if (main_mark) assert (dut.main_valid_r && dut.main_r.is_set);
-        if (skid_mark) assert (main_mark && dut.skid_valid_r && dut.skid_r.is_set);
-        assert (!dut.check_valid_r || !dut.skid_valid_r);
+        if (skid_mark)
+          assert (dut.skid_valid_r && dut.skid_r.is_set && (main_mark || !dut.main_r.is_set));
+        if (spare_mark)
+          assert (dut.spare_valid_r && dut.spare_r.is_set && (skid_mark || !dut.skid_r.is_set)
+                  && (main_mark || !dut.main_r.is_set));
+        assert (!dut.check_valid_r || !dut.spare_valid_r);
         assert (int'(unpaired_r) == tail_count - int'(dut.main_valid_r) - int'(dut.skid_valid_r)
-                - int'(dut.check_valid_r));
+                - int'(dut.spare_valid_r) - int'(dut.check_valid_r));
         if (write_watch_r == WATCH_ON) begin
           position = int'(responses_ahead_r) - int'(dut.b_count_r);
           if (write_pair_r == PAIR_WAIT) begin
             assert (position == int'(dut.main_valid_r) + int'(dut.skid_valid_r)
-                    + int'(dut.check_valid_r) + int'(pairs_ahead_r));
+                    + int'(dut.spare_valid_r) + int'(dut.check_valid_r) + int'(pairs_ahead_r));
           end else if (write_pair_r == PAIR_CHECK) begin
-            assert (paired_r && position == int'(dut.main_valid_r) + int'(dut.skid_valid_r));
+            assert (paired_r && position == int'(dut.main_valid_r) + int'(dut.skid_valid_r)
+                    + int'(dut.spare_valid_r));
           end else begin
-            assert (position < int'(dut.main_valid_r) + int'(dut.skid_valid_r));
+            assert (position < int'(dut.main_valid_r) + int'(dut.skid_valid_r)
+                    + int'(dut.spare_valid_r));
           end
         end
       end
