@@ -145,8 +145,9 @@ The remote doorbell port (``u_remote_port``) is a second instance of
 ``bc_doorbell_port`` with the parameter ``REMOTE`` set. It shares the decode,
 holding queues, push register, skid entry and response queue of the doorbell
 port, and adds a check stage between the pairing of address and data and
-the push register. With ``REMOTE`` clear the check stage is not built, and
-the doorbell port keeps its cycles and its paths.
+the push register, and a spare entry behind the skid entry. With ``REMOTE``
+clear neither is built, and the doorbell port keeps its cycles and its
+paths.
 
 The 512 ``REMOTE_EN`` bits are flops in the remote instance. The
 configuration port decodes a write of ``REMOTE_EN[j]`` in the access phase
@@ -168,17 +169,23 @@ there because the select, placed in the push register's cycle, lengthened
 the path through the bank router into the bank queues past the clock period
 by about 0.3 ns in synthesis.
 
-The check stage holds an entry for one cycle only. Its entry goes to the
-push register when that frees, and to the skid entry otherwise. A pairing
-waits only in a cycle in which the push register stays full and the skid
-entry or the stage holds an entry. In the cycle in which the skid entry
-moves up to the push register, a pairing goes ahead, because its doorbell
-reaches the push register or the skid entry only a cycle later. The port
-therefore keeps its rate of one doorbell a cycle while the router takes its
-sets, and loses one cycle for each cycle that a set waits at the router, as
-the doorbell port does. The ready of the router reaches the pairing of the
-remote port through this rule, while the doorbell port pairs from the state
-of its skid entry alone.
+The check stage holds an entry for one cycle only. The push register, the
+skid entry and the spare entry form a queue of three, which the router
+empties from the push register and which the stage fills behind its
+youngest entry. A pairing waits while the skid entry is full and the spare
+entry or the stage holds an entry, so the stage always finds a place,
+whatever the router does in that cycle. The rule reads flops alone, so the
+ready of the router stops at the three entries, the response queue and the
+busy marks, and reaches no further back than on the doorbell port. An earlier form without the spare
+entry paired against the router's ready, and the extra load on the grant
+cost about 0.19 ns on the path from the register port through the router
+into the coalescers.
+
+While the router takes a set every cycle the queue holds one entry and the
+stage one, so a doorbell is paired every cycle. Each cycle that a set waits
+at the router costs one pairing, as on the doorbell port. After a long wait
+the queue is full and the stage empty, and pairing starts again in the
+cycle after the router takes the oldest set.
 
 .. list-table::
    :header-rows: 1
@@ -194,17 +201,17 @@ of its skid entry alone.
    * - last cycle before the router takes the set
      - the set enters the bank queue at the end of this cycle
 
-The push register and the skid entry each carry a busy mark, and
-``REMOTE_BUSY`` is the OR of the two marks. A ``REMOTE_EN`` write marks, at
-the edge that completes it, every set that has passed the check by then: the
-sets in the push register and the skid entry, and the set leaving the check
-stage in that cycle, whose mark goes with it into the push register or the
-skid entry. A mark moves with its set and is gone once the router takes the
+The push register, the skid entry and the spare entry each carry a busy
+mark, and ``REMOTE_BUSY`` is the OR of the three marks. A ``REMOTE_EN``
+write marks, at the edge that completes it, every set that has passed the
+check by then: the sets held in the three entries, and the set leaving the
+check stage in that cycle, whose mark goes with it into the entry that
+takes it. A mark moves with its set and is gone once the router takes the
 set. Sets checked after the write arrive unmarked, so remote traffic to open
 files leaves the bit alone, and a refused or dropped doorbell is never
 marked because it holds no set. Sets leave in the order of their checks, so
-the marked sets are always the oldest ones held, and the skid entry is
-marked only while the push register is. The marks are flops, and ``STATUS``
+the marked sets are always the oldest sets held, and a marked entry has
+only marked sets or error entries ahead of it. The marks are flops, and ``STATUS``
 reads their OR combinationally in the access phase.
 
 The remote port has its own drop and error outputs, counted in
