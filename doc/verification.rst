@@ -1934,10 +1934,10 @@ laid out whole within the reduced top.
    * - ``top``
      - ``bc_top``
      - reduced
-     - 46,469
-     - 7,594
-     - 566 / 938
-     - 34.5 / 7.3
+     - 52,906
+     - 8,442
+     - 524 / 912
+     - 66.2 / 8.2
    * - ``select``
      - ``bc_select``
      - full
@@ -2004,17 +2004,24 @@ laid out whole within the reduced top.
    * - ``config``
      - ``bc_apb_cfg``
      - full
-     - 3,457
-     - 394
-     - 656 / 990
-     - 37.5 / 9.5
+     - 4,750
+     - 524
+     - 603 / 957
+     - 34.5 / 8.0
    * - ``doorbell``
      - ``bc_doorbell_port``
      - full
-     - 3,593
-     - 448
-     - 1,094 / 1,226
-     - 33.5 / 8.7
+     - 4,069
+     - 467
+     - 1,071 / 1,219
+     - 35.5 / 9.0
+   * - ``remote``
+     - ``bc_doorbell_port``
+     - full, ``REMOTE=1``
+     - 7,515
+     - 929
+     - 1,065 / 1,221
+     - 37.9 / 9.6
    * - ``register``
      - ``bc_reg_port``
      - full
@@ -2025,12 +2032,10 @@ laid out whole within the reduced top.
    * - ``router``
      - ``bc_bank_router``
      - full
-     - 2,015
-     - 217
-     - 701 / 999
-     - 78.1 / 10.7
-
-
+     - 2,979
+     - 306
+     - 587 / 941
+     - 71.7 / 10.1
 Cells exclude fill, decap and tap cells. Setup slack is worst at the slow
 corner and hold slack at the fast one in every run. The figures are printed
 by ``syn/layout_figures.py``, which fails on a missing report or section, a
@@ -2066,6 +2071,18 @@ unchanged. The layout estimate's latest path runs from ``mark_r`` of
 moved by up to about 200 ps between runs after small changes far from its
 worst path.
 
+With the remote doorbell port the first design missed the clock by 301 ps,
+from the remote port's push register through the file's enable select and
+the bank router into the bank queue counters, so the check got a stage of
+its own (+104 ps). Letting the remote port pair a doorbell in the cycle in
+which its skid entry moves up, which the throughput target needed, brought
+the router's ready into the pairing logic and the slack to -86 ps on the
+path from the register port's write queue through the router to a
+coalescer. A spare entry behind the skid entry lets the pairing wait on
+flops alone. The design then meets the clock with 24.6 ps with ideal clocks
+(worst path within the configuration port's corrected error counter) and
+9 ps by the layout estimate (slot map to ``o_qactive``).
+
 Layout
 ~~~~~~
 
@@ -2088,6 +2105,14 @@ neither unit, and their RTL has not changed.
 ``deliver`` (``mark_r`` through the line event choice to ``o_unsent``)
 does not pass through moderation, and it came out 72 ps longer than before
 the change from a different gate structure of the same logic.
+
+With the remote doorbell port, the runs ``doorbell``, ``router``,
+``config`` and ``top`` were laid out again and the new run ``remote`` (the
+doorbell port with its remote check) was added, one at a time on 2 cores,
+after the last change to those units. ``make equiv`` proved the five routed
+netlists equal to the RTL. The other ten runs hold units whose RTL has not
+changed. The ``doorbell`` run grew from 3,593 to 4,069 cells, because the
+unused remote enable outputs of the local instance are tied off in it.
 
 Formal proofs
 -------------
