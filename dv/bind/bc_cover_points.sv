@@ -1,7 +1,9 @@
 module bc_cover_points #(
     parameter int NUM_BANKS = 8,
     parameter int FILES_PER_BANK = 64,
-    parameter int QUEUE_STORE = 7
+    parameter int QUEUE_STORE = 7,
+    parameter int NUM_FILES = NUM_BANKS * FILES_PER_BANK,
+    parameter int REMOTE_OUTSTANDING = 32
 ) (
     input logic i_clk,
     input logic i_rst_n
@@ -19,6 +21,7 @@ module bc_cover_points #(
   localparam logic [2:0] Q_DECIDE = 3'd2;
   localparam logic [2:0] Q_STOPPED = 3'd3;
   localparam int SOURCE_DOORBELL = 0;
+  localparam int SOURCE_REMOTE = 1;
   localparam int SOURCE_REGISTER = 2;
 
   default clocking @(posedge i_clk);
@@ -75,6 +78,84 @@ module bc_cover_points #(
   cp_claim_meets_doorbell :
   cover property (meet_pending_r && meet_answered && meet_result[BIT_W+:WORD_W] == meet_word_r
                   && meet_mask_r == DATA_W'(1) << meet_result[BIT_W-1:0]);
+
+  // remote doorbell port
+  bank_req_t remote_req;
+
+  assign remote_req = bc_top.req[SOURCE_REMOTE];
+
+  cp_remote_meets_doorbell :
+  cover property (bc_top.req_valid[SOURCE_DOORBELL] && bc_top.req_valid[SOURCE_REMOTE]
+                  && doorbell_req.op.kind == OP_SET && remote_req.op.kind == OP_SET
+                  && doorbell_req.bank == remote_req.bank);
+
+  cp_remote_busy :
+  cover property (bc_top.remote_set_busy);
+
+  // A held port keeps its ready low, so a valid address or data beat that
+  // waits under the hold is the point.
+  cp_remote_held_waiting :
+  cover property (bc_top.power_hold && ((bc_top.i_rd_awvalid && !bc_top.o_rd_awready)
+                  || (bc_top.i_rd_wvalid && !bc_top.o_rd_wready)));
+
+  // The form of each write is kept from its address and data handshakes, and
+  // the responses come back in address order. A legal doorbell answered
+  // SLVERR was refused because its file was closed.
+  localparam int REMOTE_PTR_W = $clog2(2 * REMOTE_OUTSTANDING);
+  localparam int REMOTE_DEPTH = 1 << REMOTE_PTR_W;
+
+  logic [REMOTE_DEPTH-1:0] remote_aw_legal_r;
+  logic [REMOTE_DEPTH-1:0] remote_w_legal_r;
+  logic [REMOTE_PTR_W-1:0] remote_aw_head_r;
+  logic [REMOTE_PTR_W-1:0] remote_aw_tail_r;
+  logic [REMOTE_PTR_W-1:0] remote_w_head_r;
+  logic [REMOTE_PTR_W-1:0] remote_w_tail_r;
+  logic remote_beat_legal_r;
+  logic remote_aw_taken;
+  logic remote_w_taken;
+  logic remote_b_taken;
+  logic remote_aw_legal;
+  logic remote_beat_legal;
+
+  assign remote_aw_taken = bc_top.i_rd_awvalid && bc_top.o_rd_awready;
+  assign remote_w_taken = bc_top.i_rd_wvalid && bc_top.o_rd_wready;
+  assign remote_b_taken = bc_top.o_rd_bvalid && bc_top.i_rd_bready;
+  assign remote_aw_legal = bc_top.i_rd_awlen == '0 && bc_top.i_rd_awsize == AXI_SIZE_4B
+      && bc_top.i_rd_awburst != AXI_BURST_WRAP && bc_top.i_rd_awburst != 2'b11
+      && bc_top.i_rd_awaddr[PAGE_W-1:0] == DB_SET
+      && 64'(bc_top.i_rd_awaddr) < 64'(NUM_FILES) * PAGE_BYTES;
+  assign remote_beat_legal = bc_top.i_rd_wstrb == AXI_STRB_W'(8'h0F);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      remote_aw_head_r <= '0;
+      remote_aw_tail_r <= '0;
+      remote_w_head_r <= '0;
+      remote_w_tail_r <= '0;
+      remote_beat_legal_r <= 1'b1;
+    end else begin
+      if (remote_aw_taken) begin
+        remote_aw_legal_r[remote_aw_tail_r] <= remote_aw_legal;
+        remote_aw_tail_r <= remote_aw_tail_r + 1'b1;
+      end
+      if (remote_w_taken && bc_top.i_rd_wlast) begin
+        remote_w_legal_r[remote_w_tail_r] <= remote_beat_legal_r && remote_beat_legal;
+        remote_w_tail_r <= remote_w_tail_r + 1'b1;
+        remote_beat_legal_r <= 1'b1;
+      end else if (remote_w_taken) begin
+        remote_beat_legal_r <= remote_beat_legal_r && remote_beat_legal;
+      end
+      if (remote_b_taken) begin
+        remote_aw_head_r <= remote_aw_head_r + 1'b1;
+        remote_w_head_r <= remote_w_head_r + 1'b1;
+      end
+    end
+  end
+
+  cp_remote_closed_refusal :
+  cover property (remote_b_taken && bc_top.o_rd_bresp == AXI_RESP_SLVERR
+                  && remote_aw_head_r != remote_aw_tail_r && remote_w_head_r != remote_w_tail_r
+                  && remote_aw_legal_r[remote_aw_head_r] && remote_w_legal_r[remote_w_head_r]);
 
   // bank queues
   logic [NUM_BANKS-1:0] queue_full;
@@ -234,7 +315,8 @@ endmodule
 
 bind bc_top bc_cover_points #(
     .NUM_BANKS     (NUM_BANKS),
-    .FILES_PER_BANK(FILES_PER_BANK)
+    .FILES_PER_BANK(FILES_PER_BANK),
+    .NUM_FILES     (NUM_FILES)
 ) u_cover_points (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n)
