@@ -262,6 +262,33 @@ after the cycle of its transfer, and a register port address accepted while
 swap are not checked until 16 cycles after the last read of the busy bit as
 1, or the 64-cycle swap bound, and are then checked against their new files.
 
+A remote doorbell is checked against a window of ``REMOTE_EN`` values. The
+window starts with the value in force at the end of the cycle in which the
+doorbell's address and data have both been accepted, because a transfer is
+reported after the handshakes of its cycle. It takes in the value of every
+later ``REMOTE_EN`` transfer up to the response, and of a transfer whose setup
+phase began by the response cycle, so a response is judged 8 cycles after it.
+A window of 1s expects OKAY, one of 0s SLVERR, and one with both allows
+either. Until then the set is a choice that may or may not land, and it takes
+no 16-cycle bound while it may be refused. The response settles it: a set
+answered OKAY must land, and a refused one must not. Each possible refusal or
+drop is an event in the window of ``REMOTE_ERR_COUNT`` or
+``REMOTE_DROP_COUNT`` that the response keeps or removes. Errors of form
+count at once, as on the doorbell port.
+
+``STATUS.REMOTE_BUSY`` is checked from one side. A read of 1 is flagged
+unless some remote doorbell was paired before the cycle of the last
+``REMOTE_EN`` transfer, may have passed its check with a set to make, and was
+unanswered, or answered OKAY after the first cycle of the read's access phase.
+A read of 0 is never flagged, because the interface specification does not
+bound when an unanswered doorbell enters its queue. It ends the late bound of
+every remote set of a file whose bit is 0, so every later read of that file
+must see the set. How long the bit may stay at 1 is checked by
+``remote_busy_other_files`` alone. Each of the port's 32 writes enters its
+queue after at most 14 operations of 2 cycles, and a ``STATUS`` read takes at
+least 2 cycles, so the test allows 449 reads (32 times 14 times 2 over 2, plus
+the read of 0).
+
 Moderation is checked by bounds rather than cycles, from both sides. The
 scoreboard follows each file's possible window, which opens no earlier than
 the first cycle in which the file may be deliverable after a cycle in which it
@@ -1309,6 +1336,70 @@ R channels of both ports are held off at random.
        ``CLAIM`` each find the bank of their file stopped. The line must rise
        within 16 cycles of the doorbell's handshakes and the claim must
        answer within 10 cycles of its address, restart included
+   * - ``remote_same_row``
+     - doorbells from both doorbell ports to one word in the same cycle and
+       back to back, then with claims and back-pressure. ``TAKE`` must hold
+       every set, and a remote set that races a claim of its identity is
+       claimed exactly once, in either order
+   * - ``remote_held_data``
+     - a ``REMOTE_EN`` write that completes while a remote doorbell's data
+       or address is held back decides the doorbell: SLVERR with nothing set
+       and one count after a close, the set after an open
+   * - ``remote_close_take``
+     - 24 closes of a file under remote traffic to it. After ``REMOTE_BUSY``
+       reads 0, a ``TAKE`` must hold every set answered OKAY, the file must
+       be empty afterwards and ``REMOTE_ERR_COUNT`` must equal the refusals
+   * - ``remote_busy_other_files``
+     - the same beside a full-rate remote stream to another file, with
+       ``REMOTE_BUSY`` read as 0 within 449 ``STATUS`` reads
+   * - ``remote_bank_rate``
+     - both doorbell ports on one row and on two files of one bank share one
+       operation a cycle, at least 0.45 each, and on two banks each port
+       takes at least 0.9 a cycle
+   * - ``remote_wired_load``
+     - a fixed-file or steered wired message meets one operation from each of
+       the three other sources at its bank router, shown from 4 cycles before
+       the edge to 19 after it. The line must rise within the wired bound plus
+       3 cycles
+   * - ``remote_errors``
+     - every error of the remote port, a closed file and dropped identities.
+       The remote counters must count them and the doorbell port's must not,
+       and the reverse, and each port must hold 32 writes with B held off
+   * - ``remote_swap``
+     - 24 swaps among guest files of every bank while both doorbell ports ring
+       them. A closed file keeps its ``REMOTE_EN`` bit and is refused, and
+       every answered set is claimed from the file's new slot
+   * - ``remote_q_race``
+     - a Q-Channel request raced by a remote doorbell from 4 cycles before to
+       4 after its answer. No remote ready is high and no transfer accepted
+       from edge Q + 2, and the acceptance never falls in a transfer's cycle
+   * - ``remote_reset``
+     - five resets under traffic on both doorbell ports. ``REMOTE_EN`` reads
+       0 after each, and accesses shown during initialization are accepted
+       by the cycle after ``STATUS.INIT_DONE`` reads 1, with no ready before
+   * - ``remote_held_save``
+     - a remote doorbell whose address was accepted while its file was open
+       and whose data is held across the close. The ``TAKE`` after
+       ``REMOTE_BUSY`` reads 0 must miss it, and it must be refused
+   * - ``remote_save_race``
+     - a remote doorbell at 24 offsets around the closing write, with the
+       file's bank busy. An OKAY set must be in the ``TAKE`` that follows
+       ``REMOTE_BUSY`` 0 and a refused one nowhere, and both must occur
+   * - ``remote_refusal_order``
+     - in 32 rounds, a refusal for a closed file must be answered after an
+       older remote doorbell that waits for its busy bank
+   * - ``perf_throughput_dual``
+     - ``perf_throughput`` with both doorbell ports ringing every cycle. Each
+       must accept at least 0.9 doorbells a cycle
+   * - ``perf_remote_latency``
+     - 64 remote doorbells on idle files, some into a stopped bank, each line
+       asserted within 16 cycles
+   * - ``perf_storm_dual``
+     - the storm of ``perf_storm`` from both doorbell ports, at most 0.6 SRAM
+       reads per doorbell
+   * - ``perf_idle_remote``
+     - ``perf_idle`` after remote traffic: no SRAM access, running bank or
+       ``o_qactive`` in 500 cycles that follow 128 idle ones
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step
