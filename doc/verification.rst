@@ -148,7 +148,7 @@ that each file carries the load of one hot file at full size. Without that,
 the operations racing on each of the four files of the reduced size gave the
 scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 155 tests run, and at reduced size 122. These tests run at full
+At mid size 168 tests run, and at reduced size 135. These tests run at full
 size only:
 
 .. list-table::
@@ -156,7 +156,7 @@ size only:
 
    * - tests
      - reason
-   * - ``perf_throughput``, ``perf_line_latency``, ``perf_claim_latency``, ``perf_storm``, ``perf_idle``
+   * - ``perf_throughput``, ``perf_line_latency``, ``perf_claim_latency``, ``perf_storm``, ``perf_idle``, ``perf_throughput_dual``, ``perf_remote_latency``, ``perf_storm_dual``, ``perf_idle_remote``
      - the targets are stated for the full-size block
    * - ``model_selftest``, ``wired_model_selftest``, ``unit_bank``
      - they check a reference model or the bank unit alone, at sizes that they set themselves
@@ -1449,6 +1449,22 @@ read from the data file of each run.
      - A doorbell and a claim of one file wait at the bank router in the same
        cycle, and the claim returns the doorbell's identity
      - ``same_cycle``, ``claim_pipeline``
+   * - ``cp_remote_meets_doorbell``
+     - The doorbell port and the remote port offer a set to one bank at the
+       bank router in the same cycle
+     - ``remote_same_row``, ``remote_bank_rate``
+   * - ``cp_remote_closed_refusal``
+     - A legal remote doorbell is answered SLVERR, so its file was closed.
+       The form of each write is kept from the port's address and data
+       handshakes and matched to its response in address order
+     - ``remote_errors``, ``remote_held_data``, ``remote_refusal_order``
+   * - ``cp_remote_busy``
+     - ``remote_set_busy``, the net behind ``STATUS.REMOTE_BUSY``, is high
+     - ``remote_close_take``, ``remote_busy_other_files``
+   * - ``cp_remote_held_waiting``
+     - The power unit holds the ports for a Q-Channel request while a remote
+       address or data valid waits with its ready low
+     - ``remote_q_race``
    * - ``cp_queue_full``
      - A bank queue holds 8 entries and holds off the router
      - ``bank_full``
@@ -1560,6 +1576,16 @@ table hit its point. The rows of the three ``cp_ecc_forward`` points of the
 read, modify and write stages were read from a coverage run of
 ``ecc_forward_stage`` alone, which hit each of them four times.
 
+The four points of the remote port read only the nets of ``bc_top`` and its
+ports, not the inside of ``bc_doorbell_port``. In the ``make coverage`` run of
+the list with the remote port (see Coverage), all 42 points were hit, with
+``dv/cover_exclusions.tsv`` still empty. ``cp_remote_closed_refusal`` was hit
+8 times by ``remote_errors``, 24 times by ``remote_held_data`` and 32 times by
+``remote_refusal_order``, once for each refusal that these tests expect. The
+random tests, whose remote traffic closes and reopens files, also hit
+``cp_remote_closed_refusal``, ``cp_remote_busy`` and
+``cp_remote_meets_doorbell``.
+
 Measurements
 ------------
 
@@ -1618,6 +1644,27 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
        stopped
      - at most 10
      - 6
+   * - ``perf_throughput_dual``
+     - doorbells accepted per cycle on each doorbell port over 20,000 cycles,
+       both ports ringing uniform random files, claims at a tenth of the
+       doorbell rate
+     - at least 0.9 each
+     - 0.918 and 0.920
+   * - ``perf_remote_latency``
+     - worst cycles from a remote doorbell's address and data handshakes to
+       an asserted line, 64 idle files, some in a stopped bank
+     - at most 16
+     - 12
+   * - ``perf_storm_dual``
+     - SRAM reads per doorbell in the storm of ``perf_storm`` driven from
+       both doorbell ports
+     - at most 0.6
+     - 0.0002 (8 reads for 35,268 doorbells)
+   * - ``perf_idle_remote``
+     - SRAM reads and writes in 500 idle cycles after remote traffic and 128
+       idle cycles, and banks running
+     - 0
+     - 0 and 0
    * - ``wired_edge_all``
      - worst cycles from the clock edge that samples a wired edge to the line
        of its idle, unmoderated file, 16 edges, 8 of them shorter than a
@@ -1727,6 +1774,11 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
      - -90, -96 and -90, the line up to 33, 123 and 33 cycles after the last
        edge
 
+The rows of ``perf_throughput_dual``, ``perf_remote_latency``,
+``perf_storm_dual`` and ``perf_idle_remote`` were read from their runs in the
+``make coverage`` run with the remote port (see Coverage), on the full-size
+Verilator build.
+
 Coverage
 --------
 
@@ -1736,7 +1788,7 @@ at two sizes, full and mid, and runs every test of the list that uses the
 harness, up to ``COVERAGE_JOBS`` at a time. A test runs at mid size when
 ``dv/tests/tests.list`` names mid among its sizes, and at full size
 otherwise. ``model_selftest`` and ``unit_bank`` do not run the harness and
-are left out. With the list as it is, 150 tests run at mid size and 10 at
+are left out. With the list as it is, 164 tests run at mid size and 15 at
 full size. The two builds start together, with half of ``JOBS`` compiler
 jobs each (``COVERAGE_BUILD_JOBS``) to bound their memory beside the other
 CI steps, and the tests of a size start as soon as its build ends, longest
@@ -1945,6 +1997,18 @@ branches, the same two branches missed, and all 38 cover points hit. Only
 ``bc_reg_fifo.sv`` changed, from 20 lines and 60 branches to 35 and 70. The
 waivers dropped 577 points, more than before because the checker files of
 ``dv/bind/`` grew.
+
+With the remote doorbell port and its tests, ``make coverage JOBS=4`` ran
+164 tests at mid size and 15 at full size on 8 cores shared with other work,
+with both builds made from scratch, and passed all 182 checks in about 390 s.
+The mid build took 89 s and the full build 214 s. It gave 798 of 798 lines
+and 1,194 of 1,196 branches, with the same two branches missed, and all 42
+cover points hit. ``bc_doorbell_port.sv`` went from 23 lines and 44 branches
+to 56 and 100, because its remote instance keeps points of its own for the
+check stage and the busy marks (33 lines and 56 branches, all reached).
+``bc_apb_cfg.sv`` went from 39 lines and 68 branches to 41 and 74, and every
+new point of its remote registers was reached. The waivers dropped 587
+points.
 
 Gate level
 ----------
