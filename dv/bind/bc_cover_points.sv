@@ -121,7 +121,7 @@ module bc_cover_points #(
   assign remote_w_taken = bc_top.i_rd_wvalid && bc_top.o_rd_wready;
   assign remote_b_taken = bc_top.o_rd_bvalid && bc_top.i_rd_bready;
   assign remote_aw_legal = bc_top.i_rd_awlen == '0 && bc_top.i_rd_awsize == AXI_SIZE_4B
-      && bc_top.i_rd_awburst != AXI_BURST_WRAP && bc_top.i_rd_awburst != 2'b11
+      && (bc_top.i_rd_awburst == AXI_BURST_FIXED || bc_top.i_rd_awburst == AXI_BURST_INCR)
       && bc_top.i_rd_awaddr[PAGE_W-1:0] == DB_SET
       && 64'(bc_top.i_rd_awaddr) < 64'(NUM_FILES) * PAGE_BYTES;
   assign remote_beat_legal = bc_top.i_rd_wstrb == AXI_STRB_W'(8'h0F);
