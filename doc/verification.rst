@@ -265,9 +265,10 @@ swap are not checked until 16 cycles after the last read of the busy bit as
 A remote doorbell is checked against a window of ``REMOTE_EN`` values. The
 window starts with the value in force at the end of the cycle in which the
 doorbell's address and data have both been accepted, because a transfer is
-reported after the handshakes of its cycle. It takes in the value of every
-later ``REMOTE_EN`` transfer up to the response, and of a transfer whose setup
-phase began by the response cycle, so a response is judged 8 cycles after it.
+reported after the handshakes of its cycle. It also takes in the value of
+every later ``REMOTE_EN`` transfer whose setup phase began no later than the
+doorbell's response. Such a transfer may still be in its access phase, so a
+response is judged 8 cycles after its handshake.
 A window of 1s expects OKAY, one of 0s SLVERR, and one with both allows
 either. Until then the set is a choice that may or may not land, and it takes
 no 16-cycle bound while it may be refused. The response settles it: a set
@@ -1363,8 +1364,9 @@ R channels of both ports are held off at random.
        3 cycles
    * - ``remote_errors``
      - every error of the remote port, a closed file and dropped identities.
-       The remote counters must count them and the doorbell port's must not,
-       and the reverse, and each port must hold 32 writes with B held off
+       They must count in the remote counters only, errors and drops of the
+       doorbell port must leave those alone, and each port must hold 32
+       writes with B held off
    * - ``remote_swap``
      - 24 swaps among guest files of every bank while both doorbell ports ring
        them. A closed file keeps its ``REMOTE_EN`` bit and is refused, and
