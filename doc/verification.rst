@@ -148,7 +148,7 @@ that each file carries the load of one hot file at full size. Without that,
 the operations racing on each of the four files of the reduced size gave the
 scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 155 tests run, and at reduced size 122. These tests run at full
+At mid size 168 tests run, and at reduced size 135. These tests run at full
 size only:
 
 .. list-table::
@@ -156,7 +156,7 @@ size only:
 
    * - tests
      - reason
-   * - ``perf_throughput``, ``perf_line_latency``, ``perf_claim_latency``, ``perf_storm``, ``perf_idle``
+   * - ``perf_throughput``, ``perf_line_latency``, ``perf_claim_latency``, ``perf_storm``, ``perf_idle``, ``perf_throughput_dual``, ``perf_remote_latency``, ``perf_storm_dual``, ``perf_idle_remote``
      - the targets are stated for the full-size block
    * - ``model_selftest``, ``wired_model_selftest``, ``unit_bank``
      - they check a reference model or the bank unit alone, at sizes that they set themselves
@@ -261,6 +261,34 @@ after the cycle of its transfer, and a register port address accepted while
 ``STATUS.SWAP_BUSY`` or ``SWAP.BUSY`` reads 1 is flagged. The two lines of a
 swap are not checked until 16 cycles after the last read of the busy bit as
 1, or the 64-cycle swap bound, and are then checked against their new files.
+
+A remote doorbell is checked against a window of ``REMOTE_EN`` values. The
+window starts with the value in force at the end of the cycle in which the
+doorbell's address and data have both been accepted, because a transfer is
+reported after the handshakes of its cycle. It also takes in the value of
+every later ``REMOTE_EN`` transfer whose setup phase began no later than the
+doorbell's response. Such a transfer may still be in its access phase, so a
+response is judged 8 cycles after its handshake.
+A window of 1s expects OKAY, one of 0s SLVERR, and one with both allows
+either. Until then the set is a choice that may or may not land, and it takes
+no 16-cycle bound while it may be refused. The response settles it: a set
+answered OKAY must land, and a refused one must not. Each possible refusal or
+drop is an event in the window of ``REMOTE_ERR_COUNT`` or
+``REMOTE_DROP_COUNT`` that the response keeps or removes. Errors of form
+count at once, as on the doorbell port.
+
+``STATUS.REMOTE_BUSY`` is checked from one side. A read of 1 is flagged
+unless some remote doorbell was paired before the cycle of the last
+``REMOTE_EN`` transfer, may have passed its check with a set to make, and was
+unanswered, or answered OKAY after the first cycle of the read's access phase.
+A read of 0 is never flagged, because the interface specification does not
+bound when an unanswered doorbell enters its queue. It ends the late bound of
+every remote set of a file whose bit is 0, so every later read of that file
+must see the set. How long the bit may stay at 1 is checked by
+``remote_busy_other_files`` alone. Each of the port's 32 writes enters its
+queue after at most 14 operations of 2 cycles, and a ``STATUS`` read takes at
+least 2 cycles, so the test allows 449 reads (32 times 14 times 2 over 2, plus
+the read of 0).
 
 Moderation is checked by bounds rather than cycles, from both sides. The
 scoreboard follows each file's possible window, which opens no earlier than
@@ -1309,6 +1337,71 @@ R channels of both ports are held off at random.
        ``CLAIM`` each find the bank of their file stopped. The line must rise
        within 16 cycles of the doorbell's handshakes and the claim must
        answer within 10 cycles of its address, restart included
+   * - ``remote_same_row``
+     - doorbells from both doorbell ports to one word in the same cycle and
+       back to back, then with claims and back-pressure. ``TAKE`` must hold
+       every set, and a remote set that races a claim of its identity is
+       claimed exactly once, in either order
+   * - ``remote_held_data``
+     - a ``REMOTE_EN`` write that completes while a remote doorbell's data
+       or address is held back decides the doorbell: SLVERR with nothing set
+       and one count after a close, the set after an open
+   * - ``remote_close_take``
+     - 24 closes of a file under remote traffic to it. After ``REMOTE_BUSY``
+       reads 0, a ``TAKE`` must hold every set answered OKAY, the file must
+       be empty afterwards and ``REMOTE_ERR_COUNT`` must equal the refusals
+   * - ``remote_busy_other_files``
+     - the same beside a full-rate remote stream to another file, with
+       ``REMOTE_BUSY`` read as 0 within 449 ``STATUS`` reads
+   * - ``remote_bank_rate``
+     - both doorbell ports on one row and on two files of one bank share one
+       operation a cycle, at least 0.45 each, and on two banks each port
+       takes at least 0.9 a cycle
+   * - ``remote_wired_load``
+     - a fixed-file or steered wired message meets one operation from each of
+       the three other sources at its bank router, shown from 4 cycles before
+       the edge to 19 after it. The line must rise within the wired bound plus
+       3 cycles
+   * - ``remote_errors``
+     - every error of the remote port, a closed file and dropped identities.
+       They must count in the remote counters only, errors and drops of the
+       doorbell port must leave those alone, and each port must hold 32
+       writes with B held off
+   * - ``remote_swap``
+     - 24 swaps among guest files of every bank while both doorbell ports ring
+       them. A closed file keeps its ``REMOTE_EN`` bit and is refused, and
+       every answered set is claimed from the file's new slot
+   * - ``remote_q_race``
+     - a Q-Channel request raced by a remote doorbell from 4 cycles before to
+       4 after its answer. No remote ready is high and no transfer accepted
+       from edge Q + 2, and the acceptance never falls in a transfer's cycle
+   * - ``remote_reset``
+     - five resets under traffic on both doorbell ports. ``REMOTE_EN`` reads
+       0 after each, and accesses shown during initialization are accepted
+       by the cycle after ``STATUS.INIT_DONE`` reads 1, with no ready before
+   * - ``remote_held_save``
+     - a remote doorbell whose address was accepted while its file was open
+       and whose data is held across the close. The ``TAKE`` after
+       ``REMOTE_BUSY`` reads 0 must miss it, and it must be refused
+   * - ``remote_save_race``
+     - a remote doorbell at 24 offsets around the closing write, with the
+       file's bank busy. An OKAY set must be in the ``TAKE`` that follows
+       ``REMOTE_BUSY`` 0 and a refused one nowhere, and both must occur
+   * - ``remote_refusal_order``
+     - in 32 rounds, a refusal for a closed file must be answered after an
+       older remote doorbell that waits for its busy bank
+   * - ``perf_throughput_dual``
+     - ``perf_throughput`` with both doorbell ports ringing every cycle. Each
+       must accept at least 0.9 doorbells a cycle
+   * - ``perf_remote_latency``
+     - 64 remote doorbells on idle files, some into a stopped bank, each line
+       asserted within 16 cycles
+   * - ``perf_storm_dual``
+     - the storm of ``perf_storm`` from both doorbell ports, at most 0.6 SRAM
+       reads per doorbell
+   * - ``perf_idle_remote``
+     - ``perf_idle`` after remote traffic: no SRAM access, running bank or
+       ``o_qactive`` in 500 cycles that follow 128 idle ones
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step
@@ -1358,6 +1451,22 @@ read from the data file of each run.
      - A doorbell and a claim of one file wait at the bank router in the same
        cycle, and the claim returns the doorbell's identity
      - ``same_cycle``, ``claim_pipeline``
+   * - ``cp_remote_meets_doorbell``
+     - The doorbell port and the remote port offer a set to one bank at the
+       bank router in the same cycle
+     - ``remote_same_row``, ``remote_bank_rate``
+   * - ``cp_remote_closed_refusal``
+     - A legal remote doorbell is answered SLVERR, so its file was closed.
+       The form of each write is kept from the port's address and data
+       handshakes and matched to its response in address order
+     - ``remote_errors``, ``remote_held_data``, ``remote_refusal_order``
+   * - ``cp_remote_busy``
+     - ``remote_set_busy``, the net behind ``STATUS.REMOTE_BUSY``, is high
+     - ``remote_close_take``, ``remote_busy_other_files``
+   * - ``cp_remote_held_waiting``
+     - The power unit holds the ports for a Q-Channel request while a remote
+       address or data valid waits with its ready low
+     - ``remote_q_race``
    * - ``cp_queue_full``
      - A bank queue holds 8 entries and holds off the router
      - ``bank_full``
@@ -1469,6 +1578,16 @@ table hit its point. The rows of the three ``cp_ecc_forward`` points of the
 read, modify and write stages were read from a coverage run of
 ``ecc_forward_stage`` alone, which hit each of them four times.
 
+The four points of the remote port read only the nets of ``bc_top`` and its
+ports, not the inside of ``bc_doorbell_port``. In the ``make coverage`` run of
+the list with the remote port (see Coverage), all 42 points were hit, with
+``dv/cover_exclusions.tsv`` still empty. ``cp_remote_closed_refusal`` was hit
+8 times by ``remote_errors``, 24 times by ``remote_held_data`` and 32 times by
+``remote_refusal_order``, once for each refusal that these tests expect. The
+random tests, whose remote traffic closes and reopens files, also hit
+``cp_remote_closed_refusal``, ``cp_remote_busy`` and
+``cp_remote_meets_doorbell``.
+
 Measurements
 ------------
 
@@ -1527,6 +1646,27 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
        stopped
      - at most 10
      - 6
+   * - ``perf_throughput_dual``
+     - doorbells accepted per cycle on each doorbell port over 20,000 cycles,
+       both ports ringing uniform random files, claims at a tenth of the
+       doorbell rate
+     - at least 0.9 each
+     - 0.918 and 0.920
+   * - ``perf_remote_latency``
+     - worst cycles from a remote doorbell's address and data handshakes to
+       an asserted line, 64 idle files, some in a stopped bank
+     - at most 16
+     - 12
+   * - ``perf_storm_dual``
+     - SRAM reads per doorbell in the storm of ``perf_storm`` driven from
+       both doorbell ports
+     - at most 0.6
+     - 0.0002 (8 reads for 35,268 doorbells)
+   * - ``perf_idle_remote``
+     - SRAM reads and writes in 500 idle cycles after remote traffic and 128
+       idle cycles, and banks running
+     - 0
+     - 0 and 0
    * - ``wired_edge_all``
      - worst cycles from the clock edge that samples a wired edge to the line
        of its idle, unmoderated file, 16 edges, 8 of them shorter than a
@@ -1636,6 +1776,11 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
      - -90, -96 and -90, the line up to 33, 123 and 33 cycles after the last
        edge
 
+The rows of ``perf_throughput_dual``, ``perf_remote_latency``,
+``perf_storm_dual`` and ``perf_idle_remote`` were read from their runs in the
+``make coverage`` run with the remote port (see Coverage), on the full-size
+Verilator build.
+
 Coverage
 --------
 
@@ -1645,7 +1790,7 @@ at two sizes, full and mid, and runs every test of the list that uses the
 harness, up to ``COVERAGE_JOBS`` at a time. A test runs at mid size when
 ``dv/tests/tests.list`` names mid among its sizes, and at full size
 otherwise. ``model_selftest`` and ``unit_bank`` do not run the harness and
-are left out. With the list as it is, 150 tests run at mid size and 10 at
+are left out. With the list as it is, 164 tests run at mid size and 15 at
 full size. The two builds start together, with half of ``JOBS`` compiler
 jobs each (``COVERAGE_BUILD_JOBS``) to bound their memory beside the other
 CI steps, and the tests of a size start as soon as its build ends, longest
@@ -1854,6 +1999,18 @@ branches, the same two branches missed, and all 38 cover points hit. Only
 ``bc_reg_fifo.sv`` changed, from 20 lines and 60 branches to 35 and 70. The
 waivers dropped 577 points, more than before because the checker files of
 ``dv/bind/`` grew.
+
+With the remote doorbell port and its tests, ``make coverage JOBS=4`` ran
+164 tests at mid size and 15 at full size on 8 cores shared with other work,
+with both builds made from scratch, and passed all 182 checks in about 390 s.
+The mid build took 89 s and the full build 214 s. It gave 798 of 798 lines
+and 1,194 of 1,196 branches, with the same two branches missed, and all 42
+cover points hit. ``bc_doorbell_port.sv`` went from 23 lines and 44 branches
+to 56 and 100, because its remote instance keeps points of its own for the
+check stage and the busy marks (33 lines and 56 branches, all reached).
+``bc_apb_cfg.sv`` went from 39 lines and 68 branches to 41 and 74, and every
+new point of its remote registers was reached. The waivers dropped 587
+points.
 
 Gate level
 ----------
