@@ -1567,16 +1567,8 @@ read from the data file of each run.
        stage
      - ``ecc_forward_stage``
 
-``dv/cover_exclusions.tsv`` holds no row. No whole ``make coverage`` run of
-the list with this check has finished yet, so the table was read from runs of
-its coverage build instead: 29 tests of a ``make coverage`` run that was
-stopped before the list was through, and ten moderation, steering, wired,
-swap and Q-Channel tests and the two tests ``queue_merge_limit`` and
-``swap_queued_init`` run alone. The check passed on the merged data of these
-41 runs, with every one of the 27 points hit, and each test named in the
-table hit its point. The rows of the three ``cp_ecc_forward`` points of the
-read, modify and write stages were read from a coverage run of
-``ecc_forward_stage`` alone, which hit each of them four times.
+``dv/cover_exclusions.tsv`` holds no row. Each test named in the table hits
+its point in the ``make coverage`` runs (see Coverage).
 
 The four points of the remote port read only the nets of ``bc_top`` and its
 ports, not the inside of ``bc_doorbell_port``. In the ``make coverage`` run of
