@@ -1567,8 +1567,8 @@ read from the data file of each run.
        stage
      - ``ecc_forward_stage``
 
-``dv/cover_exclusions.tsv`` holds no row. Each test named in the table hits
-its point in the ``make coverage`` runs (see Coverage).
+``dv/cover_exclusions.tsv`` holds no row. Every point is hit in the
+``make coverage`` runs of the list (see Coverage).
 
 The four points of the remote port read only the nets of ``bc_top`` and its
 ports, not the inside of ``bc_doorbell_port``. In the ``make coverage`` run of
