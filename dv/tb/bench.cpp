@@ -308,96 +308,88 @@ ApbPtr Bench::apb_post(bool write, uint16_t addr, uint32_t data) {
   return txn;
 }
 
-TxnPtr Bench::doorbell(unsigned file, uint32_t identity, uint64_t not_before) {
+namespace {
+
+// a doorbell, a write or a read on one of the two doorbell ports, with the
+// random fields drawn from that port's own stream
+using OkayByFile = std::map<uint64_t, std::vector<uint64_t>>;
+
+TxnPtr port_doorbell(AxiMaster &master, std::mt19937_64 &random, OkayByFile &okay, uint64_t cycle,
+                     unsigned file, uint32_t identity, uint64_t not_before) {
   auto txn = std::make_shared<AxiTxn>();
   txn->write = true;
-  txn->id = uint8_t(rng());
+  txn->id = uint8_t(random());
   txn->addr = BC_DB_PAGE(file) + BC_DB_SET;
   txn->len = 0;
   txn->size = 2;
-  txn->burst = rng() & 1 ? BURST_INCR : BURST_FIXED;
-  txn->data = {(rng() << 32) | identity};
+  txn->burst = random() & 1 ? BURST_INCR : BURST_FIXED;
+  txn->data = {(random() << 32) | identity};
   txn->strb = {0x0F};
   txn->addr_not_before = not_before;
   txn->data_not_before = not_before;
-  txn->on_done = [this, file, identity](AxiTxn &done) {
-    if (done.resp == RESP_OKAY) db_okay_by_file[file].push_back(identity);
+  txn->on_done = [&okay, file, identity](AxiTxn &done) {
+    if (done.resp == RESP_OKAY) okay[file].push_back(identity);
   };
-  db.submit(txn, cycle);
+  master.submit(txn, cycle);
   return txn;
+}
+
+TxnPtr port_write(AxiMaster &master, std::mt19937_64 &random, uint64_t cycle, uint32_t addr,
+                  const std::vector<uint64_t> &data, const std::vector<uint8_t> &strb,
+                  uint8_t len, uint8_t size, uint8_t burst) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->write = true;
+  txn->id = uint8_t(random());
+  txn->addr = addr;
+  txn->len = len;
+  txn->size = size;
+  txn->burst = burst;
+  txn->data = data;
+  txn->strb = strb;
+  master.submit(txn, cycle);
+  return txn;
+}
+
+TxnPtr port_read(AxiMaster &master, std::mt19937_64 &random, uint64_t cycle, uint32_t addr,
+                 uint8_t len, uint8_t size, uint8_t burst) {
+  auto txn = std::make_shared<AxiTxn>();
+  txn->id = uint8_t(random());
+  txn->addr = addr;
+  txn->len = len;
+  txn->size = size;
+  txn->burst = burst;
+  master.submit(txn, cycle);
+  return txn;
+}
+
+}  // namespace
+
+TxnPtr Bench::doorbell(unsigned file, uint32_t identity, uint64_t not_before) {
+  return port_doorbell(db, rng, db_okay_by_file, cycle, file, identity, not_before);
 }
 
 TxnPtr Bench::db_write(uint32_t addr, const std::vector<uint64_t> &data,
                        const std::vector<uint8_t> &strb, uint8_t len, uint8_t size,
                        uint8_t burst) {
-  auto txn = std::make_shared<AxiTxn>();
-  txn->write = true;
-  txn->id = uint8_t(rng());
-  txn->addr = addr;
-  txn->len = len;
-  txn->size = size;
-  txn->burst = burst;
-  txn->data = data;
-  txn->strb = strb;
-  db.submit(txn, cycle);
-  return txn;
+  return port_write(db, rng, cycle, addr, data, strb, len, size, burst);
 }
 
 TxnPtr Bench::db_read(uint32_t addr, uint8_t len, uint8_t size, uint8_t burst) {
-  auto txn = std::make_shared<AxiTxn>();
-  txn->id = uint8_t(rng());
-  txn->addr = addr;
-  txn->len = len;
-  txn->size = size;
-  txn->burst = burst;
-  db.submit(txn, cycle);
-  return txn;
+  return port_read(db, rng, cycle, addr, len, size, burst);
 }
 
 TxnPtr Bench::remote_doorbell(unsigned file, uint32_t identity, uint64_t not_before) {
-  auto txn = std::make_shared<AxiTxn>();
-  txn->write = true;
-  txn->id = uint8_t(remote_rng());
-  txn->addr = file * PAGE_BYTES;
-  txn->len = 0;
-  txn->size = 2;
-  txn->burst = remote_rng() & 1 ? BURST_INCR : BURST_FIXED;
-  txn->data = {(remote_rng() << 32) | identity};
-  txn->strb = {0x0F};
-  txn->addr_not_before = not_before;
-  txn->data_not_before = not_before;
-  txn->on_done = [this, file, identity](AxiTxn &done) {
-    if (done.resp == RESP_OKAY) rd_okay_by_file[file].push_back(identity);
-  };
-  rd.submit(txn, cycle);
-  return txn;
+  return port_doorbell(rd, remote_rng, rd_okay_by_file, cycle, file, identity, not_before);
 }
 
 TxnPtr Bench::rd_write(uint32_t addr, const std::vector<uint64_t> &data,
                        const std::vector<uint8_t> &strb, uint8_t len, uint8_t size,
                        uint8_t burst) {
-  auto txn = std::make_shared<AxiTxn>();
-  txn->write = true;
-  txn->id = uint8_t(remote_rng());
-  txn->addr = addr;
-  txn->len = len;
-  txn->size = size;
-  txn->burst = burst;
-  txn->data = data;
-  txn->strb = strb;
-  rd.submit(txn, cycle);
-  return txn;
+  return port_write(rd, remote_rng, cycle, addr, data, strb, len, size, burst);
 }
 
 TxnPtr Bench::rd_read(uint32_t addr, uint8_t len, uint8_t size, uint8_t burst) {
-  auto txn = std::make_shared<AxiTxn>();
-  txn->id = uint8_t(remote_rng());
-  txn->addr = addr;
-  txn->len = len;
-  txn->size = size;
-  txn->burst = burst;
-  rd.submit(txn, cycle);
-  return txn;
+  return port_read(rd, remote_rng, cycle, addr, len, size, burst);
 }
 
 TxnPtr Bench::rg_read(unsigned slot, uint32_t offset, uint8_t len, uint8_t size,
