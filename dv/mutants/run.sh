@@ -71,23 +71,67 @@ apply() {
 # instantiates, is mapped at its default parameters onto the cells of the slow
 # corner and compared with its unchanged copy at its ports.
 prove() {
-  local target=$dir/$unit module sources=() name status took start=$SECONDS
+  local target=$dir/$unit module sources=() name status took start=$SECONDS top scanned claim
   module=$(basename "$unit" .sv)
-  for name in $(sed -n 's/.*\<import \([a-z_0-9]*\)::.*/\1/p' "$target" | sort -u) \
-    $(grep -oE '^ *bc_[a-z_0-9]+ +(#|[a-z_0-9]+ *\()' "$target" | grep -oE 'bc_[a-z_0-9]+' | sort -u); do
+  top=$module scanned=("$target")
+  local context=$dir/dv/mutants/contexts/$id.sv
+  if [ -f "$context" ]; then
+    top=$(sed -n 's/^module \([a-z_0-9]*\).*/\1/p' "$context" | head -1)
+    scanned+=("$context")
+  fi
+  for name in $(sed -n 's/.*\<import \([a-z_0-9]*\)::.*/\1/p' "${scanned[@]}" | sort -u) \
+    $(grep -hoE '^ *bc_[a-z_0-9]+ +(#|[a-z_0-9]+ *\()' "${scanned[@]}" | grep -oE 'bc_[a-z_0-9]+' | sort -u); do
     [ "$name" != "$module" ] && [ -f "$dir/rtl/$name.sv" ] && sources+=("$dir/rtl/$name.sv")
   done
+  if [ "$top" = "$module" ]; then
+    prove_unit
+    claim="from reset"
+  else
+    prove_context
+    claim="register for register"
+  fi
+  took="$((SECONDS - start)) s, see $dir/equiv.log"
+  case $status in
+    0) finish "equivalent: $top equals its unchanged copy $claim ($took)" ;;
+    1) finish "different: $top differs from its unchanged copy ($took)" ;;
+    *) finish "unproved: no answer for $top ($took)" ;;
+  esac
+}
+
+prove_unit() {
   local platform=${PLATFORM_DIR:-${FLOW_HOME:+$FLOW_HOME/platforms/asap7}}
   [ -n "${EQUIV_LIBS:-$platform}" ] || finish "unproved: FLOW_HOME is not set"
   EQUIV_LIBS=${EQUIV_LIBS:-$(echo "$platform"/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE,SEQ}_RVT_SS_nldm_2*.lib*)} \
-    "$dir/tools/equiv_unit.sh" "$dir/equiv" "$module" "$dir/unchanged/$(basename "$unit")" \
+    "$dir/tools/equiv_unit.sh" "$dir/equiv" "$top" "$dir/unchanged/$(basename "$unit")" \
     "$target" "${sources[@]}" > "$dir/equiv.log" 2>&1
-  status=$? took="$((SECONDS - start)) s, see $dir/equiv.log"
-  case $status in
-    0) finish "equivalent: $module equals its unchanged copy from reset ($took)" ;;
-    1) finish "different: $module differs from its unchanged copy ($took)" ;;
-    *) finish "unproved: no answer for $module ($took)" ;;
-  esac
+  status=$?
+}
+
+# A context instantiates the unit as its parent does, so outputs that the
+# parent leaves open drop out of the claim. The unit's unreset data registers
+# reach its outputs, and the netlist checker then finds differences even
+# between two unchanged copies, so eqy compares the flattened designs with
+# their registers matched by name.
+prove_context() {
+  local side file
+  mkdir -p "$dir/equiv"
+  {
+    for side in gold gate; do
+      [ $side = gold ] && file=$dir/unchanged/$(basename "$unit") || file=$target
+      printf '[%s]\nread_slang %s %s %s --top %s\nprep -flatten -top %s\nopt_clean -purge\n\n' \
+        $side "${sources[*]}" "$file" "$context" "$top" "$top"
+    done
+    printf '[strategy sby]\nuse sby\ndepth 4\nengine smtbmc bitwuzla\n'
+  } > "$dir/equiv/proof.eqy"
+  (cd "$dir/equiv" && timeout "${EQY_TIMEOUT:-600}" eqy -f proof.eqy > "$dir/equiv.log" 2>&1)
+  status=$?
+  if [ $status -eq 0 ]; then
+    return
+  elif grep -q 'partitions not equivalent' "$dir/equiv.log"; then
+    status=1
+  else
+    status=2
+  fi
 }
 
 # The bank bench runs one of its own configurations, and the top-level harness
