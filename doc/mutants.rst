@@ -150,9 +150,10 @@ because random traffic reaches every built unit. A row that survives its test
 gets a new test aimed at it, and its ``test`` column then names that test. A
 survivor whose change cannot alter any output of its unit is instead proved
 equivalent, and its ``test`` column reads ``equivalence``.
-The new tests are in ``dv/tests/test_mutants_kill.cpp``, and those for the
+The new tests are in ``dv/tests/test_mutants_kill.cpp``, those for the
 wired arbiter and steering in ``dv/tests/test_wired_races.cpp`` and
-``dv/tests/test_steering.cpp``. They are written
+``dv/tests/test_steering.cpp``, and that for the remote counters in
+``dv/tests/test_remote_mutants.cpp``. They are written
 from the interface specification, and the scoreboard checks every value they
 read against the reference model.
 
@@ -189,6 +190,11 @@ read against the reference model.
      - M43
      - messages of awake and sleeping core sets whose core numbers lie above,
        below and between each other
+   * - ``remote_count_clears``
+     - M60
+     - ``REMOTE_DROP_COUNT`` and ``REMOTE_ERR_COUNT`` after remote drops and
+       errors, after writes to five other registers, after the clear of each
+       by its own write and after later events
 
 Running
 -------
@@ -243,6 +249,17 @@ need not match one to one. The checker has 60 s of wall-clock time (see
 Tools, section Unit equivalence). Note that assertions are not part of the
 synthesized logic, so a mutant that weakens only an assertion can be proved
 equivalent.
+
+A row may instead have a context, ``dv/mutants/contexts/<id>.sv``, a module
+that instantiates the unit with the parameters and tied inputs that its
+parent gives it and leaves open the outputs that the parent leaves open. The
+proof is then made at the ports of the context, so a change that reaches only
+an open output can be proved. Such a proof is made by eqy on the two
+flattened contexts, with the registers of the two matched by name and the
+strategy ``sby`` at depth 4, in up to 600 s. The equivalence checker is not
+used there, because it reported ``o_req`` of ``bc_doorbell_port`` different
+even between two unchanged copies of the context. The port's push register
+has no reset and drives ``o_req`` also while ``o_req_valid`` is low.
 
 Both harnesses are built by the team simulator. The bank bench is built with
 warnings not fatal, because a mutant often leaves a signal unused and the
@@ -503,10 +520,10 @@ that of the row at its size, and the evidence is the first failing check.
    * - M32
      - ``bc_remap``
      - data
-     - ``swap_random_1``
+     - ``swap_errors``
      - reduced
      - killed
-     - a ``SWAP`` of slots 1 and 0 (the host slot) accepted
+     - a ``SWAP`` of slots 0 and 1 (0 is a host slot) accepted
    * - M34
      - ``bc_moderation``
      - control
@@ -641,6 +658,80 @@ that of the row at its size, and the evidence is the first failing check.
      - scoreboard, the line of the last file of the bank still low 64 cycles
        after the last accepted operation, behind a file whose changes a swap
        holds back
+   * - M52
+     - ``bc_apb_cfg``
+     - data
+     - ``remote_errors``
+     - reduced
+     - killed
+     - ``REMOTE_EN[0]`` read ``0x00000003``, expected ``0x0000000f``
+   * - M53
+     - ``bc_apb_cfg``
+     - control
+     - ``apb_map``
+     - reduced
+     - killed
+     - ``REMOTE_ERR_COUNT`` read 4294967295, allowed 0
+   * - M54
+     - ``bc_doorbell_port``
+     - control
+     - ``random_1``
+     - reduced
+     - killed
+     - doorbell port B id 0xcb, expected 0xf8
+   * - M55
+     - ``bc_doorbell_port``
+     - control
+     - ``random_1``
+     - reduced
+     - killed
+     - assertion in ``bc_doorbell_port``, a set held across a ``REMOTE_EN``
+       write not shown as busy
+   * - M56
+     - ``bc_doorbell_port``
+     - data
+     - ``random_1``
+     - reduced
+     - killed
+     - assertion in ``bc_doorbell_port``, a skid entry without a main entry
+   * - M57
+     - ``bc_doorbell_port``
+     - control
+     - ``random_1``
+     - mid
+     - killed
+     - remote doorbell port B id 0xd8, expected 0x69
+   * - M58
+     - ``bc_doorbell_port``
+     - data
+     - ``remote_busy_other_files``
+     - reduced
+     - killed
+     - ``STATUS.REMOTE_BUSY`` read 1 six cycles after the last
+       ``REMOTE_EN`` write, with every doorbell that it checked answered or
+       refused
+   * - M59
+     - ``bc_doorbell_port``
+     - data
+     - equivalence
+     - full
+     - equivalent
+     - none (proved in its context in 120 s)
+   * - M60
+     - ``bc_apb_cfg``
+     - control
+     - ``remote_count_clears``
+     - reduced
+     - killed
+     - ``REMOTE_DROP_COUNT`` read 0, allowed 6
+   * - M61
+     - ``bc_top``
+     - data
+     - ``q_open_transfers``
+     - reduced
+     - killed
+     - a Q-Channel request accepted with write data of the register port
+       held back
 
 The rows of ``random_1`` were run at reduced size first, and all but M01
 were killed there. M01 survived at reduced size and was killed at mid size.
@@ -661,9 +752,17 @@ also survived ``power_traffic``, ``wake_handshake``, ``random_1`` and
 The bank rows were killed in the small configuration of the bank bench, and
 M12 survives in both of its configurations.
 
-``make mutants`` ran on a fresh clone, on 8 cores shared with other builds
-at load averages between 15 and 23, and printed ``42 passed, 0 failed`` in
-87 s, with M12 waived. No build had to be made again. The unchanged copies
+``make mutants`` ran on the 56 rows of the table with ``MUTANT_JOBS=4``,
+on 8 cores shared with other work and without a compiler cache, and printed
+``56 passed, 0 failed`` in 465 s, with M12 waived. No build had to be made
+again, and the proof of M59 took 120 s of the step. Every row of the
+remote port change was run there with the outcome given above. The full-size
+harness was not built, and ``remote_count_clears`` was run at reduced and mid
+size only.
+
+An earlier run of the 42 rows then in the table, on a fresh clone on 8
+cores shared with other builds at load averages between 15 and 23, printed
+``42 passed, 0 failed`` in 87 s, with M12 waived. No build had to be made again. The unchanged copies
 were built in 4 s (bank bench), 37 s (reduced) and 41 s (mid) from an empty
 compiler cache, and each mutant copy then took 18 s or less to build (4 s at
 the median).
@@ -742,6 +841,15 @@ synthesis reduced the 128 bits of ``late_ack_r`` to constants and removed
 them. M44, proved the same way as a check of the step, was reported as
 different. Under M45 the assertion would miss every acknowledge that rises
 without a request, and no test drives such a power controller.
+
+M59 ties ``o_remote_en`` of ``bc_doorbell_port`` to all ones in the branch
+without the remote check, which is the port's default and that of the
+doorbell port instance in ``bc_top``. The top leaves that output open, so the
+change cannot reach a port of the block. It survived ``random_1``. Its
+context, ``dv/mutants/contexts/M59.sv``, connects the unit as the top does,
+and the mutated context was proved equal to the unchanged one by eqy at the
+full size in 120 s. As a check of the context, the change of M54 in the same
+branch was reported as different in the partition of ``skid_load``.
 
 Later draws
 -----------
@@ -829,3 +937,52 @@ under M51 also reports its own line check in both rounds (the line 213
 cycles after the doorbell, due after 18). M45 is
 the one earlier row whose line lies in an assertion section. It stays in the
 table, and its proof of equivalence says nothing about the design.
+
+When the remote doorbell port was added to ``bc_doorbell_port``, with its
+enables and counters in ``bc_apb_cfg`` and its busy term in ``bc_top``, ten
+rows (M52 to M61) were drawn on the changed lines of the three files with
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --since c67fb65 --rows 10 --test bc_apb_cfg=remote_errors \
+     --test bc_doorbell_port=random_1 --test bc_top=random_1 \
+     rtl/bc_doorbell_port.sv rtl/bc_apb_cfg.sv rtl/bc_top.sv
+
+and committed before any of them ran. Commit ``c67fb65`` is the last one
+before the remote check. With ``--dry-run`` and the table as it stood before
+the draw, these options print the same ten rows. Three of the rows (M54, M56
+and M59) lie in the branch of ``bc_doorbell_port`` without the remote check,
+which is the doorbell port, and the others in the remote port's check, its
+enables, its counters and the block's idle term. ``bc_top`` joined the units
+of ``make mutants`` with M61.
+
+All ten rows were first run at mid size with their drawn tests. M52, M54,
+M55, M56 and M57 were killed, and five rows survived:
+
+* M53 starts ``REMOTE_ERR_COUNT`` at all ones after reset, and
+  ``remote_errors`` clears the counter before it counts. ``apb_map``, which
+  reads every register after reset, kills it.
+* M58 leaves the busy mark of the spare entry set when the entry moves up,
+  and ``random_1`` writes no ``REMOTE_EN`` while remote sets are held.
+  ``remote_busy_other_files`` kills it (``remote_close_take`` also does).
+* M59 changes only an output that the top leaves open and was proved
+  equivalent (see Equivalent rows).
+* M60 makes every configuration write other than its own clear
+  ``REMOTE_DROP_COUNT``. ``remote_errors`` clears ``REMOTE_ERR_COUNT`` just
+  before ``REMOTE_DROP_COUNT``, so the mutant's clear comes one write early
+  and is not seen. ``remote_count_clears`` was written for it.
+* M61 lets an idle doorbell port stand for the busy terms of the remote
+  port, the register port, the swap, the gateway, steering and the APB in
+  the block's idle condition, and ``random_1`` makes no Q-Channel request. ``q_open_transfers`` kills it, in the round whose register port
+  write holds its data back.
+
+The rows were then run at reduced size, where each of their tests passes on
+the unchanged copy. All but M57 were killed there, so their size is now
+reduced. M57 survives ``random_1`` at reduced size and stays at mid size.
+
+In the run of ``make mutants`` that took these rows in, M32 survived
+``swap_random_1`` at reduced size, although it was killed there before.
+M32 makes every slot a guest slot, so a swap that names a host slot is
+accepted. Why ``swap_random_1`` no longer catches that was not looked into.
+``swap_errors``, which offers such swaps on purpose, kills it at reduced
+size, and the row now names that test.
