@@ -940,17 +940,17 @@ table, and its proof of equivalence says nothing about the design.
 
 When the remote doorbell port was added to ``bc_doorbell_port``, with its
 enables and counters in ``bc_apb_cfg`` and its busy term in ``bc_top``, ten
-rows (M52 to M61) were drawn on the changed lines of the three files with
+rows (M52 to M61) were drawn on the changed lines of the four files with
 
 .. code-block:: sh
 
-   dv/mutants/draw.py --since c67fb65 --rows 10 --test bc_apb_cfg=remote_errors \
-     --test bc_doorbell_port=random_1 --test bc_top=random_1 \
-     rtl/bc_doorbell_port.sv rtl/bc_apb_cfg.sv rtl/bc_top.sv
+   dv/mutants/draw.py --since 419cb82 --rows 10 --test bc_doorbell_port=random_1 \
+     --test bc_apb_cfg=remote_errors --test bc_top=random_1 --test bc_bank_router=random_1 \
+     rtl/bc_doorbell_port.sv rtl/bc_apb_cfg.sv rtl/bc_bank_router.sv rtl/bc_top.sv
 
-and committed before any of them ran. Commit ``c67fb65`` is the last one
-before the remote check. With ``--dry-run`` and the table as it stood before
-the draw, these options print the same ten rows. Three of the rows (M54, M56
+and committed before any of them ran. Commit ``419cb82`` is the last one
+before the remote doorbell port. The one changed line of ``bc_bank_router``
+drew no row. Three of the rows (M54, M56
 and M59) lie in the branch of ``bc_doorbell_port`` without the remote check,
 which is the doorbell port, and the others in the remote port's check, its
 enables, its counters and the block's idle term. ``bc_top`` joined the units
