@@ -2676,12 +2676,17 @@ Engines and depths
 ~~~~~~~~~~~~~~~~~~
 
 ``sram_access`` is proved by PDR (``abc pdr``) for every depth, and
-``row_source`` by PDR after ABC's signal correspondence and rewriting
-(``abc scorr; dc2; pdr``). On both banks plain PDR took 472 s for
-``row_source`` in the last ``make formal`` and ran past 600 s in two later
-runs at load averages near 20, one of them on the harness before the split.
-On one bank plain PDR took from 113 s to 502 s, and PDR after signal
-correspondence from 46 s to 113 s in four runs.
+``row_source`` by two engines side by side, plain PDR (``abc pdr``) and PDR
+after ABC's signal correspondence and rewriting (``abc scorr; dc2; pdr``),
+of which the first to finish gives the verdict. The run time of either
+engine on this harness moves far with small changes of the netlist. On both
+banks plain PDR took 472 s for ``row_source`` in an earlier ``make formal``
+and ran past 600 s in two later runs, one of them on the harness before the
+split. On one bank plain PDR took from 113 s to 502 s, and PDR after signal
+correspondence from 46 s to 113 s in four runs. After the remote doorbell
+port added one constant to the shared package, PDR after signal
+correspondence ran past its 600 s of CPU time on bank 1 in a CI run, while
+plain PDR proved bank 0 in 70 s and bank 1 in 68 s alone.
 
 The four invariants are proved by k-induction with Bitwuzla (``smtbmc
 bitwuzla``) at an induction length of 6, with every auxiliary invariant
@@ -2768,17 +2773,17 @@ load, with the induction tasks at 87 to 159 s.
    * - ``bc_bank.row_source_bank0``
      - ``bc_formal_bank``
      - all of Assumptions
-     - ``abc pdr`` after ``scorr`` and ``dc2``
+     - ``abc pdr``, and ``abc pdr`` after ``scorr`` and ``dc2`` beside it
      - unbounded
      - proved
-     - 77 s
+     - 51 s
    * - ``bc_bank.row_source_bank1``
      - ``bc_formal_bank``
      - all of Assumptions
-     - ``abc pdr`` after ``scorr`` and ``dc2``
+     - ``abc pdr``, and ``abc pdr`` after ``scorr`` and ``dc2`` beside it
      - unbounded
      - proved
-     - 154 s
+     - 55 s
    * - ``bc_bank.sram_access``
      - ``bc_formal_bank``
      - all of Assumptions

@@ -33,7 +33,9 @@ no_duplicate_bank0: depth 6
 no_duplicate_bank1: depth 6
 
 [engines]
+row_source_bank0: abc pdr
 row_source_bank0: abc scorr; dc2; pdr
+row_source_bank1: abc pdr
 row_source_bank1: abc scorr; dc2; pdr
 sram_access: abc pdr
 nothing_lost_bank0: smtbmc bitwuzla
