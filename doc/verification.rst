@@ -2206,6 +2206,18 @@ passed in 1,647 s and 1,443 s on 8 cores, the full-size harness build took
 and 482 s from its start beside the tests, the proofs 1,397 s and 1,181 s
 from their start, and the mutants 207 s and 210 s.
 
+With the remote doorbell port, the bank proofs by induction and the new
+tests, one run of ``.ci/run`` on a fresh clone of commit ``2ce263c`` on 8
+cores took 1,192 s. The full-size harness build took 27 s (a build step of
+26.9 s of CPU time), the 487 test runs 286 s, coverage 364 s from its start
+beside the tests, the proofs 1,004 s from their start, and the mutants 156 s.
+Every test run, every lint and elaboration check, coverage (183 checks) and
+all 56 mutant rows passed. 36 of the 37 proofs passed, and
+``bc_bank.row_source_bank1`` stopped at its 600 s of CPU time in PDR after
+signal correspondence, so the run failed with 530 passed and 1 failed. The
+two ``row_source`` tasks were then given plain PDR beside it (see Formal
+proofs) and passed alone in 51 s and 55 s. ``.ci/run`` was not run again.
+
 Synthesis
 ~~~~~~~~~
 
@@ -3780,9 +3792,9 @@ runs at full size, 74 at mid size and 56 at reduced size.
 and 3 at each of their sizes. ``unit_bank``, coverage, the proofs and the
 mutants were not run again.
 
-Two runs of ``.ci/run`` on fresh clones of one commit of the design as it
-is now, in the machine's environment, passed in 1,647 s and 1,443 s on 8
-cores. In both, lint and elaboration passed, all 437 test runs passed with
+Two runs of ``.ci/run`` on fresh clones of one commit of the design before
+the remote doorbell port, in the machine's environment, passed in 1,647 s
+and 1,443 s on 8 cores. In both, lint and elaboration passed, all 437 test runs passed with
 every harness in the simulator's fast form, coverage passed all 163 checks
 with 763 of 763 lines and 1,132 of 1,134 branches, 25 of the 31 proofs
 passed while the six bounded bank tasks stopped at their CPU limit as
