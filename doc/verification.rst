@@ -3805,8 +3805,18 @@ Formal proofs), and ``.ci/run`` has not been run again since.
 Earlier runs of ``.ci/run`` with every coverage test at full size took
 2,165 s and 2,046 s, with 315 test runs.
 
-The sign-off runs below were made on the design as it is now. ``make synth``
-at full size gave 578,565 cells, 104,755 of them registers, with 45.8 ps of
+On the design with the remote doorbell port, ``make synth`` at full size gave
+584,801 cells, 106,147 of them registers, with 24.6 ps of setup slack with
+ideal clocks and 9 ps by the layout estimate (see Synthesis under Run
+history). ``make pnr-doorbell``, ``pnr-remote``, ``pnr-router``,
+``pnr-config`` and ``pnr-top`` routed every net with no DRC violation and no
+negative slack at either corner (see Layout runs), ``make equiv`` proved the
+five routed netlists equal to the RTL, and ``make gate`` on the new
+full-size netlist passed ``smoke`` (1,091 cycles, 3,223 scoreboard checks)
+and found all 32 control outputs known from reset.
+
+The sign-off runs below were made on the design before the remote doorbell
+port. ``make synth`` at full size gave 578,565 cells, 104,755 of them registers, with 45.8 ps of
 setup slack with ideal clocks and 31 ps by the layout estimate. The worst
 path with ideal clocks runs from the forwarding window of a bank to the
 rescan flags of its selection slice. Before the port queues had their head
