@@ -1819,15 +1819,9 @@ with ``N passed, N failed``. The tables are kept in
 sources with every uncovered point marked are written to
 ``$(BUILD)/coverage/annotated``.
 
-The table below was measured by ``make coverage`` with 101 tests at mid
-size and 33 at full size, before the port queues had their head register,
-in the third of the runs listed further down. It printed
-``136 passed, 1 failed``. The failure is ``perf_throughput``, a full-size
-test that ran past the 600 s wall-clock limit of a test (``TEST_TIMEOUT``)
-at load averages of 17 to 34. It took 103 s in the last CI run, and its
-data are missing from these figures. Run alone afterwards from the same
-build, it passed in 168 s. The second run also stopped ``perf_storm`` at
-that limit and gave the same figures. Files without a branch point
+The table below was measured by ``make coverage`` in the CI run with the
+remote doorbell port (see Run history), with 165 tests at mid size and 15 at
+full size. It printed ``183 passed, 0 failed``. Files without a branch point
 have a dash.
 
 .. list-table::
@@ -1837,8 +1831,8 @@ have a dash.
      - lines
      - branches
    * - ``bc_apb_cfg.sv``
-     - 39 of 39
-     - 67 of 68
+     - 41 of 41
+     - 73 of 74
    * - ``bc_bank_issue.sv``
      - 168 of 168
      - 192 of 192
@@ -1861,8 +1855,8 @@ have a dash.
      - 64 of 64
      - 144 of 144
    * - ``bc_doorbell_port.sv``
-     - 23 of 23
-     - 44 of 44
+     - 60 of 60
+     - 112 of 112
    * - ``bc_ecc_dec.sv``
      - 6 of 6
      - \-
@@ -1888,8 +1882,8 @@ have a dash.
      - 8 of 8
      - 12 of 12
    * - ``bc_reg_fifo.sv``
-     - 20 of 20
-     - 60 of 60
+     - 35 of 35
+     - 70 of 70
    * - ``bc_reg_port.sv``
      - 45 of 45
      - 54 of 54
@@ -1921,18 +1915,18 @@ have a dash.
      - 5 of 5
      - 8 of 8
    * - total
-     - 748 of 748 (100 %)
-     - 1,122 of 1,124 (99.8 %)
+     - 802 of 802 (100 %)
+     - 1,206 of 1,208 (99.8 %)
 
-The figures equal those of the last CI run, in which every test ran at
-full size: 748 of 748 lines, 1,122 of 1,124 branches and all 38 cover
-points hit. Running tests at mid size lost no line, branch or cover point.
-The mid-size tests alone hit all 748 lines, 1,121 branches and 36 cover
+The figures before the remote doorbell port, in the last CI run in which every
+test ran at full size, were 748 of 748 lines, 1,122 of 1,124 branches and all
+38 cover points hit. Running tests at mid size lost no line, branch or cover
+point. The mid-size tests alone hit all 748 lines, 1,121 branches and 36 cover
 points. The saturation of the set count in ``bc_coalescer`` and
 ``cp_queue_sets_max`` are hit only by ``queue_merge_limit``, and
 ``cp_swap_sets_every_bank`` only by ``swap_queued_init``, both of which are
-listed at full size only, as they were hit only by these tests in the last
-CI run as well.
+listed at full size only, as they were hit only by these tests in the last CI
+run as well.
 
 The waivers dropped 410 points: the assertion sections, the macro models,
 the default arms of the Q-Channel and swap state decodes, three branches of
