@@ -1782,7 +1782,7 @@ at two sizes, full and mid, and runs every test of the list that uses the
 harness, up to ``COVERAGE_JOBS`` at a time. A test runs at mid size when
 ``dv/tests/tests.list`` names mid among its sizes, and at full size
 otherwise. ``model_selftest`` and ``unit_bank`` do not run the harness and
-are left out. With the list as it is, 164 tests run at mid size and 15 at
+are left out. With the list as it is, 165 tests run at mid size and 15 at
 full size. The two builds start together, with half of ``JOBS`` compiler
 jobs each (``COVERAGE_BUILD_JOBS``) to bound their memory beside the other
 CI steps, and the tests of a size start as soon as its build ends, longest
