@@ -33,7 +33,7 @@ void random_register_op(Bench &bench, unsigned slot) {
     case 6:
       bench.rg_read(slot, BC_RG_TOP);
       break;
-    case 7: bench.rg_read(slot, uint32_t(rng() % 4) * 8 + 0x000); break;
+    case 7: bench.rg_read(slot, BC_RG_CLAIM + uint32_t(rng() % 4) * 8); break;
     case 8: {
       std::vector<uint64_t> data(count);
       for (auto &value : data) value = rng() & rng() & rng();

@@ -106,10 +106,10 @@ BC_TEST(reg_errors, 200000) {
 
   // address space
   read(beyond, 0, 2, BURST_INCR);
-  read(beyond + 0x100, 3, 3, BURST_INCR);
+  read(beyond + BC_RG_PENDING(0), 3, 3, BURST_INCR);
   read(0xFFFFF000, 0, 2, BURST_INCR);
-  write(beyond + 0x020, 0, 2, BURST_INCR, {});
-  write(beyond + 0x100, 1, 3, BURST_INCR, {});
+  write(beyond + BC_RG_SET_PEND, 0, 2, BURST_INCR, {});
+  write(beyond + BC_RG_PENDING(0), 1, 3, BURST_INCR, {});
 
   // unmapped offsets
   for (uint32_t offset : {0x004u, 0x048u, 0x050u, 0x0F8u, 0x300u, 0x800u, 0xFF8u}) {
@@ -118,41 +118,42 @@ BC_TEST(reg_errors, 200000) {
   }
 
   // sizes, lengths and burst types of the 32-bit registers
-  read(page + 0x000, 0, 3, BURST_INCR);
-  read(page + 0x008, 0, 1, BURST_INCR);
-  read(page + 0x010, 1, 2, BURST_INCR);
-  read(page + 0x000, 0, 2, BURST_WRAP);
-  write(page + 0x020, 0, 3, BURST_INCR, {});
-  write(page + 0x030, 1, 2, BURST_INCR, {});
-  write(page + 0x010, 0, 2, BURST_WRAP, {});
-  write(page + 0x018, 0, 2, BURST_FIXED, {0xFF});
-  write(page + 0x020, 0, 2, BURST_INCR, {0x07});
-  write(page + 0x030, 0, 2, BURST_INCR, {0x00});
+  read(page + BC_RG_CLAIM, 0, 3, BURST_INCR);
+  read(page + BC_RG_TOP, 0, 1, BURST_INCR);
+  read(page + BC_RG_THRESHOLD, 1, 2, BURST_INCR);
+  read(page + BC_RG_CLAIM, 0, 2, BURST_WRAP);
+  write(page + BC_RG_SET_PEND, 0, 3, BURST_INCR, {});
+  write(page + BC_RG_SET_EN, 1, 2, BURST_INCR, {});
+  write(page + BC_RG_THRESHOLD, 0, 2, BURST_WRAP, {});
+  write(page + BC_RG_DELIVER, 0, 2, BURST_FIXED, {0xFF});
+  write(page + BC_RG_SET_PEND, 0, 2, BURST_INCR, {0x07});
+  write(page + BC_RG_SET_EN, 0, 2, BURST_INCR, {0x00});
 
   // read of write-only and write of read-only registers
-  for (uint32_t offset : {0x020u, 0x028u, 0x030u, 0x038u, 0x040u, 0x280u, 0x2F8u})
-    read(page + offset, 0, offset >= 0x100 ? 3 : 2, BURST_INCR);
-  for (uint32_t offset : {0x000u, 0x008u}) write(page + offset, 0, 2, BURST_INCR, {});
-  write(page + 0x200, 0, 3, BURST_INCR, {});
-  write(page + 0x278, 0, 3, BURST_INCR, {});
+  for (uint32_t offset : {BC_RG_SET_PEND, BC_RG_CLEAR_PEND, BC_RG_SET_EN, BC_RG_CLEAR_EN,
+                          BC_RG_COMPLETE, BC_RG_RESTORE(0), BC_RG_RESTORE(15)})
+    read(page + offset, 0, offset >= BC_RG_PENDING(0) ? 3 : 2, BURST_INCR);
+  for (uint32_t offset : {BC_RG_CLAIM, BC_RG_TOP}) write(page + offset, 0, 2, BURST_INCR, {});
+  write(page + BC_RG_TAKE(0), 0, 3, BURST_INCR, {});
+  write(page + BC_RG_TAKE(15), 0, 3, BURST_INCR, {});
 
   // array rules
-  read(page + 0x100, 0, 2, BURST_INCR);
-  read(page + 0x178, 1, 3, BURST_INCR);
-  read(page + 0x1F0, 2, 3, BURST_INCR);
-  read(page + 0x100, 16, 3, BURST_INCR);
-  read(page + 0x100, 1, 3, BURST_FIXED);
-  read(page + 0x100, 3, 3, BURST_WRAP);
-  read(page + 0x104, 0, 3, BURST_INCR);
-  write(page + 0x180, 0, 2, BURST_INCR, {});
-  write(page + 0x2F8, 1, 3, BURST_INCR, {});
-  write(page + 0x100, 1, 3, BURST_FIXED, {});
-  write(page + 0x180, 16, 3, BURST_INCR, {});
-  write(page + 0x280, 3, 3, BURST_WRAP, {});
+  read(page + BC_RG_PENDING(0), 0, 2, BURST_INCR);
+  read(page + BC_RG_PENDING(15), 1, 3, BURST_INCR);
+  read(page + BC_RG_ENABLE(14), 2, 3, BURST_INCR);
+  read(page + BC_RG_PENDING(0), 16, 3, BURST_INCR);
+  read(page + BC_RG_PENDING(0), 1, 3, BURST_FIXED);
+  read(page + BC_RG_PENDING(0), 3, 3, BURST_WRAP);
+  read(page + BC_RG_PENDING(0) + 4, 0, 3, BURST_INCR);
+  write(page + BC_RG_ENABLE(0), 0, 2, BURST_INCR, {});
+  write(page + BC_RG_RESTORE(15), 1, 3, BURST_INCR, {});
+  write(page + BC_RG_PENDING(0), 1, 3, BURST_FIXED, {});
+  write(page + BC_RG_ENABLE(0), 16, 3, BURST_INCR, {});
+  write(page + BC_RG_RESTORE(0), 3, 3, BURST_WRAP, {});
 
   // legal burst with one bad strobe: the other beats execute
-  write(page + 0x180, 3, 3, BURST_INCR, {0xFF, 0x0F, 0xFF, 0xFF});
-  write(page + 0x280, 2, 3, BURST_INCR, {0xFF, 0xFF, 0x00});
+  write(page + BC_RG_ENABLE(0), 3, 3, BURST_INCR, {0xFF, 0x0F, 0xFF, 0xFF});
+  write(page + BC_RG_RESTORE(0), 2, 3, BURST_INCR, {0xFF, 0xFF, 0x00});
   bench.drain();
 
   for (auto &txn : issued) {
