@@ -101,6 +101,7 @@ package bc_pkg;
   localparam logic [APB_ADDR_W-1:0] CFG_REMOTE_EN_BASE = 16'h0080;
   localparam int REMOTE_EN_REGS = 16;
   localparam int REMOTE_EN_INDEX_W = $clog2(REMOTE_EN_REGS);
+  localparam logic [APB_ADDR_W-1:0] CFG_RATE_PRESCALE = 16'h005C;
   localparam logic [APB_DATA_W-1:0] CFG_ID_VALUE = 32'h4243_0100;
 
   // STATUS bits
@@ -113,6 +114,10 @@ package bc_pkg;
   localparam int INJECT_BIT_W = 8;
   localparam int ERR_STATUS_W = 2;
 
+  // ERR_CTRL bits
+  localparam int ERR_CTRL_UE_IRQ = 0;
+  localparam int ERR_CTRL_THROTTLE_IRQ = 1;
+
   // Unit windows of the configuration port. Each window holds one 32-bit
   // register per index, at the window base plus four times the index.
   localparam int CFG_WINDOW_W = 12;
@@ -121,6 +126,28 @@ package bc_pkg;
   localparam logic [APB_ADDR_W-1:0] CFG_SWAP = 16'h2800;
   localparam logic [APB_ADDR_W-1:0] CFG_CORE_SET_BASE = 16'h3000;
   localparam logic [APB_ADDR_W-1:0] CFG_ROUTE_BASE = 16'h4000;
+
+  // rate limiting
+  // Each doorbell port has a window of limiter registers, answered without
+  // wait states. Offsets are taken within the window.
+  localparam int DEVICE_ID_W = 16;
+  localparam int NUM_LIMITERS = 32;
+  localparam int LIMITER_W = $clog2(NUM_LIMITERS);
+  localparam int RATE_W = 8;
+  localparam int BURST_W = 10;
+  localparam int LIMIT_WINDOW_W = 10;
+  localparam logic [APB_ADDR_W-1:0] CFG_DB_LIMIT_BASE = 16'h5000;
+  localparam logic [APB_ADDR_W-1:0] CFG_RD_LIMIT_BASE = 16'h5400;
+  localparam logic [LIMIT_WINDOW_W-1:0] LIMIT_MATCH_OFFSET = 10'h000;
+  localparam logic [LIMIT_WINDOW_W-1:0] LIMIT_CFG_OFFSET = 10'h080;
+  localparam logic [LIMIT_WINDOW_W-1:0] LIMIT_TOKENS_OFFSET = 10'h100;
+  localparam logic [LIMIT_WINDOW_W-1:0] LIMIT_THROTTLED_OFFSET = 10'h180;
+  localparam logic [LIMIT_WINDOW_W-1:0] LIMIT_THROTTLE_COUNT_OFFSET = 10'h184;
+  localparam int LIMIT_VALUE_LSB = 0;
+  localparam int LIMIT_MASK_LSB = 16;
+  localparam int LIMIT_ENABLE_BIT = 0;
+  localparam int LIMIT_RATE_LSB = 8;
+  localparam int LIMIT_BURST_LSB = 16;
 
   // MODERATION register of a file
   localparam int MOD_URGENCY_LSB = 0;

@@ -62,6 +62,7 @@
 #define BC_STATUS_REMOTE_BUSY 0x4u
 #define BC_CFG_ERR_CTRL 0x010u
 #define BC_ERR_CTRL_UE_IRQ 0x1u
+#define BC_ERR_CTRL_THROTTLE_IRQ 0x2u
 #define BC_CFG_ERR_STATUS 0x014u
 #define BC_ERR_STATUS_CE 0x1u
 #define BC_ERR_STATUS_UE 0x2u
@@ -97,6 +98,8 @@
 #define BC_MOD_PRESCALE_MASK 0xFFFFu
 #define BC_CFG_REMOTE_DROP_COUNT 0x054u
 #define BC_CFG_REMOTE_ERR_COUNT 0x058u
+#define BC_CFG_RATE_PRESCALE 0x05Cu
+#define BC_RATE_PRESCALE_MASK 0xFFFFu
 
 /* remote access, bit i of register j is file 32 j + i */
 #define BC_REMOTE_EN_REGS 16u
@@ -143,5 +146,22 @@
 #define BC_ROUTE_FILE(file) (((uint32_t)(file) & 0x1FFu) << 16)
 #define BC_ROUTE_CORE_SET(set) (((uint32_t)(set) & 0xFu) << 16)
 #define BC_ROUTE_SLOT(slot) (((uint32_t)(slot) & 0x3u) << 20)
+
+/* doorbell rate limiters, one window for each doorbell port */
+#define BC_NUM_LIMITERS 32u
+#define BC_DEVICE_ID_MASK 0xFFFFu
+#define BC_DB_LIMIT_BASE 0x5000u
+#define BC_RD_LIMIT_BASE 0x5400u
+#define BC_LIMIT_MATCH(base, limiter) ((uint32_t)(base) + 0x000u + 4u * (uint32_t)(limiter))
+#define BC_LIMIT_CFG(base, limiter) ((uint32_t)(base) + 0x080u + 4u * (uint32_t)(limiter))
+#define BC_LIMIT_TOKENS(base, limiter) ((uint32_t)(base) + 0x100u + 4u * (uint32_t)(limiter))
+#define BC_LIMIT_THROTTLED(base) ((uint32_t)(base) + 0x180u)
+#define BC_LIMIT_THROTTLE_COUNT(base) ((uint32_t)(base) + 0x184u)
+#define BC_LIMIT_MATCH_VALUE(value, mask) \
+  (((uint32_t)(value) & 0xFFFFu) | (((uint32_t)(mask) & 0xFFFFu) << 16))
+#define BC_LIMIT_ENABLE 0x1u
+#define BC_LIMIT_RATE(rate) (((uint32_t)(rate) & 0xFFu) << 8)
+#define BC_LIMIT_BURST(burst) (((uint32_t)(burst) & 0x3FFu) << 16)
+#define BC_LIMIT_TOKENS_MASK 0x3FFu
 
 #endif
