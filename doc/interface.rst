@@ -148,12 +148,13 @@ asynchronous to ``i_clk`` (see Asynchronous inputs).
    * - ``o_err_irq``
      - 1
      - out
-     - uncorrectable memory error interrupt
+     - error interrupt, for uncorrectable memory errors and throttled doorbells
 
 Each AXI4 port has these signals, named with the port's prefix (for example
-``i_db_awaddr``). Signals not listed (lock, cache, protection, quality of
-service, region, user) are not present, and a master must not rely on
-exclusive access.
+``i_db_awaddr``). The two doorbell ports also have ``awuser[15:0]``, the
+requester's device ID (see Doorbell rate limiting). Signals not listed (lock,
+cache, protection, quality of service, region, and user on the register port)
+are not present, and a master must not rely on exclusive access.
 
 .. list-table::
    :header-rows: 1
@@ -209,7 +210,9 @@ is low, in reset and after it. Reset clears every pending
 bit, enable bit, threshold, delivery enable, counter and error record, and
 abandons every transaction in progress: no response is given after reset for
 a transaction accepted before it. Reset also clears the route table, the core
-sets and every outstanding wired message, but not the device inputs.
+sets and every outstanding wired message, but not the device inputs. It
+disables every rate limiter, clears its registers, empties its bucket and
+restarts the rate prescaler.
 
 The block may be reset on its own only while ``i_clk`` runs and ``i_qreqn``
 is high. A reset during quiescence must reset the clock controller with it,
@@ -266,7 +269,8 @@ Any other access is answered with an error and sets nothing:
 
 Every beat of an erroneous write burst is accepted before its single
 response. Each error response (one per transaction) counts in
-``DB_ERR_COUNT``.
+``DB_ERR_COUNT``, except the SLVERR of a throttled doorbell (see Doorbell rate
+limiting).
 
 The port accepts up to 32 writes whose responses are not yet accepted by the
 master. It accepts one doorbell in each cycle in which the bank router takes
@@ -323,6 +327,113 @@ and that every later remote doorbell to it is refused. A ``TAKE`` of the file
 whose address handshake follows that read sees every remote set of the file.
 ``REMOTE_EN`` belongs to the file, so the bit stays with a guest file that a
 swap moves to another slot.
+
+Doorbell rate limiting
+----------------------
+
+Each doorbell port polices its doorbells by device with token buckets. A
+device that rings faster than its limit is refused at the port, so it takes
+no bank queue entry, SRAM cycle, line or wake from other devices. The write
+address channel of both doorbell ports carries the requester's device ID in
+``awuser[15:0]``, which the port keeps with the address until the doorbell
+is paired. Register port operations and wired messages are never limited.
+
+Limiters
+~~~~~~~~
+
+Each doorbell port has 32 limiters of its own, numbered 0 to 31, so a device
+that rings on both ports has a bucket on each. A limiter has an enable, a
+match value and mask (``LIMIT_MATCH``), a rate and a burst (``LIMIT_CFG``) and
+a token count (``LIMIT_TOKENS``). A device ``d`` matches limiter ``l`` when
+``(d ^ VALUE) & MASK`` is 0. A doorbell is limited by its *hit limiter*, the
+lowest-numbered enabled limiter that its device matches. A doorbell whose
+device matches no enabled limiter is not limited. A mask of 0 matches every
+device, so an enabled limiter with mask 0 in place 31 gives one shared
+bucket to every device that no other limiter lists.
+
+A doorbell *would set* when it is legal, its identity lies between 1 and
+``NUM_IDS - 1`` and, on the remote doorbell port, its file is open in
+``REMOTE_EN``. Only such a doorbell is limited. It is checked in the cycle
+after it is paired (see Remote doorbell port, whose pairing rule holds for
+both ports). If its hit limiter holds a token in that cycle, the doorbell
+takes one and is served as usual. Otherwise the doorbell is *throttled*:
+
+* it is answered SLVERR and sets nothing,
+* its response keeps its place in the port's response order,
+* it counts in the port's ``THROTTLE_COUNT``, not in its error counter,
+* it sets the hit limiter's bit in the port's ``THROTTLED``.
+
+Erroneous, dropped and closed-file doorbells take no token and are counted
+as before. A limiter with a burst of 0 therefore throttles every doorbell
+that it limits. On the remote doorbell port the ``REMOTE_EN`` check keeps
+its cycle. A throttled doorbell holds no set, so it never counts in
+``STATUS.REMOTE_BUSY``.
+
+The doorbells of one port are checked at most one a cycle, in the order of
+their address handshakes, each in a later cycle than the one before it. A
+doorbell is checked no earlier than the cycle after the later of its
+address and data handshakes, and no later than the cycle before its
+response is given. Two doorbells of one limiter in consecutive cycles are
+therefore decided one after the other, and the second sees the take of the
+first.
+
+Refill
+~~~~~~
+
+One prescaler refills every limiter of both ports. Its count is 0 in the
+cycle that ends with the first clock edge that samples ``i_rst_n`` high. At
+every later clock edge the count becomes 0 when it equals ``PRESCALE`` of
+``RATE_PRESCALE`` or when a write to ``RATE_PRESCALE`` completes at that
+edge, and grows by one otherwise. A cycle in which the count equals
+``PRESCALE`` is a *tick*. After a write that completes in cycle ``W`` the
+ticks therefore fall in cycles ``W + 1 + PRESCALE``, ``W + 2 + 2 * PRESCALE``
+and so on, and a tick in cycle ``W`` itself uses the old ``PRESCALE``.
+
+At the end of a tick each limiter's token count becomes
+``min(BURST, tokens - take + RATE)``, where ``tokens`` is the count at the
+start of the tick and ``take`` is 1 when a doorbell took a token of the
+limiter in that cycle. The take is decided against the count before the
+refill. A rate of 0 never refills. The prescaler counts cycles of ``i_clk``
+only, so nothing refills while the clock is stopped. To make up for that,
+every enabled limiter's count becomes its ``BURST`` at the clock edge at
+which ``o_qacceptn`` rises after a quiescence. A quiescence is accepted only
+with no valid input and no open transaction, so a device that keeps a port
+busy never earns this fill. The prescaler and the refills raise no
+``o_qactive`` and start no bank clock.
+
+Rule for a checker. While a limiter's ``LIMIT_CFG`` is not written and no
+quiescence ends, the doorbells that it passes over any run of cycles number
+at most its tokens at the start of the run plus its ``RATE`` times the ticks
+in the run, and a doorbell checked while its hit limiter holds a token is
+never throttled. The check cycle of a doorbell lies in the range above but
+is not seen at the ports, so the outcome of a doorbell is exact only when
+no cycle of that range holds a tick, a fill or the take of its limiter's
+last token by another doorbell. Otherwise either outcome is allowed.
+
+Configuration writes
+~~~~~~~~~~~~~~~~~~~~
+
+A write to ``LIMIT_MATCH[l]`` or ``LIMIT_CFG[l]`` whose transfer completes in
+cycle ``W`` changes the value, mask and enable that match the doorbells
+paired after ``W``. A doorbell paired in ``W`` or before is matched under the
+old fields and decided against the old token count, also when its check
+falls in ``W + 1``. A write to ``LIMIT_CFG[l]`` also sets the token count of
+``l`` to the new ``BURST`` at the end of ``W + 1``, whether or not the
+limiter is enabled. A take from ``l`` in ``W + 1`` and a tick in ``W + 1``
+are lost in that fill. A tick in ``W`` uses the old rate and burst. Reads of
+``LIMIT_CFG`` return the new fields from ``W + 1``, and ``LIMIT_TOKENS`` the
+new count from ``W + 2``. A write to ``LIMIT_MATCH`` leaves the token count
+alone.
+
+``LIMIT_TOKENS`` returns the count at the start of the cycle in which the
+read completes. A write that clears bits of ``THROTTLED`` in the cycle in
+which a doorbell of one of those limiters is throttled leaves that bit at
+1. ``THROTTLE_COUNT`` follows the rule of every counter of the configuration
+port when a clearing write meets a throttled doorbell, and each register
+shows a throttled doorbell within the bound of the configuration port's
+counters. ``o_err_irq`` is high while ``ERR_CTRL.THROTTLE_IRQ`` is 1 and a
+bit of either port's ``THROTTLED`` is 1, in addition to its memory error
+condition.
 
 Register port
 -------------
@@ -780,7 +891,9 @@ error is detected and counted once. Each word with an error counts once in
 ``ERR_STATUS.UE``. ``ERR_LOC`` records the first error found while
 ``ERR_STATUS`` was clear. When several are found in one cycle, the lowest
 bank, and within a row the pending word, is recorded. ``o_err_irq`` is
-asserted while ``ERR_STATUS.UE`` and ``ERR_CTRL.UE_IRQ`` are both 1.
+asserted while ``ERR_STATUS.UE`` and ``ERR_CTRL.UE_IRQ`` are both 1, or while
+``ERR_CTRL.THROTTLE_IRQ`` is 1 and a doorbell port has a bit of
+``THROTTLED`` set.
 
 ``INJECT`` flips one or two bits of the next SRAM write of the chosen bank
 after it is armed. An operation writes its row only when it changes the row,
@@ -826,7 +939,8 @@ unmapped address is answered with ``PSLVERR`` and reads 0.
      - ``ERR_CTRL``
      - read and write
      - 0
-     - bit 0 ``UE_IRQ``, enable of ``o_err_irq``
+     - bit 0 ``UE_IRQ``, ``o_err_irq`` on an uncorrectable error; bit 1
+       ``THROTTLE_IRQ``, ``o_err_irq`` on a throttled doorbell
    * - ``0x014``
      - ``ERR_STATUS``
      - read, write 1 to clear
@@ -909,6 +1023,12 @@ unmapped address is answered with ``PSLVERR`` and reads 0.
      - 0
      - error responses of the remote doorbell port, refusals of closed files
        included, saturating
+   * - ``0x05C``
+     - ``RATE_PRESCALE``
+     - read and write
+     - 0
+     - bits 15:0 ``PRESCALE``, one rate limiter tick every ``PRESCALE + 1``
+       cycles (see Doorbell rate limiting)
    * - ``0x080 + 4 * j``
      - ``REMOTE_EN[j]``
      - read and write
@@ -916,6 +1036,32 @@ unmapped address is answered with ``PSLVERR`` and reads 0.
      - bit ``i`` is 1 when file ``32 * j + i`` accepts remote doorbells, ``j``
        from 0 to 15; bits of files at or above ``NUM_FILES`` read 0 and are
        ignored on write
+   * - ``B + 4 * l``
+     - ``LIMIT_MATCH[l]``
+     - read and write
+     - 0
+     - bits 15:0 ``VALUE`` and bits 31:16 ``MASK`` of limiter ``l``
+   * - ``B + 0x080 + 4 * l``
+     - ``LIMIT_CFG[l]``
+     - read and write
+     - 0
+     - bit 0 ``ENABLE``, bits 15:8 ``RATE`` (tokens a tick) and bits 25:16
+       ``BURST`` (bucket size) of limiter ``l``, other bits read 0
+   * - ``B + 0x100 + 4 * l``
+     - ``LIMIT_TOKENS[l]``
+     - read
+     - 0
+     - bits 9:0, the token count of limiter ``l``
+   * - ``B + 0x180``
+     - ``THROTTLED``
+     - read, write 1 to clear
+     - 0
+     - bit ``l`` is 1 when limiter ``l`` has throttled a doorbell
+   * - ``B + 0x184``
+     - ``THROTTLE_COUNT``
+     - read, write clears
+     - 0
+     - throttled doorbells of the port, saturating
    * - ``0x1000 + 4 * f``
      - ``MODERATION[f]``
      - read and write
@@ -934,6 +1080,11 @@ unmapped address is answered with ``PSLVERR`` and reads 0.
      - a write names the first slot in bits 8:0 and the second in bits 24:16.
        A read returns the slots of the last accepted swap in the same fields
        and bit 31 ``BUSY``
+
+The limiter registers sit in one window of 1 KiB for each doorbell port,
+at ``B`` = ``0x5000`` for the doorbell port and ``B`` = ``0x5400`` for the
+remote doorbell port, and answer without wait states. ``l`` runs from 0 to
+31. Other addresses of these windows are unmapped.
 
 A counter or status bit shows an event at most 4 cycles after the response
 handshake of the transfer that caused it, or after the SRAM read that found a
