@@ -13,6 +13,12 @@ lint_off -rule VARHIDDEN -file "*rtl/bc_*.sv" -match "*upper scope: 'WORDS_PER_F
 lint_off -rule VARHIDDEN -file "*rtl/bc_*.sv" -match "*upper scope: 'ROWS_PER_BANK'"
 lint_off -rule VARHIDDEN -file "*rtl/bc_*.sv" -match "*upper scope: 'WINDOW_ROWS'"
 
+// The rate limiter takes its widths as parameters in the same way.
+lint_off -rule VARHIDDEN -file "*rtl/bc_*.sv" -match "*upper scope: 'DEVICE_ID_W'"
+lint_off -rule VARHIDDEN -file "*rtl/bc_*.sv" -match "*upper scope: 'RATE_W'"
+lint_off -rule VARHIDDEN -file "*rtl/bc_*.sv" -match "*upper scope: 'BURST_W'"
+lint_off -rule VARHIDDEN -file "*rtl/bc_*.sv" -match "*upper scope: 'LIMITER_W'"
+
 // The register-port mark of an operation matters only while it waits in its
 // bank queue, so the bank pipeline does not read it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bc_bank_issue.sv" -match "*'i_head_op'[0]*"
