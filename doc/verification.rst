@@ -2952,6 +2952,73 @@ load, with the induction tasks at 87 to 159 s.
      - unbounded
      - proved
      - 4 s
+   * - ``rate_limit.bucket_bound``
+     - ``bc_formal_rate_limit``
+     - hit vector rule
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 17 s
+   * - ``rate_limit.token_pass``
+     - ``bc_formal_rate_limit``
+     - hit vector rule
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 14 s
+   * - ``rate_limit.first_match``
+     - ``bc_formal_rate_limit``
+     - hit vector rule
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 1 s
+   * - ``rate_limit.config_write``
+     - ``bc_formal_rate_limit``
+     - hit vector rule
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 4 s
+   * - ``rate_limit.bucket_model``
+     - ``bc_formal_rate_limit``
+     - hit vector rule
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 2 s
+
+``bc_formal_rate_limit`` proves the rate limiter (``bc_rate_limit``) alone
+at 5 limiters, 4-bit device IDs, 2-bit rates and 4-bit bursts, so that three
+of the write and read indices name no limiter. Every input is free and reset
+may come in any cycle. The one assumption, the hit vector rule, is that the
+hit vector of the check stage is one-hot or 0, which the unit asserts. The
+properties are held in ``bc_rate_limit_checker`` in ``dv/bind``, which keeps
+its own copy of the table and of every bucket from the writes, ticks and
+fills at the unit's ports, and which is bound into every ``bc_rate_limit``
+with each property as a concurrent assertion. The unit is not yet
+instantiated in ``bc_top``, so no test of the list runs the checker yet.
+
+* ``bucket_bound``: over any run of cycles without a ``LIMIT_CFG`` write to
+  the limiter or a fill of it, the doorbells that it passes number at most
+  its tokens at the start plus its rate times the ticks of the run. In a
+  proof a run may start in any cycle, and in a test a run starts in every
+  cycle.
+* ``token_pass``: a doorbell whose limiter holds a token is never refused.
+* ``first_match``: the hit is the lowest enabled limiter that matches the
+  device in the copy of the table.
+* ``config_write``: a doorbell checked in the cycle after a ``LIMIT_CFG``
+  write is decided on the old tokens, the bucket holds the new burst one
+  cycle later, and the hit follows the old table in the write's cycle and
+  the new one after it.
+* ``bucket_model``: the tokens, the refusals, the ``THROTTLED`` bits and the
+  read-back values equal those of the copy.
+
+The rows of ``rate_limit`` come from ``make formal FORMAL_JOBS=2
+FORMAL_PROOFS="rate_limit.bucket_bound rate_limit.token_pass
+rate_limit.first_match rate_limit.config_write rate_limit.bucket_model"``
+at a load average near 8, which took 19 s and ended with 5 passed, 0 failed.
+The process times that SymbiYosys reported were 0 to 15 s.
 
 The seven tasks of ``doorbell`` and ``register`` were run again with
 ``dv/formal/run.sh`` once their AXI rule had moved into
@@ -3449,7 +3516,10 @@ ran Boolector, and every one was caught with a counterexample trace, in 399 to
 F51 to F54 and F57 to F59 were run again with
 ``make formal-bugs FORMAL_BUGS="F51 F52 F53 F54 F57 F58 F59"`` at a load
 average near 25, and every one was caught with a counterexample trace, in 15
-to 50 s.
+to 50 s. Rows F70 to F74 were run one after the other with
+``dv/formal/bug.sh`` at a load average near 8, and again with
+``make formal-bugs FORMAL_BUGS="F70 F71 F72 F73 F74" FORMAL_JOBS=2``, and
+every one was caught with a counterexample trace both times.
 
 .. list-table::
    :header-rows: 1
@@ -3609,6 +3679,26 @@ to 50 s.
      - ``gateway.path``
      - ``bc_steering``: the output stage takes a new message while it is stalled
      - caught, with a counterexample trace, in 219 s
+   * - F70
+     - ``rate_limit.bucket_bound``
+     - ``bc_rate_limit``: a take in a tick cycle is not subtracted
+     - caught, with a counterexample trace, in 2 s
+   * - F71
+     - ``rate_limit.token_pass``
+     - ``bc_rate_limit``: the last token of a bucket is never taken
+     - caught, with a counterexample trace, in 1 s
+   * - F72
+     - ``rate_limit.first_match``
+     - ``bc_rate_limit``: a disabled limiter still matches
+     - caught, with a counterexample trace, in 1 s
+   * - F73
+     - ``rate_limit.config_write``
+     - ``bc_rate_limit``: a ``LIMIT_CFG`` write fills its bucket in its own cycle, to the old burst
+     - caught, with a counterexample trace, in 1 s
+   * - F74
+     - ``rate_limit.bucket_model``
+     - ``bc_rate_limit``: a ``THROTTLED`` clearing write also clears a refusal of its own cycle
+     - caught, with a counterexample trace, in 1 s
 
 Results
 -------
