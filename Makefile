@@ -102,7 +102,8 @@ elab:
 test:
 	@$(MAKE) -s --no-print-directory -C $(DV) list > /dev/null || { echo "the test list cannot be read"; exit 1; }
 	@[ -n "$(strip $(TESTS))" ] || { echo "the test list is empty"; exit 1; }
-	@$(MAKE) --no-print-directory -k -j $(JOBS) BUILD=$(BUILD) DV=$(DV) TEST_TIMEOUT=$(TEST_TIMEOUT) test-results
+	@$(MAKE) --no-print-directory -k -j $(JOBS) BUILD=$(BUILD) DV=$(DV) TEST_TIMEOUT=$(TEST_TIMEOUT) \
+	  TESTS='$(TESTS)' test-results
 	@passed=0; failed=0; \
 	for name in $(TESTS); do \
 	  if grep -qsx PASS $(TEST_DIR)/$$name.result; then passed=$$((passed + 1)); \
