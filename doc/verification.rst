@@ -400,7 +400,9 @@ Bus-functional models
    * - cores
      - each core watches the lines of its four slots and claims at a set rate,
        with a limit of claims open per slot, and writes ``COMPLETE`` with the
-       claim result
+       claim result. The rate is set per cycle, or as a share of the doorbells
+       accepted on both doorbell ports. With a share, a claim that finds no
+       asserted line within its limit is started as soon as one is found
    * - save and restore
      - saves a file with ``ENABLE`` and ``TAKE`` bursts of random lengths and
        restores it with ``ENABLE``, ``THRESHOLD``, ``DELIVER`` and
@@ -1598,10 +1600,14 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
      - result
    * - ``perf_throughput``
      - doorbells accepted per cycle over 20,000 cycles after initialization,
-       identities uniform over all files with every identity enabled, claims
-       at a tenth of the doorbell rate (1,999 claims)
+       identities uniform over all files with every identity enabled, one
+       claim started for every ten doorbells accepted (1,973 claims)
      - at least 0.9
      - 0.987
+   * - ``perf_throughput``
+     - claims accepted per doorbell accepted over the same 20,000 cycles
+     - 0.09 to 0.11
+     - 0.0999
    * - ``perf_line_latency``
      - worst cycles from the cycle in which a doorbell's address and data have
        both been accepted to an asserted line, on 64 idle files, 16 of them in
@@ -1640,10 +1646,15 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
      - 6
    * - ``perf_throughput_dual``
      - doorbells accepted per cycle on each doorbell port over 20,000 cycles,
-       both ports ringing uniform random files, claims at a tenth of the
-       doorbell rate
+       both ports ringing uniform random files, one claim started for every
+       ten doorbells accepted on the two ports
      - at least 0.9 each
-     - 0.918 and 0.920
+     - 0.919 and 0.919
+   * - ``perf_throughput_dual``
+     - claims accepted per doorbell accepted on both ports over the same
+       20,000 cycles
+     - 0.09 to 0.11
+     - 0.1000
    * - ``perf_remote_latency``
      - worst cycles from a remote doorbell's address and data handshakes to
        an asserted line, 64 idle files, some in a stopped bank
@@ -1768,10 +1779,20 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
      - -90, -96 and -90, the line up to 33, 123 and 33 cycles after the last
        edge
 
-The rows of ``perf_throughput_dual``, ``perf_remote_latency``,
-``perf_storm_dual`` and ``perf_idle_remote`` were read from their runs in the
-``make coverage`` run with the remote port (see Coverage), on the full-size
-Verilator build.
+The rows of ``perf_remote_latency``, ``perf_storm_dual`` and
+``perf_idle_remote`` were read from their runs in the ``make coverage`` run
+with the remote port (see Coverage), on the full-size Verilator build. The
+rows of ``perf_throughput`` and ``perf_throughput_dual`` come from
+``make -C dv run T=<name>`` on the full-size harness of the team simulator,
+after the claim agent took its rate from the doorbells accepted.
+
+The throughput target states its claim load as a tenth of the doorbell rate,
+and both throughput tests check it. The claim agent starts one claim for
+every ten doorbells accepted and holds one back only while no line is
+asserted, so over the 1,800 or more claims of a run the ratio moves only by
+the few claims still open at either end of the window. The band of 0.09 to
+0.11 allows a tenth of the load either way, far more than those claims, and
+fails a claim load that is further off.
 
 Coverage
 --------

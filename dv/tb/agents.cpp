@@ -142,11 +142,23 @@ void RemoteMesh::drive(uint64_t cycle) {
   bench_.apb_post(false, BC_CFG_STATUS);
 }
 
+CoreClaimer::CoreClaimer(Bench &bench) : bench_(bench), doorbells_seen_(doorbells_accepted()) {
+  outstanding_.fill(0);
+}
+
+uint64_t CoreClaimer::doorbells_accepted() const {
+  return bench_.db.writes_accepted + bench_.rd.writes_accepted;
+}
+
 void CoreClaimer::drive(uint64_t cycle) {
+  const uint64_t doorbells = doorbells_accepted();
+  const uint64_t new_doorbells = doorbells - doorbells_seen_;
+  doorbells_seen_ = doorbells;
   if (!enabled) return;
-  credit_ += per_mille;
+  const bool by_doorbells = per_mille_of_doorbells > 0;
+  credit_ += by_doorbells ? unsigned(per_mille_of_doorbells * new_doorbells) : per_mille;
   if (credit_ < 1000) return;
-  credit_ -= 1000;
+  if (!by_doorbells) credit_ -= 1000;
 
   unsigned slot = 0;
   bool found = false;
@@ -160,6 +172,7 @@ void CoreClaimer::drive(uint64_t cycle) {
     found = true;
   }
   if (!found) return;
+  if (by_doorbells) credit_ -= 1000;
 
   ++claims;
   ++outstanding_[slot];

@@ -69,13 +69,17 @@ class RemoteMesh : public Agent {
 // cores watching their slot lines and claiming
 class CoreClaimer : public Agent {
  public:
-  explicit CoreClaimer(Bench &bench) : bench_(bench) { outstanding_.fill(0); }
+  explicit CoreClaimer(Bench &bench);
   void drive(uint64_t cycle) override;
   void reset() override { outstanding_.fill(0); }
 
   bool enabled = false;
   // claims started per 1,000 cycles over all cores
   unsigned per_mille = 100;
+  // When not 0, claims started per 1,000 doorbells accepted on both doorbell
+  // ports instead of per_mille, and a claim that finds no slot to go to keeps
+  // its credit until one is found.
+  unsigned per_mille_of_doorbells = 0;
   unsigned max_per_slot = 1;
   int complete_pct = 0;
   // claims go only to slots with their line asserted
@@ -85,8 +89,11 @@ class CoreClaimer : public Agent {
   uint64_t claims = 0;
 
  private:
+  uint64_t doorbells_accepted() const;
+
   Bench &bench_;
   unsigned credit_ = 0;
+  uint64_t doorbells_seen_ = 0;
   std::array<unsigned, NUM_FILES> outstanding_;
 };
 

@@ -168,6 +168,25 @@ inline BankSplit split_bank(unsigned bank, unsigned first, unsigned count) {
   return split;
 }
 
+// The throughput target's claim load, a tenth of the doorbells accepted. The
+// claim agent starts one claim for every ten of them and holds one back only
+// while no line is asserted, so over the 1,800 or more claims of a run the
+// ratio moves only by the few claims still open at either end of the window.
+// The band of 0.09 to 0.11 allows a tenth of the load either way, far more
+// than those claims, and fails a load that is further off.
+constexpr unsigned CLAIMS_PER_MILLE_OF_DOORBELLS = 100;
+constexpr double CLAIM_LOAD_LOW = 0.09;
+constexpr double CLAIM_LOAD_HIGH = 0.11;
+
+inline void check_claim_load(Bench &bench, uint64_t claims, uint64_t doorbells) {
+  const double load = double(claims) / double(std::max<uint64_t>(doorbells, 1));
+  bench.note("claims at %.4f of the doorbells accepted, %.2f to %.2f required", load,
+             CLAIM_LOAD_LOW, CLAIM_LOAD_HIGH);
+  bench.check(load >= CLAIM_LOAD_LOW && load <= CLAIM_LOAD_HIGH,
+              "claims at %.4f of the doorbells accepted, outside %.2f to %.2f", load,
+              CLAIM_LOAD_LOW, CLAIM_LOAD_HIGH);
+}
+
 inline std::vector<unsigned> all_slots() {
   std::vector<unsigned> slots(NUM_FILES);
   for (unsigned slot = 0; slot < NUM_FILES; ++slot) slots[slot] = slot;

@@ -12,7 +12,7 @@ BC_TEST(perf_throughput, 2000000) {
   MeshMaster mesh(bench);
   mesh.backlog = 8;
   CoreClaimer cores(bench);
-  cores.per_mille = 100;
+  cores.per_mille_of_doorbells = CLAIMS_PER_MILLE_OF_DOORBELLS;
   cores.max_per_slot = 1;
   bench.agents = {&mesh, &cores};
 
@@ -34,7 +34,7 @@ BC_TEST(perf_throughput, 2000000) {
              (unsigned long long)first, (unsigned long long)(first + window),
              (unsigned long long)accepted, (unsigned long long)claims);
   bench.measure("doorbells accepted per cycle", double(accepted) / window, 0.9, false);
-  bench.check(claims * 20 >= accepted, "claims ran below a twentieth of the doorbell rate");
+  check_claim_load(bench, claims, accepted);
 }
 
 BC_TEST(perf_line_latency, 1000000) {

@@ -1088,7 +1088,7 @@ BC_TEST(perf_throughput_dual, 3000000) {
   RemoteStream stream(bench);
   stream.backlog = 8;
   CoreClaimer cores(bench);
-  cores.per_mille = 200;
+  cores.per_mille_of_doorbells = CLAIMS_PER_MILLE_OF_DOORBELLS;
   cores.max_per_slot = 1;
   bench.agents = {&mesh, &stream, &cores};
 
@@ -1115,7 +1115,7 @@ BC_TEST(perf_throughput_dual, 3000000) {
              (unsigned long long)local, (unsigned long long)remote, (unsigned long long)claims);
   bench.measure("doorbell port accepted per cycle", double(local) / window, 0.9, false);
   bench.measure("remote port accepted per cycle", double(remote) / window, 0.9, false);
-  bench.check(claims * 20 >= local + remote, "claims ran below a twentieth of the doorbell rate");
+  check_claim_load(bench, claims, local + remote);
 }
 
 BC_TEST(perf_remote_latency, 1000000) {
