@@ -148,7 +148,7 @@ that each file carries the load of one hot file at full size. Without that,
 the operations racing on each of the four files of the reduced size gave the
 scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 168 tests run, and at reduced size 135. These tests run at full
+At mid size 170 tests run, and at reduced size 136. These tests run at full
 size only:
 
 .. list-table::
@@ -175,7 +175,9 @@ four files. ``swap_bound_load``, ``swap_bound_stretch``, ``swap_line_queue``,
 ``swap_queued``, ``swap_lines``, ``swap_queued_init`` and ``line_fair_swap``
 are left out there because they swap files of two different banks, and
 ``line_fair_bank`` because it needs more lower files in its bank than the
-four of the reduced size. ``steer_burst_wake``, ``steer_round_robin``,
+four of the reduced size. ``line_rescan_chain`` is left out there as well,
+because a chain of at most 3 files is all that a bank of four holds, and the
+mid size runs it. ``steer_burst_wake``, ``steer_round_robin``,
 ``steer_sleep_race`` and ``steer_mixed_sets`` pick among several member
 cores, and the reduced size has one. ``idle_all_units``, ``idle_bank_min``,
 ``mod_limits``, ``q_level_race``, ``q_stopped_edge``, ``q_stopped_gap``,
@@ -873,6 +875,17 @@ R channels of both ports are held off at random.
        ``STATUS.SWAP_BUSY`` as 0, with at most ``FILES_PER_BANK - 1``
        changes of lower files of its bank seen from two cycles after that
        read, and the partner's line must show within 16
+   * - ``line_rescan_chain``
+     - claims to the lowest 3, 7, 15 or 63 files of a bank (3 or 7 at mid
+       size) start together, each emptying its file, so that their rescans
+       and line changes follow one another. Each file holds one identity for
+       its claim and, in two further forms, 1 or 3 identities in higher words,
+       which ``CLEAR_PEND`` writes started with the claim remove, so that a
+       rescan can find its word emptied. A doorbell to the idle, unmoderated
+       file with the highest local index comes at every offset from the
+       claims until the chain has settled, one cycle apart for 48 cycles and
+       then 5 apart. Its line must rise within the bound below, and every
+       claim result and line is checked against the model
    * - ``swap_claim_clear``
      - 16 swaps written right after eight ``CLAIM`` reads alternating with
        eight ``CLEAR_PEND`` writes on one slot, each claim emptying its word
@@ -1794,6 +1807,70 @@ the few claims still open at either end of the window. The band of 0.09 to
 0.11 allows a tenth of the load either way, far more than those claims, and
 fails a claim load that is further off.
 
+``line_rescan_chain`` bounds each line by the sum that Interrupt lines and
+Bank queues of the interface specification give for a doorbell that waits
+behind nothing in its own port: 16 cycles, the queue wait of the operations
+ahead of it with the rescans that they cause, and one cycle for each other
+file of the bank with a line change that can be taken ahead. The test counts
+as ahead every operation of the chain that its port accepted by the
+doorbell's response and that had not finished when the doorbell was
+accepted. A claim has finished once it is answered, and every operation of a
+file once the file's line has fallen, because the line falls only when the
+file is empty. Each counts 2 cycles, a claim 4 more when a clear of its file
+may have entered the bank first, and 2 cycles for each rescan that it can
+cause: one for a claim and one more for each clear of its file, and for the
+clears of a file in rising word order 3, 2 and 1 of three, or 1 of one. Only
+the 14 costliest count. A file of the chain counts as taken ahead while its
+line is still high when the doorbell is accepted, because a line that has
+fallen has sent the file's only change. The rescans of claims answered
+before the doorbell are not counted, as the specification counts only those
+of the operations ahead. The worst cases of this sum for the chains of the
+test are below, with the trial that came latest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - chain
+     - size
+     - worst case of the bound, cycles
+     - latest line, cycles
+     - its bound, cycles
+   * - one claim to each of 63 files
+     - full
+     - 16 + 8 x 4 + 63 = 111
+     - 21
+     - 107
+   * - a claim and a clear to each of 63 files
+     - full
+     - 16 + 8 x 10 + 6 x 4 + 63 = 183
+     - 28
+     - 182
+   * - a claim and 3 clears to each of 15 files
+     - full
+     - 16 + 8 x 14 + 6 x 8 + 15 = 191
+     - 35
+     - 187
+   * - one claim to each of 7 files
+     - mid
+     - 16 + 7 x 4 + 7 = 51
+     - 17
+     - 43
+   * - a claim and a clear to each of 7 files
+     - mid
+     - 16 + 7 x 10 + 7 x 4 + 7 = 121
+     - 28
+     - 106
+   * - a claim and 3 clears to each of 7 files
+     - mid
+     - 16 + 7 x 14 + 7 x 8 + 7 = 177
+     - 33
+     - 157
+
+The register port keeps at most 8 claims open, so no more than 8 claims are
+ahead, and at mid size the chain has only 7 files. A doorbell with nothing
+counted ahead keeps the bound of 16 cycles, and those lines rose 10 cycles
+after their doorbells at both sizes.
+
 Coverage
 --------
 
@@ -1803,7 +1880,7 @@ at two sizes, full and mid, and runs every test of the list that uses the
 harness, up to ``COVERAGE_JOBS`` at a time. A test runs at mid size when
 ``dv/tests/tests.list`` names mid among its sizes, and at full size
 otherwise. ``model_selftest`` and ``unit_bank`` do not run the harness and
-are left out. With the list as it is, 165 tests run at mid size and 15 at
+are left out. With the list as it is, 166 tests run at mid size and 15 at
 full size. The two builds start together, with half of ``JOBS`` compiler
 jobs each (``COVERAGE_BUILD_JOBS``) to bound their memory beside the other
 CI steps, and the tests of a size start as soon as its build ends, longest
@@ -3662,6 +3739,16 @@ round-robin choice both tests passed: the line rose at most 59 cycles after
 its doorbell behind 43 changes, and a moved line showed at most 50 cycles
 after the swap ended behind 48 changes.
 
+``line_rescan_chain`` passed with ``make -C dv run T=line_rescan_chain`` and
+``make -C dv run T=line_rescan_chain@mid``, with 561 doorbells at full size
+and 214 at mid size, 507 and 184 of them behind operations and line changes
+of the chain. The latest line rose 35 cycles after its doorbell at full size
+(bound 187) and 33 at mid size (bound 157), and a doorbell with nothing
+counted ahead rose in 10 cycles (bound 16). A copy of the test that left the
+queue wait out of its bound, a deliberate test bug, failed at mid size with
+lines up to 10 cycles past that bound, so the lines behind the chain do wait
+for it. The full-size run took 50 s.
+
 A copy of the scoreboard in which every moderation release was due 40
 cycles before its bound, a deliberate test bug, was run with
 ``make -C dv run T=mod_bank_stream@mid``. It flagged all 24 releases of the
@@ -4087,13 +4174,12 @@ Testbench bounds
   still hold some of them.
 * The queue wait counts the rescans of the operations ahead, but not a
   rescan still waiting for an operation that finished executing just before.
-  The margins of the item table are relied on to cover it, and no test
-  drives that case to its worst.
-* The testbench runs 155 tests at the mid size and 122 at the reduced size
-  as well as 164 at full size. Thirteen run at full size only: the five
-  performance tests, whose targets are stated at full size, the model and
-  bank self-tests, four tests whose set-up needs the full size and
-  ``wired_mixed_random_s1`` (see Sizes).
+  The margins of the item table are relied on to cover it.
+  ``line_rescan_chain`` places doorbells behind up to 12 such rescans of
+  answered claims and checks its lines without them, but no test drives
+  that case to its worst.
+* The testbench runs 183 tests at full size, 170 at the mid size and 136 at
+  the reduced size. Seventeen run at full size only (see Sizes).
 * The scoreboard keeps at most 4,096 allowed states of a file. It merges
   states that differ only in which of several wired sets of one identity
   have executed, which holds while such sets settle in the order in which
