@@ -621,7 +621,10 @@ When the bank has a backlog the bounds also grow by the time that the
 operation waits in its port behind earlier transactions of the same port, and
 by its queue wait at the bank router and in the bank queue. The queue wait is
 at most the sum of the items below, taken over the operations ahead of it
-(see Bank queues) and over the rescans that those operations cause.
+(see Bank queues), over the rescans that those operations cause, and over
+the rescans that still wait in the bank when it is offered although the
+operations that caused them have finished executing (a claim that empties
+its word is answered before its rescan runs).
 
 .. list-table::
    :header-rows: 1

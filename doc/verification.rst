@@ -1823,8 +1823,9 @@ clears of a file in rising word order 3, 2 and 1 of three, or 1 of one. Only
 the 14 costliest count. A file of the chain counts as taken ahead while its
 line is still high when the doorbell is accepted, because a line that has
 fallen has sent the file's only change. The rescans of claims answered
-before the doorbell are not counted, as the specification counts only those
-of the operations ahead. The worst cases of this sum for the chains of the
+before the doorbell are not counted, although the specification's queue wait
+counts rescans still waiting in the bank, so the test's bound is the
+stricter one. The worst cases of this sum for the chains of the
 test are below, with the trial that came latest.
 
 .. list-table::
@@ -4262,12 +4263,10 @@ Testbench bounds
   initialization are bounded only when no bank gets more than 8 of them and
   all can have been sent before it ends, because otherwise the gateway may
   still hold some of them.
-* The queue wait counts the rescans of the operations ahead, but not a
-  rescan still waiting for an operation that finished executing just before.
-  The margins of the item table are relied on to cover it.
-  ``line_rescan_chain`` places doorbells behind up to 12 such rescans of
-  answered claims and checks its lines without them, but no test drives
-  that case to its worst.
+* ``line_rescan_chain`` places doorbells behind up to 12 rescans of
+  answered claims and checks its lines against a bound without them, which
+  is stricter than the specification's. No test drives that case to its
+  worst.
 * The testbench runs 183 tests at full size, 170 at the mid size and 136 at
   the reduced size. Seventeen run at full size only (see Sizes).
 * The scoreboard keeps at most 4,096 allowed states of a file. It merges
