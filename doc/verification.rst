@@ -797,8 +797,10 @@ R channels of both ports are held off at random.
        on its new slot within 16 cycles. ``MODERATION`` reads back by file
    * - ``swap_random_1``, ``swap_random_2``
      - legal and illegal swaps among 26 slots every 150 to 450 cycles with
-       random moderation, doorbells, claims and completions. Every value comes
-       from the scoreboard
+       random moderation, doorbells, claims and completions, then each host
+       slot in range offered with a guest slot in both fields while no swap
+       is in progress, which must be refused. Every value comes from the
+       scoreboard
    * - ``swap_bound_load``
      - 16 swaps written right after the last data beat of eight 16-beat
        array writes, with eight reads released 0 to 12 beats earlier: 16-beat

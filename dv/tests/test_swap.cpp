@@ -633,6 +633,26 @@ BC_TEST(swap_random, 4000000) {
     if (round % 5 == 0) bench.apb_post(false, uint16_t(BC_CFG_SLOT_FILE(first)));
     ++written;
   }
+
+  // host slots beside a guest slot, with no swap in progress
+  // Below full size few drawn pairs name a host and a guest slot in range, so
+  // each host slot in range is offered here in both fields under the traffic.
+  std::vector<unsigned> guests;
+  for (unsigned slot : slots)
+    if (guest(slot) && slot < NUM_FILES) guests.push_back(slot);
+  for (unsigned host : {0u, 64u}) {
+    if (host >= NUM_FILES) continue;
+    const unsigned other = guests[bench.rng() % guests.size()];
+    for (const SwapRequest &request : {SwapRequest{host, other}, SwapRequest{other, host}}) {
+      while (bench.apb_read(uint16_t(BC_CFG_SWAP)) & BC_SWAP_BUSY) {
+      }
+      const bool accepted = bench.apb_write(uint16_t(BC_CFG_SWAP), request.to_register());
+      bench.check(accepted == swap_legal(request, built_size()),
+                  "SWAP of slots %u and %u %s with no swap in progress", request.first,
+                  request.second, accepted ? "accepted" : "refused");
+      ++written;
+    }
+  }
   mesh.enabled = false;
   cores.enabled = false;
   bench.drain();
