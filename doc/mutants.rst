@@ -520,7 +520,7 @@ that of the row at its size, and the evidence is the first failing check.
    * - M32
      - ``bc_remap``
      - data
-     - ``swap_errors``
+     - ``swap_random_1``
      - reduced
      - killed
      - a ``SWAP`` of slots 0 and 1 (0 is a host slot) accepted
@@ -981,8 +981,21 @@ the unchanged copy. All but M57 were killed there, so their size is now
 reduced. M57 survives ``random_1`` at reduced size and stays at mid size.
 
 In the run of ``make mutants`` that took these rows in, M32 survived
-``swap_random_1`` at reduced size, although it was killed there before.
-M32 makes every slot a guest slot, so a swap that names a host slot is
-accepted. Why ``swap_random_1`` no longer catches that was not looked into.
-``swap_errors``, which offers such swaps on purpose, kills it at reduced
-size, and the row now names that test.
+``swap_random_1`` at reduced size, although it was killed there before. M32
+makes every slot a guest slot, so a swap that names a host slot is accepted.
+The kill was lost to a change of stimulus, and the scoreboard's check of a
+refused ``SWAP`` is unchanged. Commit ``a23a6d9`` added remote doorbell
+traffic to ``swap_random``. Its doorbells pick files from the bench's main
+random stream and shift the cycles at which the other agents draw from it,
+so every later swap of the test names other slots. At reduced size only
+slots 0 to 3 of the 26 drawn slots are in range, and a round pairs the host
+slot with a guest slot with a chance of about 1 in 113, which seed 77
+reached before the change (slots 1 and 0 at cycle 7813) and no longer
+reaches. With the remote traffic taken out of the test again, the seed kills
+the mutant at that same cycle. Before the change below, seeds 100 to 119
+killed the mutant in 9 runs of 20.
+
+``swap_random`` now offers each host slot in range with a drawn guest slot,
+in both fields, after its random rounds and while no swap is in progress.
+``swap_random_1`` kills M32 there at reduced size, so the row names it
+again. At mid and full size its random rounds already kill it.
