@@ -133,8 +133,11 @@ void RemoteMesh::drive(uint64_t cycle) {
   }
 
   // a closing write is followed by a STATUS read, whose REMOTE_BUSY the scoreboard checks
+  // A test's file pick may name files above the built size, which have no
+  // enable bit, so those are never closed.
   const unsigned file =
       mesh_.pick_file ? mesh_.pick_file() : unsigned(bench_.remote_rng() % NUM_FILES);
+  if (file >= NUM_FILES) return;
   if (!(enables_[BC_REMOTE_EN_REG(file)] & BC_REMOTE_EN_BIT(file))) return;
   closed_.push_back(file);
   enables_[BC_REMOTE_EN_REG(file)] &= ~BC_REMOTE_EN_BIT(file);
