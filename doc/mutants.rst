@@ -523,7 +523,7 @@ that of the row at its size, and the evidence is the first failing check.
      - ``swap_random_1``
      - reduced
      - killed
-     - a ``SWAP`` of slots 0 and 1 (0 is a host slot) accepted
+     - a ``SWAP`` of slots 0 and 3 (0 is a host slot) accepted
    * - M34
      - ``bc_moderation``
      - control
@@ -992,10 +992,19 @@ slots 0 to 3 of the 26 drawn slots are in range, and a round pairs the host
 slot with a guest slot with a chance of about 1 in 113, which seed 77
 reached before the change (slots 1 and 0 at cycle 7813) and no longer
 reaches. With the remote traffic taken out of the test again, the seed kills
-the mutant at that same cycle. Before the change below, seeds 100 to 119
+the mutant at that same cycle. Before the changes below, seeds 100 to 119
 killed the mutant in 9 runs of 20.
+
+The same commit let the remote traffic close files above the built size,
+whose enable bits lie past the bench's table of ``REMOTE_EN`` values. Below
+full size ``swap_random`` read outside that table, and at reduced size it
+also wrote there, so its runs differed from run to run with the same seed.
+Such files are no longer closed, and the runs repeat. This alone does not
+bring the kill back, because seed 77 still misses the case, and seeds 77 and
+100 to 119 kill the mutant in 12 runs of 21.
 
 ``swap_random`` now offers each host slot in range with a drawn guest slot,
 in both fields, after its random rounds and while no swap is in progress.
-``swap_random_1`` kills M32 there at reduced size, so the row names it
-again. At mid and full size its random rounds already kill it.
+``swap_random_1`` kills M32 there at reduced size (slots 0 and 3), and so do
+seeds 100 to 119, so the row names it again. At mid and full size its random
+rounds already kill it.
