@@ -8,44 +8,54 @@ module bc_doorbell_port
     parameter  bit REMOTE         = 1'b0,
     localparam int NUM_FILES      = NUM_CORES * FILES_PER_CORE
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic      [  AXI_ID_W-1:0] i_awid,
-    input  logic      [AXI_ADDR_W-1:0] i_awaddr,
-    input  logic      [           7:0] i_awlen,
-    input  logic      [           2:0] i_awsize,
-    input  logic      [           1:0] i_awburst,
-    input  logic                       i_awvalid,
-    output logic                       o_awready,
-    input  logic      [AXI_DATA_W-1:0] i_wdata,
-    input  logic      [AXI_STRB_W-1:0] i_wstrb,
-    input  logic                       i_wlast,
-    input  logic                       i_wvalid,
-    output logic                       o_wready,
-    output logic      [  AXI_ID_W-1:0] o_bid,
-    output logic      [           1:0] o_bresp,
-    output logic                       o_bvalid,
-    input  logic                       i_bready,
-    input  logic      [  AXI_ID_W-1:0] i_arid,
-    input  logic      [AXI_ADDR_W-1:0] i_araddr,
-    input  logic      [           7:0] i_arlen,
-    input  logic      [           2:0] i_arsize,
-    input  logic      [           1:0] i_arburst,
-    input  logic                       i_arvalid,
-    output logic                       o_arready,
-    output logic      [  AXI_ID_W-1:0] o_rid,
-    output logic      [AXI_DATA_W-1:0] o_rdata,
-    output logic      [           1:0] o_rresp,
-    output logic                       o_rlast,
-    output logic                       o_rvalid,
-    input  logic                       i_rready,
-    input  logic                       i_enable,
-    output logic                       o_req_valid,
-    output bank_req_t                  o_req,
-    input  logic                       i_req_ready,
-    output logic                       o_drop,
-    output logic                       o_error,
-    output logic                       o_busy,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic      [   AXI_ID_W-1:0] i_awid,
+    input  logic      [ AXI_ADDR_W-1:0] i_awaddr,
+    input  logic      [            7:0] i_awlen,
+    input  logic      [            2:0] i_awsize,
+    input  logic      [            1:0] i_awburst,
+    input  logic      [DEVICE_ID_W-1:0] i_awuser,
+    input  logic                        i_awvalid,
+    output logic                        o_awready,
+    input  logic      [ AXI_DATA_W-1:0] i_wdata,
+    input  logic      [ AXI_STRB_W-1:0] i_wstrb,
+    input  logic                        i_wlast,
+    input  logic                        i_wvalid,
+    output logic                        o_wready,
+    output logic      [   AXI_ID_W-1:0] o_bid,
+    output logic      [            1:0] o_bresp,
+    output logic                        o_bvalid,
+    input  logic                        i_bready,
+    input  logic      [   AXI_ID_W-1:0] i_arid,
+    input  logic      [ AXI_ADDR_W-1:0] i_araddr,
+    input  logic      [            7:0] i_arlen,
+    input  logic      [            2:0] i_arsize,
+    input  logic      [            1:0] i_arburst,
+    input  logic                        i_arvalid,
+    output logic                        o_arready,
+    output logic      [   AXI_ID_W-1:0] o_rid,
+    output logic      [ AXI_DATA_W-1:0] o_rdata,
+    output logic      [            1:0] o_rresp,
+    output logic                        o_rlast,
+    output logic                        o_rvalid,
+    input  logic                        i_rready,
+    input  logic                        i_enable,
+    output logic                        o_req_valid,
+    output bank_req_t                   o_req,
+    input  logic                        i_req_ready,
+    output logic                        o_drop,
+    output logic                        o_error,
+    output logic                        o_throttle,
+    output logic                        o_busy,
+
+    // rate limiting
+    input  logic                            i_limit_tick,
+    input  logic                            i_limit_fill,
+    input  limit_write_t                    i_limit_write,
+    input  logic         [   LIMITER_W-1:0] i_limit_read_index,
+    output limit_read_t                     o_limit_read,
+    output logic         [NUM_LIMITERS-1:0] o_throttled,
 
     // remote access check
     input  logic [REMOTE_EN_INDEX_W-1:0] i_remote_en_index,
@@ -69,6 +79,7 @@ module bc_doorbell_port
     logic [7:0] len;
     logic [BANK_W-1:0] bank;
     logic [LOCAL_W-1:0] local_file;
+    logic [DEVICE_ID_W-1:0] device;
   } aw_entry_t;
 
   typedef struct packed {
@@ -80,6 +91,7 @@ module bc_doorbell_port
   typedef struct packed {
     logic is_set;
     logic drop;
+    logic throttled;
     logic [AXI_ID_W-1:0] id;
     logic [1:0] resp;
     bank_req_t req;
@@ -133,6 +145,11 @@ module bc_doorbell_port
   logic main_free;
   logic check_valid_r;
   txn_t check_r;
+  logic [NUM_LIMITERS-1:0] check_hit_r;
+  logic [NUM_LIMITERS-1:0] limit_hit;
+  logic open;
+  logic would_set;
+  logic refuse;
   logic room;
   logic arrive;
   txn_t txn_arriving;
@@ -177,6 +194,7 @@ module bc_doorbell_port
     aw_in.len = i_awlen;
     aw_in.bank = file_bank(file, BANK_BITS);
     aw_in.local_file = file_local(file, BANK_BITS);
+    aw_in.device = i_awuser;
     if (page >= PAGE_NUM_W'(NUM_FILES)) aw_in.resp = AXI_RESP_DECERR;
     else if (!legal) aw_in.resp = AXI_RESP_SLVERR;
     else aw_in.resp = AXI_RESP_OKAY;
@@ -215,6 +233,7 @@ module bc_doorbell_port
     txn_new.resp = resp;
     txn_new.is_set = resp == AXI_RESP_OKAY && w_cur.id_ok;
     txn_new.drop = resp == AXI_RESP_OKAY && !w_cur.id_ok;
+    txn_new.throttled = 1'b0;
     txn_new.req.bank = aw_cur.bank;
     txn_new.req.op.kind = OP_SET;
     txn_new.req.op.local_file = aw_cur.local_file;
@@ -253,36 +272,111 @@ module bc_doorbell_port
     end
   end
 
+  // check stage
+  // A paired doorbell spends one cycle in a check stage, where its limiter
+  // decides and, on the remote port, the enable of its file is selected,
+  // before it reaches the push register. Neither would fit in the push
+  // register's cycle, whose request runs on through the bank router into the
+  // bank queues. A spare entry behind the skid entry gives a doorbell in the
+  // stage a place whatever the router does, so the pairing waits on flops
+  // alone and the router's ready stays off it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) check_valid_r <= 1'b0;
+    else check_valid_r <= complete;
+  end
+
+  // The device is matched in the pairing cycle, so a limiter write that
+  // completes in that cycle applies to later doorbells only.
+  always_ff @(posedge i_clk) begin
+    if (complete) begin
+      check_r <= txn_new;
+      check_hit_r <= limit_hit;
+    end
+  end
+
+  // rate limiter
+  assign would_set = check_valid_r && check_r.is_set && open;
+
+  bc_rate_limit u_limit (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_device         (aw_cur.device),
+      .o_hit            (limit_hit),
+      .i_check_valid    (would_set),
+      .i_check_hit      (check_hit_r),
+      .o_refuse         (refuse),
+      .i_tick           (i_limit_tick),
+      .i_fill           (i_limit_fill),
+      .i_match_write    (i_limit_write.match_write),
+      .i_cfg_write      (i_limit_write.cfg_write),
+      .i_throttled_write(i_limit_write.throttled_write),
+      .i_write_index    (i_limit_write.index),
+      .i_write_value    (i_limit_write.value),
+      .i_write_mask     (i_limit_write.mask),
+      .i_write_enable   (i_limit_write.enable),
+      .i_write_rate     (i_limit_write.rate),
+      .i_write_burst    (i_limit_write.burst),
+      .i_write_clear    (i_limit_write.clear),
+      .i_read_index     (i_limit_read_index),
+      .o_read_value     (o_limit_read.value),
+      .o_read_mask      (o_limit_read.mask),
+      .o_read_enable    (o_limit_read.enable),
+      .o_read_rate      (o_limit_read.rate),
+      .o_read_burst     (o_limit_read.burst),
+      .o_read_tokens    (o_limit_read.tokens),
+      .o_throttled      (o_throttled)
+  );
+
+  // A closed file refuses a legal doorbell, whatever its identity. A limiter
+  // with no token refuses a doorbell that would set, which then keeps its
+  // place in the response order.
+  always_comb begin
+    txn_arriving = check_r;
+    if ((!open && check_r.resp == AXI_RESP_OKAY) || refuse) begin
+      txn_arriving.resp   = AXI_RESP_SLVERR;
+      txn_arriving.is_set = 1'b0;
+      txn_arriving.drop   = 1'b0;
+    end
+    txn_arriving.throttled = refuse;
+  end
+
+  assign arrive = check_valid_r;
+  assign room = !skid_valid_r || (!spare_valid_r && !check_valid_r);
+
+  // spare entry
+  // The stage's entry moves up behind the youngest entry held, so with the
+  // skid entry full and the push register staying it waits in the spare.
+  assign skid_load = main_free ? skid_valid_r : arrive && !skid_valid_r;
+  assign skid_in = spare_valid_r ? spare_r : txn_arriving;
+  assign skid_refill = spare_valid_r || (skid_valid_r && arrive);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) spare_valid_r <= 1'b0;
+    else if (main_free) spare_valid_r <= 1'b0;
+    else if (arrive && skid_valid_r) spare_valid_r <= 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (arrive && skid_valid_r) spare_r <= txn_arriving;
+  end
+
   // remote access check
-  // A paired doorbell spends one cycle in a check stage, where the enable of
-  // its file is selected, before it reaches the push register. The select
-  // would not fit in the push register's cycle, whose request runs on through
-  // the bank router into the bank queues. A spare entry behind the skid entry
-  // gives a doorbell in the stage a place whatever the router does, so the
-  // pairing waits on flops alone and the router's ready stays off it.
-  if (REMOTE) begin : g_check
+  if (REMOTE) begin : g_remote
     localparam int PLACE_W = LOCAL_W + BANK_W;
 
-    logic [NUM_FILES-1:0] enable_r;
+    logic [ NUM_FILES-1:0] enable_r;
     logic [2**PLACE_W-1:0] enable_by_place;
-    logic open;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         enable_r <= '0;
-        check_valid_r <= 1'b0;
       end else begin
         for (int f = 0; f < NUM_FILES; f++) begin
           if (i_remote_en_write && f / APB_DATA_W == int'(i_remote_en_index)) begin
             enable_r[f] <= i_remote_en_wdata[f%APB_DATA_W];
           end
         end
-        check_valid_r <= complete;
       end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (complete) check_r <= txn_new;
     end
 
     // The enables are laid out by bank and local file, so that the select
@@ -297,37 +391,7 @@ module bc_doorbell_port
     end
 
     assign open = enable_by_place[{check_r.req.op.local_file, check_r.req.bank}];
-
-    // a closed file refuses a legal doorbell, whatever its identity
-    always_comb begin
-      txn_arriving = check_r;
-      if (!open && check_r.resp == AXI_RESP_OKAY) begin
-        txn_arriving.resp   = AXI_RESP_SLVERR;
-        txn_arriving.is_set = 1'b0;
-        txn_arriving.drop   = 1'b0;
-      end
-    end
-
-    assign arrive = check_valid_r;
-    assign room = !skid_valid_r || (!spare_valid_r && !check_valid_r);
     assign o_remote_en = enable_r;
-
-    // spare entry
-    // The stage's entry moves up behind the youngest entry held, so with the
-    // skid entry full and the push register staying it waits in the spare.
-    assign skid_load = main_free ? skid_valid_r : arrive && !skid_valid_r;
-    assign skid_in = spare_valid_r ? spare_r : txn_arriving;
-    assign skid_refill = spare_valid_r || (skid_valid_r && arrive);
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) spare_valid_r <= 1'b0;
-      else if (main_free) spare_valid_r <= 1'b0;
-      else if (arrive && skid_valid_r) spare_valid_r <= 1'b1;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (arrive && skid_valid_r) spare_r <= txn_arriving;
-    end
 
     // busy marks
     // A REMOTE_EN write marks every set that has passed the check by the end
@@ -363,23 +427,13 @@ module bc_doorbell_port
     end
 
     assign o_remote_busy = main_mark_r || skid_mark_r || spare_mark_r;
-  end else begin : g_no_check
-    assign check_valid_r = 1'b0;
-    assign check_r = '0;
-    assign arrive = complete;
-    assign txn_arriving = txn_new;
-    assign room = !skid_valid_r;
-    assign skid_load = !main_free && arrive;
-    assign skid_in = txn_arriving;
-    assign skid_refill = 1'b0;
-    assign spare_valid_r = 1'b0;
-    assign spare_r = '0;
+  end else begin : g_local
+    assign open = 1'b1;
     assign o_remote_en = '0;
     assign o_remote_busy = 1'b0;
 
     logic unused_remote;
-    assign unused_remote = ^{i_remote_en_index, i_remote_en_write, i_remote_en_wdata, check_valid_r,
-                             check_r, spare_valid_r, spare_r};
+    assign unused_remote = ^{i_remote_en_index, i_remote_en_write, i_remote_en_wdata};
   end
 
   // push register with a skid entry
@@ -406,7 +460,8 @@ module bc_doorbell_port
   assign o_req_valid = main_valid_r && main_r.is_set;
   assign o_req = main_r.req;
   assign o_drop = main_valid_r && main_r.drop;
-  assign write_error = main_valid_r && main_r.resp != AXI_RESP_OKAY;
+  assign write_error = main_valid_r && main_r.resp != AXI_RESP_OKAY && !main_r.throttled;
+  assign o_throttle = main_valid_r && main_r.throttled;
 
   // write responses in address order
   always_ff @(posedge i_clk) begin
@@ -516,67 +571,95 @@ module bc_doorbell_port
                    o_req_valid |-> int'(o_req.bank) < NUM_BANKS)
   else $error("doorbell push to a missing bank");
 
+  // check stage and the entries behind the push register
+  logic to_main;
+  logic to_skid;
+  logic to_spare;
+  assign to_main  = check_valid_r && main_free && !skid_valid_r;
+  assign to_skid  = check_valid_r && (main_free ? skid_valid_r : !skid_valid_r);
+  assign to_spare = check_valid_r && !main_free && skid_valid_r;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_valid_r |-> !spare_valid_r)
+  else $error("checked doorbell with no room behind the push register");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> skid_valid_r)
+  else $error("spare entry without a skid entry");
+
+  // a checked doorbell keeps its place in the response order
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   to_main |=> main_valid_r && !skid_valid_r && main_r.id == $past(
+      check_r.id
+  ))
+  else $error("checked doorbell lost or passed on the way to the push register");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   to_skid |=> skid_valid_r && !spare_valid_r && skid_r.id == $past(
+      check_r.id
+  ))
+  else $error("checked doorbell lost or passed on the way to the skid entry");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   to_spare |=> spare_valid_r && spare_r.id == $past(
+      check_r.id
+  ))
+  else $error("checked doorbell lost or passed on the way to the spare entry");
+
+  // refusals of the rate limiter
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refuse |-> would_set)
+  else $error("limiter refused a doorbell that would not set");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   refuse && to_main |=> main_r.resp == AXI_RESP_SLVERR && main_r.throttled
+                   && !main_r.drop && !o_req_valid)
+  else $error("throttled doorbell not refused in the push register");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   refuse && to_skid |=> skid_r.resp == AXI_RESP_SLVERR && skid_r.throttled
+                   && !skid_r.is_set && !skid_r.drop)
+  else $error("throttled doorbell not refused in the skid entry");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   refuse && to_spare |=> spare_r.resp == AXI_RESP_SLVERR && spare_r.throttled
+                   && !spare_r.is_set && !spare_r.drop)
+  else $error("throttled doorbell not refused in the spare entry");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   main_valid_r && main_r.throttled |-> !main_r.is_set && !o_req_valid)
+  else $error("throttled doorbell pushes a set");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_throttle |-> !write_error)
+  else $error("throttled doorbell counted as an error");
+
   if (REMOTE) begin : g_check_rules
-    logic refuse;
-    logic to_main;
-    logic to_skid;
-    logic to_spare;
-    assign refuse   = check_valid_r && !g_check.open && check_r.resp == AXI_RESP_OKAY;
-    assign to_main  = check_valid_r && main_free && !skid_valid_r;
-    assign to_skid  = check_valid_r && (main_free ? skid_valid_r : !skid_valid_r);
-    assign to_spare = check_valid_r && !main_free && skid_valid_r;
+    logic closed;
+    assign closed = check_valid_r && !open && check_r.resp == AXI_RESP_OKAY;
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     refuse && to_main |=> main_r.resp == AXI_RESP_SLVERR && !o_req_valid)
+                     closed && to_main |=> main_r.resp == AXI_RESP_SLVERR && !o_req_valid)
     else $error("legal doorbell to a closed file not refused");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     refuse && to_skid |=> skid_r.resp == AXI_RESP_SLVERR && !skid_r.is_set)
+                     closed && to_skid |=> skid_r.resp == AXI_RESP_SLVERR && !skid_r.is_set)
     else $error("legal doorbell to a closed file not refused");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     refuse && to_spare |=> spare_r.resp == AXI_RESP_SLVERR && !spare_r.is_set)
+                     closed && to_spare |=> spare_r.resp == AXI_RESP_SLVERR && !spare_r.is_set)
     else $error("legal doorbell to a closed file not refused");
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) check_valid_r |-> !spare_valid_r)
-    else $error("checked doorbell with no room behind the push register");
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> skid_valid_r)
-    else $error("spare entry without a skid entry");
-
-    // a checked doorbell keeps its place in the response order
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     to_main |=> main_valid_r && !skid_valid_r && main_r.id == $past(
-        check_r.id
-    ))
-    else $error("checked doorbell lost or passed on the way to the push register");
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     to_skid |=> skid_valid_r && !spare_valid_r && skid_r.id == $past(
-        check_r.id
-    ))
-    else $error("checked doorbell lost or passed on the way to the skid entry");
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     to_spare |=> spare_valid_r && spare_r.id == $past(
-        check_r.id
-    ))
-    else $error("checked doorbell lost or passed on the way to the spare entry");
 
     // busy marks
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     g_check.main_mark_r |-> main_valid_r && main_r.is_set)
+                     g_remote.main_mark_r |-> main_valid_r && main_r.is_set)
     else $error("busy mark on a push register without a set");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     g_check.skid_mark_r |-> skid_valid_r && skid_r.is_set
-                     && (g_check.main_mark_r || !main_r.is_set))
+                     g_remote.skid_mark_r |-> skid_valid_r && skid_r.is_set
+                     && (g_remote.main_mark_r || !main_r.is_set))
     else $error("busy mark on the skid entry behind an unmarked set or without a set");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     g_check.spare_mark_r |-> spare_valid_r && spare_r.is_set
-                     && (g_check.skid_mark_r || !skid_r.is_set)
-                     && (g_check.main_mark_r || !main_r.is_set))
+                     g_remote.spare_mark_r |-> spare_valid_r && spare_r.is_set
+                     && (g_remote.skid_mark_r || !skid_r.is_set)
+                     && (g_remote.main_mark_r || !main_r.is_set))
     else $error("busy mark on the spare entry behind an unmarked set or without a set");
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -595,8 +678,8 @@ module bc_doorbell_port
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      o_remote_busy && !i_remote_en_write && i_req_ready
-                     && !(skid_valid_r && g_check.skid_mark_r)
-                     && !(spare_valid_r && g_check.spare_mark_r) |=> !o_remote_busy)
+                     && !(skid_valid_r && g_remote.skid_mark_r)
+                     && !(spare_valid_r && g_remote.spare_mark_r) |=> !o_remote_busy)
     else $error("REMOTE_BUSY held after its last marked set left");
   end
 `endif

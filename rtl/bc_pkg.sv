@@ -149,6 +149,29 @@ package bc_pkg;
   localparam int LIMIT_RATE_LSB = 8;
   localparam int LIMIT_BURST_LSB = 16;
 
+  // limiter table access of the configuration port, one for each doorbell port
+  typedef struct packed {
+    logic match_write;
+    logic cfg_write;
+    logic throttled_write;
+    logic [LIMITER_W-1:0] index;
+    logic [DEVICE_ID_W-1:0] value;
+    logic [DEVICE_ID_W-1:0] mask;
+    logic enable;
+    logic [RATE_W-1:0] rate;
+    logic [BURST_W-1:0] burst;
+    logic [NUM_LIMITERS-1:0] clear;
+  } limit_write_t;
+
+  typedef struct packed {
+    logic [DEVICE_ID_W-1:0] value;
+    logic [DEVICE_ID_W-1:0] mask;
+    logic enable;
+    logic [RATE_W-1:0] rate;
+    logic [BURST_W-1:0] burst;
+    logic [BURST_W-1:0] tokens;
+  } limit_read_t;
+
   // MODERATION register of a file
   localparam int MOD_URGENCY_LSB = 0;
   localparam int MOD_COUNT_LSB = 12;

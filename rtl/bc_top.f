@@ -4,6 +4,7 @@ rtl/bc_clock_gate.sv
 rtl/bc_sync.sv
 rtl/bc_ecc_enc.sv
 rtl/bc_ecc_dec.sv
+rtl/bc_rate_limit.sv
 rtl/bc_doorbell_port.sv
 rtl/bc_reg_port.sv
 rtl/bc_remap.sv
