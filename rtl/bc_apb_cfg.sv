@@ -47,6 +47,18 @@ module bc_apb_cfg
     output logic [REMOTE_EN_INDEX_W-1:0] o_remote_en_index,
     output logic [       APB_DATA_W-1:0] o_remote_en_wdata,
 
+    // rate limiting
+    output logic                            o_rate_tick,
+    input  logic                            i_db_throttle,
+    input  logic                            i_remote_throttle,
+    input  logic         [NUM_LIMITERS-1:0] i_db_throttled,
+    input  logic         [NUM_LIMITERS-1:0] i_remote_throttled,
+    output limit_write_t                    o_db_limit_write,
+    output limit_write_t                    o_remote_limit_write,
+    output logic         [   LIMITER_W-1:0] o_limit_read_index,
+    input  limit_read_t                     i_db_limit_read,
+    input  limit_read_t                     i_remote_limit_read,
+
     // unit windows
     output cfg_req_t                  o_cfg_req,
     output logic                      o_mod_cfg_valid  [NUM_BANKS],
@@ -91,6 +103,10 @@ module bc_apb_cfg
   localparam int REMOTE_EN_LSB = $clog2(APB_DATA_W / 8);
   localparam int REMOTE_EN_MSB = REMOTE_EN_LSB + REMOTE_EN_INDEX_W;
 
+  // limiter windows, each a table of one word per limiter and two port registers
+  localparam int LIMIT_INDEX_LSB = $clog2(APB_DATA_W / 8);
+  localparam int LIMIT_TABLE_LSB = LIMIT_INDEX_LSB + LIMITER_W;
+
   typedef struct packed {
     logic [BANK_W-1:0] bank;
     logic two_bits;
@@ -118,6 +134,9 @@ module bc_apb_cfg
   logic wr_remote_drop_count;
   logic wr_remote_err_count;
   logic is_remote_en;
+  logic wr_rate_prescale;
+  logic wr_db_throttle_count;
+  logic wr_remote_throttle_count;
 
   logic ue_irq_en_r;
   logic [ERR_STATUS_W-1:0] err_status_r;
@@ -144,6 +163,14 @@ module bc_apb_cfg
   logic [COUNT_W-1:0] remote_drop_count_r;
   logic [COUNT_W-1:0] remote_err_count_r;
   logic [REMOTE_EN_REGS*APB_DATA_W-1:0] remote_en_words;
+  logic throttle_irq_en_r;
+  logic [PRESCALE_W-1:0] rate_prescale_r;
+  logic [PRESCALE_W-1:0] rate_count_r;
+  logic rate_tick_r;
+  logic [PRESCALE_W-1:0] rate_prescale_nxt;
+  logic [PRESCALE_W-1:0] rate_count_nxt;
+  logic [COUNT_W-1:0] db_throttle_count_r;
+  logic [COUNT_W-1:0] remote_throttle_count_r;
 
   logic ecc_any_r;
   logic [APB_DATA_W-1:0] ecc_loc_r;
@@ -156,6 +183,8 @@ module bc_apb_cfg
   logic reg_error_r;
   logic remote_drop_r;
   logic remote_error_r;
+  logic db_throttle_r;
+  logic remote_throttle_r;
 
   logic ecc_any;
   logic [APB_DATA_W-1:0] ecc_loc;
@@ -276,6 +305,7 @@ module bc_apb_cfg
   assign wr_prescale = write && i_paddr == CFG_MOD_PRESCALE;
   assign wr_remote_drop_count = write && i_paddr == CFG_REMOTE_DROP_COUNT;
   assign wr_remote_err_count = write && i_paddr == CFG_REMOTE_ERR_COUNT;
+  assign wr_rate_prescale = write && i_paddr == CFG_RATE_PRESCALE;
 
   // remote enables, held beside the remote doorbell port
   assign is_remote_en = i_paddr[APB_ADDR_W-1:REMOTE_EN_MSB]
@@ -284,6 +314,87 @@ module bc_apb_cfg
   assign o_remote_en_index = i_paddr[REMOTE_EN_LSB+:REMOTE_EN_INDEX_W];
   assign o_remote_en_wdata = i_pwdata;
   assign remote_en_words = (REMOTE_EN_REGS * APB_DATA_W)'(i_remote_en);
+
+  // limiter windows, held in the rate limiter of each doorbell port
+  logic is_db_limit;
+  logic is_remote_limit;
+  logic [LIMIT_WINDOW_W-1:0] limit_offset;
+  logic [LIMIT_WINDOW_W-LIMIT_TABLE_LSB-1:0] limit_table;
+  logic limit_aligned;
+  logic limit_match;
+  logic limit_cfg;
+  logic limit_tokens;
+  logic limit_throttled;
+  logic limit_count;
+  limit_write_t limit_write;
+  limit_read_t limit_read;
+  logic limit_mapped;
+  logic [APB_DATA_W-1:0] limit_data;
+
+  assign is_db_limit = i_paddr[APB_ADDR_W-1:LIMIT_WINDOW_W]
+      == CFG_DB_LIMIT_BASE[APB_ADDR_W-1:LIMIT_WINDOW_W];
+  assign is_remote_limit = i_paddr[APB_ADDR_W-1:LIMIT_WINDOW_W]
+      == CFG_RD_LIMIT_BASE[APB_ADDR_W-1:LIMIT_WINDOW_W];
+  assign limit_offset = i_paddr[LIMIT_WINDOW_W-1:0];
+  assign limit_table = limit_offset[LIMIT_WINDOW_W-1:LIMIT_TABLE_LSB];
+  assign limit_aligned = limit_offset[LIMIT_INDEX_LSB-1:0] == '0;
+  assign limit_match = limit_aligned
+      && limit_table == LIMIT_MATCH_OFFSET[LIMIT_WINDOW_W-1:LIMIT_TABLE_LSB];
+  assign limit_cfg = limit_aligned
+      && limit_table == LIMIT_CFG_OFFSET[LIMIT_WINDOW_W-1:LIMIT_TABLE_LSB];
+  assign limit_tokens = limit_aligned
+      && limit_table == LIMIT_TOKENS_OFFSET[LIMIT_WINDOW_W-1:LIMIT_TABLE_LSB];
+  assign limit_throttled = limit_offset == LIMIT_THROTTLED_OFFSET;
+  assign limit_count = limit_offset == LIMIT_THROTTLE_COUNT_OFFSET;
+  assign o_limit_read_index = limit_offset[LIMIT_INDEX_LSB+:LIMITER_W];
+
+  always_comb begin
+    limit_write = '0;
+    limit_write.index = limit_offset[LIMIT_INDEX_LSB+:LIMITER_W];
+    limit_write.value = i_pwdata[LIMIT_VALUE_LSB+:DEVICE_ID_W];
+    limit_write.mask = i_pwdata[LIMIT_MASK_LSB+:DEVICE_ID_W];
+    limit_write.enable = i_pwdata[LIMIT_ENABLE_BIT];
+    limit_write.rate = i_pwdata[LIMIT_RATE_LSB+:RATE_W];
+    limit_write.burst = i_pwdata[LIMIT_BURST_LSB+:BURST_W];
+
+    o_db_limit_write = limit_write;
+    o_db_limit_write.match_write = write && is_db_limit && limit_match;
+    o_db_limit_write.cfg_write = write && is_db_limit && limit_cfg;
+    o_db_limit_write.throttled_write = write && is_db_limit && limit_throttled;
+    if (o_db_limit_write.throttled_write) o_db_limit_write.clear = i_pwdata[NUM_LIMITERS-1:0];
+
+    o_remote_limit_write = limit_write;
+    o_remote_limit_write.match_write = write && is_remote_limit && limit_match;
+    o_remote_limit_write.cfg_write = write && is_remote_limit && limit_cfg;
+    o_remote_limit_write.throttled_write = write && is_remote_limit && limit_throttled;
+    if (o_remote_limit_write.throttled_write)
+      o_remote_limit_write.clear = i_pwdata[NUM_LIMITERS-1:0];
+  end
+
+  assign wr_db_throttle_count = write && is_db_limit && limit_count;
+  assign wr_remote_throttle_count = write && is_remote_limit && limit_count;
+
+  always_comb begin
+    limit_read   = is_remote_limit ? i_remote_limit_read : i_db_limit_read;
+    limit_mapped = is_db_limit || is_remote_limit;
+    limit_data   = '0;
+    if (limit_match) begin
+      limit_data[LIMIT_VALUE_LSB+:DEVICE_ID_W] = limit_read.value;
+      limit_data[LIMIT_MASK_LSB+:DEVICE_ID_W]  = limit_read.mask;
+    end else if (limit_cfg) begin
+      limit_data[LIMIT_ENABLE_BIT] = limit_read.enable;
+      limit_data[LIMIT_RATE_LSB+:RATE_W] = limit_read.rate;
+      limit_data[LIMIT_BURST_LSB+:BURST_W] = limit_read.burst;
+    end else if (limit_tokens) begin
+      limit_data[BURST_W-1:0] = limit_read.tokens;
+    end else if (limit_throttled) begin
+      limit_data = APB_DATA_W'(is_remote_limit ? i_remote_throttled : i_db_throttled);
+    end else if (limit_count) begin
+      limit_data = APB_DATA_W'(is_remote_limit ? remote_throttle_count_r : db_throttle_count_r);
+    end else begin
+      limit_mapped = 1'b0;
+    end
+  end
 
   // event collection
   always_comb begin
@@ -335,6 +446,8 @@ module bc_apb_cfg
       reg_error_r <= 1'b0;
       remote_drop_r <= 1'b0;
       remote_error_r <= 1'b0;
+      db_throttle_r <= 1'b0;
+      remote_throttle_r <= 1'b0;
       wired_drop_r <= 1'b0;
     end else begin
       ecc_any_r <= ecc_any;
@@ -348,6 +461,8 @@ module bc_apb_cfg
       reg_error_r <= i_reg_error;
       remote_drop_r <= i_remote_drop;
       remote_error_r <= i_remote_error;
+      db_throttle_r <= i_db_throttle;
+      remote_throttle_r <= i_remote_throttle;
       wired_drop_r <= i_wired_drop;
     end
   end
@@ -365,10 +480,12 @@ module bc_apb_cfg
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ue_irq_en_r <= 1'b0;
+      throttle_irq_en_r <= 1'b0;
       err_status_r <= '0;
       err_loc_r <= '0;
     end else begin
       if (wr_err_ctrl) ue_irq_en_r <= i_pwdata[0];
+      if (wr_err_ctrl) throttle_irq_en_r <= i_pwdata[ERR_CTRL_THROTTLE_IRQ];
 
       err_status_r[STATUS_CE] <= err_status_kept[STATUS_CE] || ce_events_r != '0;
       err_status_r[STATUS_UE] <= err_status_kept[STATUS_UE] || ue_events_r != '0;
@@ -392,6 +509,8 @@ module bc_apb_cfg
       wired_drop_count_r <= '0;
       remote_drop_count_r <= '0;
       remote_err_count_r <= '0;
+      db_throttle_count_r <= '0;
+      remote_throttle_count_r <= '0;
     end else begin
       ce_count_r <= wr_ce_count ? COUNT_W'(ce_events_r) : saturate_add(
           ce_count_r, COUNT_W'(ce_events_r)
@@ -418,6 +537,13 @@ module bc_apb_cfg
       );
       remote_err_count_r <= wr_remote_err_count ? COUNT_W'(remote_error_r) : saturate_add(
           remote_err_count_r, COUNT_W'(remote_error_r)
+      );
+      db_throttle_count_r <= wr_db_throttle_count ? COUNT_W'(db_throttle_r) : saturate_add(
+          db_throttle_count_r, COUNT_W'(db_throttle_r)
+      );
+      remote_throttle_count_r <= wr_remote_throttle_count ? COUNT_W'(remote_throttle_r) :
+          saturate_add(
+          remote_throttle_count_r, COUNT_W'(remote_throttle_r)
       );
     end
   end
@@ -465,6 +591,27 @@ module bc_apb_cfg
 
   assign o_mod_tick = mod_tick_r;
 
+  // rate prescaler
+  // The count restarts at a tick and at a RATE_PRESCALE write. The tick flop
+  // is loaded from the next count and period, so it is high in exactly the
+  // cycles whose count equals the PRESCALE in force.
+  assign rate_count_nxt = wr_rate_prescale || rate_tick_r ? '0 : rate_count_r + 1'b1;
+  assign rate_prescale_nxt = wr_rate_prescale ? i_pwdata[PRESCALE_W-1:0] : rate_prescale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rate_prescale_r <= '0;
+      rate_count_r <= '0;
+      rate_tick_r <= 1'b1;
+    end else begin
+      rate_prescale_r <= rate_prescale_nxt;
+      rate_count_r <= rate_count_nxt;
+      rate_tick_r <= rate_count_nxt == rate_prescale_nxt;
+    end
+  end
+
+  assign o_rate_tick = rate_tick_r;
+
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       o_inject_valid[b] = inject_armed_r && int'(inject_r.bank) == b;
@@ -475,7 +622,8 @@ module bc_apb_cfg
   assign o_inject.first_bit = inject_r.first_bit;
   assign o_inject.second_bit = inject_r.second_bit;
   assign o_idle_limit = bank_idle_r;
-  assign o_err_irq = err_status_r[STATUS_UE] && ue_irq_en_r;
+  assign o_err_irq = (err_status_r[STATUS_UE] && ue_irq_en_r)
+      || (throttle_irq_en_r && (i_db_throttled != '0 || i_remote_throttled != '0));
 
   // read mux
   always_comb begin
@@ -488,7 +636,10 @@ module bc_apb_cfg
         read_data[STATUS_SWAP_BUSY]   = i_swap_busy;
         read_data[STATUS_REMOTE_BUSY] = i_remote_busy;
       end
-      CFG_ERR_CTRL: read_data[0] = ue_irq_en_r;
+      CFG_ERR_CTRL: begin
+        read_data[ERR_CTRL_UE_IRQ] = ue_irq_en_r;
+        read_data[ERR_CTRL_THROTTLE_IRQ] = throttle_irq_en_r;
+      end
       CFG_ERR_STATUS: read_data[ERR_STATUS_W-1:0] = err_status_r;
       CFG_ERR_LOC: read_data = err_loc_r;
       CFG_ERR_CE_COUNT: read_data = APB_DATA_W'(ce_count_r);
@@ -511,9 +662,11 @@ module bc_apb_cfg
       CFG_MOD_PRESCALE: read_data[PRESCALE_W-1:0] = prescale_r;
       CFG_REMOTE_DROP_COUNT: read_data = APB_DATA_W'(remote_drop_count_r);
       CFG_REMOTE_ERR_COUNT: read_data = APB_DATA_W'(remote_err_count_r);
+      CFG_RATE_PRESCALE: read_data[PRESCALE_W-1:0] = rate_prescale_r;
       default: begin
-        mapped = is_remote_en;
+        mapped = is_remote_en || limit_mapped;
         if (is_remote_en) read_data = remote_en_words[o_remote_en_index*APB_DATA_W+:APB_DATA_W];
+        else read_data = limit_data;
       end
     endcase
   end
@@ -560,6 +713,25 @@ module bc_apb_cfg
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prescale_count_r <= period_r)
   else $error("prescaler count past its period");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rate_tick == (rate_count_r == rate_prescale_r))
+  else $error("rate tick out of step with its count");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_rate_prescale |=> rate_count_r == '0)
+  else $error("rate prescaler not restarted by its write");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {
+        o_db_limit_write.match_write,
+        o_db_limit_write.cfg_write,
+        o_db_limit_write.throttled_write,
+        o_remote_limit_write.match_write,
+        o_remote_limit_write.cfg_write,
+        o_remote_limit_write.throttled_write
+      }
+  ))
+  else $error("two limiter writes from one transfer");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_wait_r |-> !window_start)
   else $error("second window request while one is open");
