@@ -17,7 +17,8 @@ module bc_power
     input  logic                 i_qreqn,
     output logic                 o_qacceptn,
     output logic                 o_qdeny,
-    output logic                 o_qactive
+    output logic                 o_qactive,
+    output logic                 o_fill
 );
 
   typedef enum logic [2:0] {
@@ -150,6 +151,9 @@ module bc_power
   assign o_qacceptn = qacceptn_r;
   assign o_qdeny    = qdeny_r;
 
+  // rate limiter fill in the cycle whose ending edge raises o_qacceptn
+  assign o_fill     = state_r == Q_STOPPED && qreqn_view;
+
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
@@ -239,6 +243,10 @@ module bc_power
   assert property (o_qdeny |-> !o_hold);
   assert property (!o_qacceptn && !qreqn_view |=> !o_qacceptn);
   assert property (!o_qacceptn && qreqn_view |=> o_qacceptn && !o_hold);
+
+  // the fill comes once for each quiescence, at the edge that ends it
+  assert property (o_fill |-> !o_qacceptn ##1 o_qacceptn);
+  assert property (!o_qacceptn ##1 o_qacceptn |-> $past(o_fill));
 `endif
 
 endmodule
