@@ -68,7 +68,7 @@ module bc_reg_port
 
   localparam int LEN_W = 8;
   localparam int SIZE_W = 3;
-  localparam int BURST_W = 2;
+  localparam int BURST_TYPE_W = 2;
   localparam int RESP_W = 2;
   localparam int MAX_READS = 8;
   localparam int MAX_WRITES = 8;
@@ -91,11 +91,11 @@ module bc_reg_port
   } action_e;
 
   typedef struct packed {
-    logic [AXI_ID_W-1:0]   id;
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [LEN_W-1:0]      len;
-    logic [SIZE_W-1:0]     size;
-    logic [BURST_W-1:0]    burst;
+    logic [AXI_ID_W-1:0]     id;
+    logic [AXI_ADDR_W-1:0]   addr;
+    logic [LEN_W-1:0]        len;
+    logic [SIZE_W-1:0]       size;
+    logic [BURST_TYPE_W-1:0] burst;
   } addr_beat_t;
 
   // strobe and identity checks are made as a beat is accepted, to keep them off
