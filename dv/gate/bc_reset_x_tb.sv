@@ -24,6 +24,7 @@ module bc_reset_x_tb #(
   logic [          7:0] i_db_awlen;
   logic [          2:0] i_db_awsize;
   logic [          1:0] i_db_awburst;
+  logic [         15:0] i_db_awuser;
   logic                 i_db_awvalid;
   logic                 o_db_awready;
   logic [         63:0] i_db_wdata;
@@ -55,6 +56,7 @@ module bc_reset_x_tb #(
   logic [          7:0] i_rd_awlen;
   logic [          2:0] i_rd_awsize;
   logic [          1:0] i_rd_awburst;
+  logic [         15:0] i_rd_awuser;
   logic                 i_rd_awvalid;
   logic                 o_rd_awready;
   logic [         63:0] i_rd_wdata;
@@ -143,6 +145,7 @@ module bc_reset_x_tb #(
       .i_db_awlen   (i_db_awlen),
       .i_db_awsize  (i_db_awsize),
       .i_db_awburst (i_db_awburst),
+      .i_db_awuser  (i_db_awuser),
       .i_db_awvalid (i_db_awvalid),
       .o_db_awready (o_db_awready),
       .i_db_wdata   (i_db_wdata),
@@ -172,6 +175,7 @@ module bc_reset_x_tb #(
       .i_rd_awlen   (i_rd_awlen),
       .i_rd_awsize  (i_rd_awsize),
       .i_rd_awburst (i_rd_awburst),
+      .i_rd_awuser  (i_rd_awuser),
       .i_rd_awvalid (i_rd_awvalid),
       .o_rd_awready (o_rd_awready),
       .i_rd_wdata   (i_rd_wdata),
@@ -326,11 +330,13 @@ module bc_reset_x_tb #(
   initial begin
     i_clk = 1'b0;
     i_rst_n = 1'b0;
-    {i_db_awid, i_db_awaddr, i_db_awlen, i_db_awsize, i_db_awburst, i_db_awvalid} = '0;
+    {i_db_awid, i_db_awaddr, i_db_awlen, i_db_awsize, i_db_awburst} = '0;
+    {i_db_awuser, i_db_awvalid} = '0;
     {i_db_wdata, i_db_wstrb, i_db_wlast, i_db_wvalid, i_db_bready} = '0;
     {i_db_arid, i_db_araddr, i_db_arlen, i_db_arsize, i_db_arburst, i_db_arvalid} = '0;
     i_db_rready = 1'b0;
-    {i_rd_awid, i_rd_awaddr, i_rd_awlen, i_rd_awsize, i_rd_awburst, i_rd_awvalid} = '0;
+    {i_rd_awid, i_rd_awaddr, i_rd_awlen, i_rd_awsize, i_rd_awburst} = '0;
+    {i_rd_awuser, i_rd_awvalid} = '0;
     {i_rd_wdata, i_rd_wstrb, i_rd_wlast, i_rd_wvalid, i_rd_bready} = '0;
     {i_rd_arid, i_rd_araddr, i_rd_arlen, i_rd_arsize, i_rd_arburst, i_rd_arvalid} = '0;
     i_rd_rready = 1'b0;
