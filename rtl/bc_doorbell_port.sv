@@ -6,6 +6,7 @@ module bc_doorbell_port
     parameter  int NUM_IDS        = bc_pkg::NUM_IDS,
     parameter  int NUM_BANKS      = bc_pkg::NUM_BANKS,
     parameter  bit REMOTE         = 1'b0,
+    parameter  int NUM_LIMITERS   = bc_pkg::NUM_LIMITERS,
     localparam int NUM_FILES      = NUM_CORES * FILES_PER_CORE
 ) (
     input  logic                        i_clk,
@@ -50,12 +51,12 @@ module bc_doorbell_port
     output logic                        o_busy,
 
     // rate limiting
-    input  logic                            i_limit_tick,
-    input  logic                            i_limit_fill,
-    input  limit_write_t                    i_limit_write,
-    input  logic         [   LIMITER_W-1:0] i_limit_read_index,
-    output limit_read_t                     o_limit_read,
-    output logic         [NUM_LIMITERS-1:0] o_throttled,
+    input  logic                                    i_limit_tick,
+    input  logic                                    i_limit_fill,
+    input  limit_write_t                            i_limit_write,
+    input  logic         [           LIMITER_W-1:0] i_limit_read_index,
+    output limit_read_t                             o_limit_read,
+    output logic         [bc_pkg::NUM_LIMITERS-1:0] o_throttled,
 
     // remote access check
     input  logic [REMOTE_EN_INDEX_W-1:0] i_remote_en_index,
@@ -72,6 +73,7 @@ module bc_doorbell_port
   localparam int B_PTR_W = $clog2(MAX_WRITES);
   localparam int HOLD_DEPTH = 2;
   localparam int HOLD_W = $clog2(HOLD_DEPTH + 1);
+  localparam int LIMIT_INDEX_W = $clog2(NUM_LIMITERS);
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
@@ -147,6 +149,7 @@ module bc_doorbell_port
   txn_t check_r;
   logic [NUM_LIMITERS-1:0] check_hit_r;
   logic [NUM_LIMITERS-1:0] limit_hit;
+  logic [NUM_LIMITERS-1:0] throttled;
   logic open;
   logic would_set;
   logic refuse;
@@ -297,7 +300,9 @@ module bc_doorbell_port
   // rate limiter
   assign would_set = check_valid_r && check_r.is_set && open;
 
-  bc_rate_limit u_limit (
+  bc_rate_limit #(
+      .NUM_LIMITERS(NUM_LIMITERS)
+  ) u_limit (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_device         (aw_cur.device),
@@ -310,22 +315,24 @@ module bc_doorbell_port
       .i_match_write    (i_limit_write.match_write),
       .i_cfg_write      (i_limit_write.cfg_write),
       .i_throttled_write(i_limit_write.throttled_write),
-      .i_write_index    (i_limit_write.index),
+      .i_write_index    (i_limit_write.index[LIMIT_INDEX_W-1:0]),
       .i_write_value    (i_limit_write.value),
       .i_write_mask     (i_limit_write.mask),
       .i_write_enable   (i_limit_write.enable),
       .i_write_rate     (i_limit_write.rate),
       .i_write_burst    (i_limit_write.burst),
-      .i_write_clear    (i_limit_write.clear),
-      .i_read_index     (i_limit_read_index),
+      .i_write_clear    (i_limit_write.clear[NUM_LIMITERS-1:0]),
+      .i_read_index     (i_limit_read_index[LIMIT_INDEX_W-1:0]),
       .o_read_value     (o_limit_read.value),
       .o_read_mask      (o_limit_read.mask),
       .o_read_enable    (o_limit_read.enable),
       .o_read_rate      (o_limit_read.rate),
       .o_read_burst     (o_limit_read.burst),
       .o_read_tokens    (o_limit_read.tokens),
-      .o_throttled      (o_throttled)
+      .o_throttled      (throttled)
   );
+
+  assign o_throttled = bc_pkg::NUM_LIMITERS'(throttled);
 
   // A closed file refuses a legal doorbell, whatever its identity. A limiter
   // with no token refuses a doorbell that would set, which then keeps its
