@@ -6,36 +6,43 @@ module bc_formal_doorbell
     parameter int NUM_IDS = 64,
     parameter int NUM_BANKS = 2,
     parameter bit REMOTE = 1'b0,
+    parameter int NUM_LIMITERS = 2,
     localparam int NUM_FILES = NUM_CORES * FILES_PER_CORE
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [  AXI_ID_W-1:0] awid,
-    input logic [AXI_ADDR_W-1:0] awaddr,
-    input logic [           7:0] awlen,
-    input logic [           2:0] awsize,
-    input logic [           1:0] awburst,
-    input logic                  awvalid,
-    input logic [AXI_DATA_W-1:0] wdata,
-    input logic [AXI_STRB_W-1:0] wstrb,
-    input logic                  wlast,
-    input logic                  wvalid,
-    input logic                  bready,
-    input logic [  AXI_ID_W-1:0] arid,
-    input logic [AXI_ADDR_W-1:0] araddr,
-    input logic [           7:0] arlen,
-    input logic [           2:0] arsize,
-    input logic [           1:0] arburst,
-    input logic                  arvalid,
-    input logic                  rready,
-    input logic                  enable,
-    input logic                  req_ready,
-    input logic                  pick_write,
-    input logic                  pick_read,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [   AXI_ID_W-1:0] awid,
+    input logic [ AXI_ADDR_W-1:0] awaddr,
+    input logic [            7:0] awlen,
+    input logic [            2:0] awsize,
+    input logic [            1:0] awburst,
+    input logic [DEVICE_ID_W-1:0] awuser,
+    input logic                   awvalid,
+    input logic [ AXI_DATA_W-1:0] wdata,
+    input logic [ AXI_STRB_W-1:0] wstrb,
+    input logic                   wlast,
+    input logic                   wvalid,
+    input logic                   bready,
+    input logic [   AXI_ID_W-1:0] arid,
+    input logic [ AXI_ADDR_W-1:0] araddr,
+    input logic [            7:0] arlen,
+    input logic [            2:0] arsize,
+    input logic [            1:0] arburst,
+    input logic                   arvalid,
+    input logic                   rready,
+    input logic                   enable,
+    input logic                   req_ready,
+    input logic                   pick_write,
+    input logic                   pick_read,
 
     input logic [REMOTE_EN_INDEX_W-1:0] en_index,
     input logic                         en_write,
-    input logic [       APB_DATA_W-1:0] en_wdata
+    input logic [       APB_DATA_W-1:0] en_wdata,
+
+    input logic                         limit_tick,
+    input logic                         limit_fill,
+    input limit_write_t                 limit_write,
+    input logic         [LIMITER_W-1:0] limit_read_index
 );
 
   localparam int BANK_BITS = $clog2(NUM_BANKS);
@@ -51,6 +58,7 @@ module bc_formal_doorbell
     logic [7:0] len;
     logic [BANK_W-1:0] bank;
     logic [LOCAL_W-1:0] local_file;
+    logic [DEVICE_ID_W-1:0] device;
   } address_t;
 
   typedef struct packed {
@@ -59,75 +67,87 @@ module bc_formal_doorbell
     logic [ID_W-1:0] identity;
   } data_t;
 
-  logic                       awready;
-  logic                       wready;
-  logic      [  AXI_ID_W-1:0] bid;
-  logic      [           1:0] bresp;
-  logic                       bvalid;
-  logic                       arready;
-  logic      [  AXI_ID_W-1:0] rid;
-  logic      [AXI_DATA_W-1:0] rdata;
-  logic      [           1:0] rresp;
-  logic                       rlast;
-  logic                       rvalid;
-  logic                       req_valid;
-  bank_req_t                  req;
-  logic                       drop;
-  logic                       error;
-  logic                       busy;
-  logic      [ NUM_FILES-1:0] remote_en;
-  logic                       remote_busy;
+  logic                                   awready;
+  logic                                   wready;
+  logic        [            AXI_ID_W-1:0] bid;
+  logic        [                     1:0] bresp;
+  logic                                   bvalid;
+  logic                                   arready;
+  logic        [            AXI_ID_W-1:0] rid;
+  logic        [          AXI_DATA_W-1:0] rdata;
+  logic        [                     1:0] rresp;
+  logic                                   rlast;
+  logic                                   rvalid;
+  logic                                   req_valid;
+  bank_req_t                              req;
+  logic                                   drop;
+  logic                                   error;
+  logic                                   throttle;
+  logic                                   busy;
+  limit_read_t                            limit_read;
+  logic        [bc_pkg::NUM_LIMITERS-1:0] throttled;
+  logic        [           NUM_FILES-1:0] remote_en;
+  logic                                   remote_busy;
 
   bc_doorbell_port #(
       .NUM_CORES     (NUM_CORES),
       .FILES_PER_CORE(FILES_PER_CORE),
       .NUM_IDS       (NUM_IDS),
       .NUM_BANKS     (NUM_BANKS),
-      .REMOTE        (REMOTE)
+      .REMOTE        (REMOTE),
+      .NUM_LIMITERS  (NUM_LIMITERS)
   ) dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_awid           (awid),
-      .i_awaddr         (awaddr),
-      .i_awlen          (awlen),
-      .i_awsize         (awsize),
-      .i_awburst        (awburst),
-      .i_awvalid        (awvalid),
-      .o_awready        (awready),
-      .i_wdata          (wdata),
-      .i_wstrb          (wstrb),
-      .i_wlast          (wlast),
-      .i_wvalid         (wvalid),
-      .o_wready         (wready),
-      .o_bid            (bid),
-      .o_bresp          (bresp),
-      .o_bvalid         (bvalid),
-      .i_bready         (bready),
-      .i_arid           (arid),
-      .i_araddr         (araddr),
-      .i_arlen          (arlen),
-      .i_arsize         (arsize),
-      .i_arburst        (arburst),
-      .i_arvalid        (arvalid),
-      .o_arready        (arready),
-      .o_rid            (rid),
-      .o_rdata          (rdata),
-      .o_rresp          (rresp),
-      .o_rlast          (rlast),
-      .o_rvalid         (rvalid),
-      .i_rready         (rready),
-      .i_enable         (enable),
-      .o_req_valid      (req_valid),
-      .o_req            (req),
-      .i_req_ready      (req_ready),
-      .o_drop           (drop),
-      .o_error          (error),
-      .o_busy           (busy),
-      .i_remote_en_index(en_index),
-      .i_remote_en_write(en_write),
-      .i_remote_en_wdata(en_wdata),
-      .o_remote_en      (remote_en),
-      .o_remote_busy    (remote_busy)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_awid            (awid),
+      .i_awaddr          (awaddr),
+      .i_awlen           (awlen),
+      .i_awsize          (awsize),
+      .i_awburst         (awburst),
+      .i_awuser          (awuser),
+      .i_awvalid         (awvalid),
+      .o_awready         (awready),
+      .i_wdata           (wdata),
+      .i_wstrb           (wstrb),
+      .i_wlast           (wlast),
+      .i_wvalid          (wvalid),
+      .o_wready          (wready),
+      .o_bid             (bid),
+      .o_bresp           (bresp),
+      .o_bvalid          (bvalid),
+      .i_bready          (bready),
+      .i_arid            (arid),
+      .i_araddr          (araddr),
+      .i_arlen           (arlen),
+      .i_arsize          (arsize),
+      .i_arburst         (arburst),
+      .i_arvalid         (arvalid),
+      .o_arready         (arready),
+      .o_rid             (rid),
+      .o_rdata           (rdata),
+      .o_rresp           (rresp),
+      .o_rlast           (rlast),
+      .o_rvalid          (rvalid),
+      .i_rready          (rready),
+      .i_enable          (enable),
+      .o_req_valid       (req_valid),
+      .o_req             (req),
+      .i_req_ready       (req_ready),
+      .o_drop            (drop),
+      .o_error           (error),
+      .o_throttle        (throttle),
+      .o_busy            (busy),
+      .i_limit_tick      (limit_tick),
+      .i_limit_fill      (limit_fill),
+      .i_limit_write     (limit_write),
+      .i_limit_read_index(limit_read_index),
+      .o_limit_read      (limit_read),
+      .o_throttled       (throttled),
+      .i_remote_en_index (en_index),
+      .i_remote_en_write (en_write),
+      .i_remote_en_wdata (en_wdata),
+      .o_remote_en       (remote_en),
+      .o_remote_busy     (remote_busy)
   );
 
   logic aw_hs;
@@ -155,13 +175,13 @@ module bc_formal_doorbell
 
   // masters hold a valid and its payload until it is taken
   bc_formal_axi_hold #(
-      .WIDTH($bits({awid, awaddr, awlen, awsize, awburst}))
+      .WIDTH($bits({awid, awaddr, awlen, awsize, awburst, awuser}))
   ) u_aw_hold (
       .i_clk    (clk),
       .i_rst_n  (rst_n),
       .i_valid  (awvalid),
       .i_ready  (awready),
-      .i_payload({awid, awaddr, awlen, awsize, awburst})
+      .i_payload({awid, awaddr, awlen, awsize, awburst, awuser})
   );
 
   bc_formal_axi_hold #(
@@ -200,6 +220,7 @@ module bc_formal_doorbell
       aw_new.bank[i%BANK_BITS] ^= file[i];
     end
     aw_new.local_file = LOCAL_W'(file >> BANK_BITS);
+    aw_new.device = awuser;
     if (32'(page) >= NUM_FILES) aw_new.resp = AXI_RESP_DECERR;
     else if (awaddr[PAGE_W-1:0] != '0 || awlen != '0 || awsize != AXI_SIZE_4B
              || awburst == AXI_BURST_WRAP || awburst == 2'b11)
@@ -299,10 +320,12 @@ module bc_formal_doorbell
     decode_set = decode_resp == AXI_RESP_OKAY && w_head.id_ok;
   end
 
-  // remote enables and the access check
+  // remote enables, the access check and the rate limiter
   // The port pairs a doorbell when its own queues let it, which can be after
   // the pairing above, and checks it in the next cycle in its check stage.
-  // The outcome is taken from the enables of that cycle.
+  // The outcome is taken from the enables of that cycle. The limiter's
+  // refusal is taken as it comes, because the configuration that decides it
+  // is driven freely, and is held to doorbells that would set.
   logic [NUM_FILES-1:0] en_r;
   logic paired_r;
   logic [OWED_W-1:0] unpaired_r;
@@ -311,6 +334,7 @@ module bc_formal_doorbell
   bank_req_t fresh_req;
   logic [FILE_W-1:0] fresh_file;
   logic fresh_closed;
+  logic fresh_throttled;
   logic refused_set;
 
   always_ff @(posedge clk) begin
@@ -332,7 +356,8 @@ module bc_formal_doorbell
   assign fresh_req = dut.check_r.req;
   assign fresh_file = file_of(fresh_req.bank, fresh_req.op.local_file, BANK_BITS);
   assign fresh_closed = REMOTE && paired_r && fresh_resp == AXI_RESP_OKAY && !en_r[fresh_file];
-  assign refused_set = fresh_closed && fresh_set;
+  assign fresh_throttled = paired_r && fresh_set && !fresh_closed && dut.refuse;
+  assign refused_set = (fresh_closed || fresh_throttled) && fresh_set;
 
   // sets and responses owed
   logic [OWED_W-1:0] sets_owed_r;
@@ -351,6 +376,14 @@ module bc_formal_doorbell
     end
   end
 
+  // throttle pulses owed
+  logic [OWED_W-1:0] throttles_owed_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) throttles_owed_r <= '0;
+    else throttles_owed_r <= throttles_owed_r + OWED_W'(fresh_throttled) - OWED_W'(throttle);
+  end
+
   // sets counted in REMOTE_BUSY
   // Sets reach the router in the order of their checks, so the sets checked
   // by the last REMOTE_EN write are always the oldest ones held.
@@ -362,12 +395,12 @@ module bc_formal_doorbell
   logic skid_mark;
   logic spare_mark;
 
-  assign passed_set = REMOTE && paired_r && fresh_set && !fresh_closed;
+  assign passed_set = REMOTE && paired_r && fresh_set && !fresh_closed && !fresh_throttled;
 
   if (REMOTE) begin : g_marks
-    assign main_mark  = dut.g_check.main_mark_r;
-    assign skid_mark  = dut.g_check.skid_mark_r;
-    assign spare_mark = dut.g_check.spare_mark_r;
+    assign main_mark  = dut.g_remote.main_mark_r;
+    assign skid_mark  = dut.g_remote.skid_mark_r;
+    assign spare_mark = dut.g_remote.spare_mark_r;
   end else begin : g_no_marks
     assign main_mark  = 1'b0;
     assign skid_mark  = 1'b0;
@@ -403,6 +436,8 @@ module bc_formal_doorbell
   logic [OWED_W-1:0] pairs_ahead_r;
   logic [FILE_W-1:0] write_file;
   logic write_closed;
+  logic write_throttled;
+  logic write_throttled_r;
   logic [1:0] write_resp;
   logic write_set;
   logic [OWED_W-1:0] sets_ahead;
@@ -422,8 +457,10 @@ module bc_formal_doorbell
   assign write_file = file_of(write_bank_r, write_local_r, BANK_BITS);
   assign write_closed = REMOTE && write_watch_r == WATCH_ON && write_pair_r == PAIR_CHECK
       && write_resp_r == AXI_RESP_OKAY && !en_r[write_file];
-  assign write_resp = write_closed ? AXI_RESP_SLVERR : write_resp_r;
-  assign write_set = write_set_r && !write_closed;
+  assign write_throttled = write_watch_r == WATCH_ON && write_pair_r == PAIR_CHECK
+      && write_set_r && !write_closed && dut.refuse;
+  assign write_resp = write_closed || write_throttled ? AXI_RESP_SLVERR : write_resp_r;
+  assign write_set = write_set_r && !write_closed && !write_throttled;
   assign sets_ahead = sets_ahead_r - OWED_W'(refused_set && write_pair_r == PAIR_WAIT);
 
   assign write_turn = write_watch_r == WATCH_ON && sets_ahead == '0 && write_set && !write_pushed_r;
@@ -441,6 +478,7 @@ module bc_formal_doorbell
         write_set_r       <= decode_set;
         write_bank_r      <= aw_head.bank;
         write_local_r     <= aw_head.local_file;
+        write_throttled_r <= 1'b0;
         write_identity_r  <= w_head.identity;
         write_pushed_r    <= 1'b0;
         sets_ahead_r      <= sets_owed - OWED_W'(push_hs);
@@ -456,6 +494,7 @@ module bc_formal_doorbell
       sets_ahead_r <= sets_ahead - OWED_W'(push_hs && sets_ahead != '0);
       write_resp_r <= write_resp;
       write_set_r  <= write_set;
+      if (write_throttled) write_throttled_r <= 1'b1;
       if (write_pair_r == PAIR_CHECK) write_pair_r <= PAIR_DONE;
       if (write_pair_r == PAIR_WAIT && dut.complete) begin
         if (pairs_ahead_r == '0) write_pair_r <= PAIR_CHECK;
@@ -511,6 +550,7 @@ module bc_formal_doorbell
 `ifndef PROOF_READ
   typedef struct packed {
     logic is_set;
+    logic throttled;
     logic [AXI_ID_W-1:0] id;
     logic [1:0] resp;
     logic [BANK_W-1:0] bank;
@@ -528,9 +568,11 @@ module bc_formal_doorbell
   int tail_count;
 
   function automatic entry_t entry_of(input logic [AXI_ID_W-1:0] id, input logic [1:0] resp,
-                                      input logic is_set, input bank_req_t req);
+                                      input logic is_set, input logic throttled,
+                                      input bank_req_t req);
     entry_t entry;
     entry.is_set = is_set;
+    entry.throttled = throttled;
     entry.id = id;
     entry.resp = resp;
     entry.bank = req.bank;
@@ -547,23 +589,28 @@ module bc_formal_doorbell
     tail_count = 0;
     for (int k = 0; k < TAIL; k++) tail[k] = '0;
     if (dut.main_valid_r) begin
-      tail[tail_count] =
-          entry_of(dut.main_r.id, dut.main_r.resp, dut.main_r.is_set, dut.main_r.req);
+      tail[tail_count] = entry_of(dut.main_r.id, dut.main_r.resp, dut.main_r.is_set,
+                                  dut.main_r.throttled, dut.main_r.req);
       tail_count++;
     end
     if (dut.skid_valid_r) begin
-      tail[tail_count] =
-          entry_of(dut.skid_r.id, dut.skid_r.resp, dut.skid_r.is_set, dut.skid_r.req);
+      tail[tail_count] = entry_of(dut.skid_r.id, dut.skid_r.resp, dut.skid_r.is_set,
+                                  dut.skid_r.throttled, dut.skid_r.req);
       tail_count++;
     end
     if (dut.spare_valid_r) begin
-      tail[tail_count] =
-          entry_of(dut.spare_r.id, dut.spare_r.resp, dut.spare_r.is_set, dut.spare_r.req);
+      tail[tail_count] = entry_of(dut.spare_r.id, dut.spare_r.resp, dut.spare_r.is_set,
+                                  dut.spare_r.throttled, dut.spare_r.req);
       tail_count++;
     end
     if (dut.check_valid_r) begin
-      tail[tail_count] = entry_of(dut.txn_arriving.id, dut.txn_arriving.resp,
-                                  dut.txn_arriving.is_set, dut.txn_arriving.req);
+      tail[tail_count] = entry_of(
+        dut.txn_arriving.id,
+        dut.txn_arriving.resp,
+        dut.txn_arriving.is_set,
+        dut.txn_arriving.throttled,
+        dut.txn_arriving.req
+      );
       tail_count++;
     end
     for (int step = 0; step < 2; step++) begin
@@ -574,6 +621,7 @@ module bc_formal_doorbell
             tail[tail_count].resp = AXI_RESP_SLVERR;
           tail[tail_count].is_set = tail[tail_count].resp == AXI_RESP_OKAY
               && dut.w_hold_r[held_w].id_ok;
+          tail[tail_count].throttled = 1'b0;
           tail[tail_count].id = dut.aw_hold_r[held_aw].id;
           tail[tail_count].bank = dut.aw_hold_r[held_aw].bank;
           tail[tail_count].local_file = dut.aw_hold_r[held_aw].local_file;
@@ -592,6 +640,7 @@ module bc_formal_doorbell
 
   always_comb begin
     int sets_before;
+    int throttled_before;
     int position;
     if (rst_n) begin
       assert (!dut.skid_valid_r || dut.main_valid_r);
@@ -626,6 +675,17 @@ module bc_formal_doorbell
       assert (32'(open_r) == 32'(dut.b_count_r) + tail_count);
       assert (int'(sets_owed) == sets_before);
 
+      throttled_before = 0;
+      for (int k = 0; k < TAIL; k++) begin
+        if (k < tail_count && tail[k].throttled) begin
+          throttled_before++;
+          assert (!tail[k].is_set && tail[k].resp == AXI_RESP_SLVERR);
+        end
+      end
+      assert (int'(throttles_owed_r) + int'(fresh_throttled) == throttled_before);
+      if (write_watch_r == WATCH_ON && write_throttled_r)
+        assert (!write_set && write_resp == AXI_RESP_SLVERR);
+
       if (write_watch_r == WATCH_ON) begin
         position = int'(responses_ahead_r) - int'(dut.b_count_r);
         if (position < 0) begin
@@ -635,6 +695,7 @@ module bc_formal_doorbell
           assert (position < tail_count);
           assert (tail[position].id == write_id_r && tail[position].resp == write_resp
                   && tail[position].is_set == write_set && !write_pushed_r);
+          assert (tail[position].throttled == (write_throttled_r || write_throttled));
           if (write_set_r || (REMOTE && write_resp_r == AXI_RESP_OKAY))
             assert (tail[position].bank == write_bank_r
                     && tail[position].local_file == write_local_r
@@ -649,6 +710,26 @@ module bc_formal_doorbell
       end
 
       // pairing and checks of the port against the shadow
+      assert (paired_r == dut.check_valid_r);
+      assert (!dut.check_valid_r || !dut.spare_valid_r);
+      assert (int'(unpaired_r) == tail_count - int'(dut.main_valid_r) - int'(dut.skid_valid_r)
+              - int'(dut.spare_valid_r) - int'(dut.check_valid_r));
+      if (write_watch_r == WATCH_ON) begin
+        position = int'(responses_ahead_r) - int'(dut.b_count_r);
+        if (write_pair_r == PAIR_WAIT) begin
+          assert (position == int'(dut.main_valid_r) + int'(dut.skid_valid_r)
+                  + int'(dut.spare_valid_r) + int'(dut.check_valid_r) + int'(pairs_ahead_r));
+          assert (!write_throttled_r);
+        end else if (write_pair_r == PAIR_CHECK) begin
+          assert (paired_r && position == int'(dut.main_valid_r) + int'(dut.skid_valid_r)
+                  + int'(dut.spare_valid_r));
+          assert (!write_throttled_r);
+        end else begin
+          assert (position < int'(dut.main_valid_r) + int'(dut.skid_valid_r)
+                  + int'(dut.spare_valid_r));
+        end
+      end
+
       if (REMOTE) begin
         assert (remote_en == en_r);
         if (dut.check_valid_r && dut.check_r.resp == AXI_RESP_OKAY)
@@ -659,7 +740,6 @@ module bc_formal_doorbell
             assert (int'(dut.aw_hold_r[k].bank) < NUM_BANKS
                     && int'(dut.aw_hold_r[k].local_file) < NUM_FILES / NUM_BANKS);
         end
-        assert (paired_r == dut.check_valid_r);
         assert (int'(checked_r) == int'(dut.main_valid_r && dut.main_r.is_set)
                 + int'(dut.skid_valid_r && dut.skid_r.is_set)
                 + int'(dut.spare_valid_r && dut.spare_r.is_set));
@@ -671,22 +751,6 @@ module bc_formal_doorbell
         if (spare_mark)
           assert (dut.spare_valid_r && dut.spare_r.is_set && (skid_mark || !dut.skid_r.is_set)
                   && (main_mark || !dut.main_r.is_set));
-        assert (!dut.check_valid_r || !dut.spare_valid_r);
-        assert (int'(unpaired_r) == tail_count - int'(dut.main_valid_r) - int'(dut.skid_valid_r)
-                - int'(dut.spare_valid_r) - int'(dut.check_valid_r));
-        if (write_watch_r == WATCH_ON) begin
-          position = int'(responses_ahead_r) - int'(dut.b_count_r);
-          if (write_pair_r == PAIR_WAIT) begin
-            assert (position == int'(dut.main_valid_r) + int'(dut.skid_valid_r)
-                    + int'(dut.spare_valid_r) + int'(dut.check_valid_r) + int'(pairs_ahead_r));
-          end else if (write_pair_r == PAIR_CHECK) begin
-            assert (paired_r && position == int'(dut.main_valid_r) + int'(dut.skid_valid_r)
-                    + int'(dut.spare_valid_r));
-          end else begin
-            assert (position < int'(dut.main_valid_r) + int'(dut.skid_valid_r)
-                    + int'(dut.spare_valid_r));
-          end
-        end
       end
     end
   end
@@ -712,6 +776,11 @@ module bc_formal_doorbell
 `ifdef PROOF_RESPONSE
       if (bvalid) assert (open_r != '0);
       if (bvalid && write_response) assert (bid == write_id_r && bresp == write_resp);
+
+      // a throttled doorbell is counted as such when it retires, and never as an error
+      if (throttle) assert (throttles_owed_r != '0 && !dut.write_error);
+      if (write_watch_r == WATCH_ON && responses_ahead_r == dut.b_count_r && dut.main_valid_r)
+        assert (throttle == write_throttled_r);
 `endif
 
 `ifdef PROOF_AFTER_SET
@@ -739,6 +808,6 @@ module bc_formal_doorbell
   end
 
   logic unused;
-  assign unused = ^{drop, error, busy, remote_busy};
+  assign unused = ^{drop, error, busy, remote_busy, limit_read, throttled};
 
 endmodule

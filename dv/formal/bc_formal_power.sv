@@ -31,6 +31,7 @@ module bc_formal_power #(
   logic                 qacceptn;
   logic                 qdeny;
   logic                 qactive;
+  logic                 fill;
 
   bc_power #(
       .NUM_CORES(NUM_CORES)
@@ -49,7 +50,8 @@ module bc_formal_power #(
       .i_qreqn     (qreqn),
       .o_qacceptn  (qacceptn),
       .o_qdeny     (qdeny),
-      .o_qactive   (qactive)
+      .o_qactive   (qactive),
+      .o_fill      (fill)
   );
 
   // reset in the first cycle only
@@ -97,6 +99,7 @@ module bc_formal_power #(
   logic quiet_2_r;
   logic hold_r;
   logic hold_2_r;
+  logic fill_r;
   q_phase_e phase_nxt;
 
   always_comb begin
@@ -126,6 +129,7 @@ module bc_formal_power #(
       quiet_2_r  <= 1'b0;
       hold_r     <= 1'b0;
       hold_2_r   <= 1'b0;
+      fill_r     <= 1'b0;
     end else begin
       phase_r    <= phase_nxt;
       live_r     <= 1'b1;
@@ -135,6 +139,7 @@ module bc_formal_power #(
       quiet_2_r  <= quiet_r;
       hold_r     <= hold;
       hold_2_r   <= hold_r;
+      fill_r     <= fill;
       if (phase_nxt != phase_r) elapsed_r <= '0;
       else if (elapsed_r != '1) elapsed_r <= elapsed_r + 1'b1;
     end
@@ -161,6 +166,10 @@ module bc_formal_power #(
       if (phase_r == Q_EXIT) assert (!qdeny && (32'(elapsed_r) < EXIT_BOUND || qacceptn));
       if (phase_r == Q_DENIED) assert (qacceptn && qdeny);
       if (phase_r == Q_UNDENY) assert (qacceptn && (32'(elapsed_r) < EXIT_BOUND || !qdeny));
+
+      // the rate limiter fill comes in the cycle whose ending edge raises qacceptn
+      assert (fill_r == (!qacceptn_r && qacceptn));
+      if (fill) assert (!qacceptn);
 `endif
 
 `ifdef PROOF_HOLD
