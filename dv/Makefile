@@ -138,6 +138,7 @@ build: $(HARNESS)
 
 MODEL_TEST := $(SIZE_DIR)/model/bc_model_test
 MODEL_TEST_SOURCES := $(CURDIR)/model/bc_model_test.cpp $(CURDIR)/model/bc_model.cpp \
+	$(CURDIR)/model/bc_rate_model.cpp \
 	$(CURDIR)/tb/scoreboard.cpp
 
 model-test: $(MODEL_TEST)

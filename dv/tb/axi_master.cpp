@@ -75,6 +75,7 @@ void AxiMaster::drive(uint64_t cycle) {
     *pins_.awlen = aw_cur_->len;
     *pins_.awsize = aw_cur_->size;
     *pins_.awburst = aw_cur_->burst;
+    if (pins_.awuser) *pins_.awuser = aw_cur_->device;
   }
 
   // write data, in address order, possibly ahead of the address

@@ -23,6 +23,8 @@ struct AxiPins {
   uint32_t *araddr;
   uint64_t *rdata;
   uint8_t *rid, *rresp, *rlast, *rvalid, *rready;
+  // the device ID of the doorbell ports, absent on the register port
+  uint16_t *awuser = nullptr;
 };
 
 #define BC_AXI_PINS(top, p)                                                              \
@@ -46,6 +48,7 @@ struct AxiTxn {
   uint8_t len = 0;
   uint8_t size = 2;
   uint8_t burst = BURST_INCR;
+  uint16_t device = 0;
   std::vector<uint64_t> data;
   std::vector<uint8_t> strb;
 

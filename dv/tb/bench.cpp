@@ -20,6 +20,11 @@ constexpr int REGISTER_PORT = 1;
 constexpr int REMOTE_PORT = 2;
 constexpr uint64_t REMOTE_SEED = 0x52454D4F5445ull;
 
+AxiPins with_device(AxiPins pins, uint16_t *awuser) {
+  pins.awuser = awuser;
+  return pins;
+}
+
 Port port_of(int port) {
   if (port == DOORBELL_PORT) return Port::Doorbell;
   return port == REMOTE_PORT ? Port::Remote : Port::Register;
@@ -36,8 +41,10 @@ Bench::Bench(Top *top_in, uint64_t seed, uint64_t cycle_limit)
     : top(top_in),
       rng(seed),
       remote_rng(seed ^ REMOTE_SEED),
-      db(DOORBELL_PORT, "doorbell port", BC_AXI_PINS(top, db), rng),
-      rd(REMOTE_PORT, "remote doorbell port", BC_AXI_PINS(top, rd), remote_rng),
+      db(DOORBELL_PORT, "doorbell port", with_device(BC_AXI_PINS(top, db), &top->i_db_awuser),
+         rng),
+      rd(REMOTE_PORT, "remote doorbell port",
+         with_device(BC_AXI_PINS(top, rd), &top->i_rd_awuser), remote_rng),
       rg(REGISTER_PORT, "register port", BC_AXI_PINS(top, rg), rng),
       apb(apb_pins(top), rng),
       sb(built_size()),
@@ -102,6 +109,7 @@ void Bench::step(unsigned cycles) {
       std::fill(irq_words_.begin(), irq_words_.end(), 0);
       for (unsigned slot = 0; slot < NUM_FILES; ++slot)
         if (irq(slot)) irq_words_[slot / 32] |= 1u << (slot % 32);
+      sb.q_channel(top->o_qacceptn);
       sb.end_cycle(cycle, !reset_low_, irq_words_.data(), top->o_err_irq);
     }
     for (auto &monitor : monitors) monitor(cycle);
@@ -315,10 +323,11 @@ namespace {
 using OkayByFile = std::map<uint64_t, std::vector<uint64_t>>;
 
 TxnPtr port_doorbell(AxiMaster &master, std::mt19937_64 &random, OkayByFile &okay, uint64_t cycle,
-                     unsigned file, uint32_t identity, uint64_t not_before) {
+                     unsigned file, uint32_t identity, uint64_t not_before, uint16_t device) {
   auto txn = std::make_shared<AxiTxn>();
   txn->write = true;
   txn->id = uint8_t(random());
+  txn->device = device;
   txn->addr = BC_DB_PAGE(file) + BC_DB_SET;
   txn->len = 0;
   txn->size = 2;
@@ -336,10 +345,11 @@ TxnPtr port_doorbell(AxiMaster &master, std::mt19937_64 &random, OkayByFile &oka
 
 TxnPtr port_write(AxiMaster &master, std::mt19937_64 &random, uint64_t cycle, uint32_t addr,
                   const std::vector<uint64_t> &data, const std::vector<uint8_t> &strb,
-                  uint8_t len, uint8_t size, uint8_t burst) {
+                  uint8_t len, uint8_t size, uint8_t burst, uint16_t device) {
   auto txn = std::make_shared<AxiTxn>();
   txn->write = true;
   txn->id = uint8_t(random());
+  txn->device = device;
   txn->addr = addr;
   txn->len = len;
   txn->size = size;
@@ -364,28 +374,96 @@ TxnPtr port_read(AxiMaster &master, std::mt19937_64 &random, uint64_t cycle, uin
 
 }  // namespace
 
-TxnPtr Bench::doorbell(unsigned file, uint32_t identity, uint64_t not_before) {
-  return port_doorbell(db, rng, db_okay_by_file, cycle, file, identity, not_before);
+TxnPtr Bench::doorbell(unsigned file, uint32_t identity, uint64_t not_before, uint16_t device) {
+  return port_doorbell(db, rng, db_okay_by_file, cycle, file, identity, not_before, device);
 }
 
 TxnPtr Bench::db_write(uint32_t addr, const std::vector<uint64_t> &data,
                        const std::vector<uint8_t> &strb, uint8_t len, uint8_t size,
-                       uint8_t burst) {
-  return port_write(db, rng, cycle, addr, data, strb, len, size, burst);
+                       uint8_t burst, uint16_t device) {
+  return port_write(db, rng, cycle, addr, data, strb, len, size, burst, device);
 }
 
 TxnPtr Bench::db_read(uint32_t addr, uint8_t len, uint8_t size, uint8_t burst) {
   return port_read(db, rng, cycle, addr, len, size, burst);
 }
 
-TxnPtr Bench::remote_doorbell(unsigned file, uint32_t identity, uint64_t not_before) {
-  return port_doorbell(rd, remote_rng, rd_okay_by_file, cycle, file, identity, not_before);
+TxnPtr Bench::remote_doorbell(unsigned file, uint32_t identity, uint64_t not_before,
+                              uint16_t device) {
+  return port_doorbell(rd, remote_rng, rd_okay_by_file, cycle, file, identity, not_before, device);
 }
 
 TxnPtr Bench::rd_write(uint32_t addr, const std::vector<uint64_t> &data,
                        const std::vector<uint8_t> &strb, uint8_t len, uint8_t size,
-                       uint8_t burst) {
-  return port_write(rd, remote_rng, cycle, addr, data, strb, len, size, burst);
+                       uint8_t burst, uint16_t device) {
+  return port_write(rd, remote_rng, cycle, addr, data, strb, len, size, burst, device);
+}
+
+// rate limiters
+namespace {
+
+LimitPort limit_port(Port port) {
+  return port == Port::Remote ? LimitPort::Remote : LimitPort::Doorbell;
+}
+
+}  // namespace
+
+uint16_t Bench::limit_addr(Port port, uint32_t offset) {
+  return uint16_t(limit_base(limit_port(port)) + offset);
+}
+
+bool Bench::limit_match(Port port, unsigned limiter, uint16_t value, uint16_t mask) {
+  const uint32_t base = limit_base(limit_port(port));
+  return apb_write(uint16_t(BC_LIMIT_MATCH(base, limiter)), BC_LIMIT_MATCH_VALUE(value, mask));
+}
+
+bool Bench::limit_cfg(Port port, unsigned limiter, bool enable, unsigned rate, unsigned burst) {
+  const uint32_t base = limit_base(limit_port(port));
+  return apb_write(uint16_t(BC_LIMIT_CFG(base, limiter)),
+                   (enable ? BC_LIMIT_ENABLE : 0) | BC_LIMIT_RATE(rate) | BC_LIMIT_BURST(burst));
+}
+
+bool Bench::limit_set(Port port, unsigned limiter, uint16_t value, uint16_t mask, bool enable,
+                      unsigned rate, unsigned burst) {
+  const bool matched = limit_match(port, limiter, value, mask);
+  return limit_cfg(port, limiter, enable, rate, burst) && matched;
+}
+
+uint32_t Bench::limit_tokens(Port port, unsigned limiter) {
+  return apb_read(uint16_t(BC_LIMIT_TOKENS(limit_base(limit_port(port)), limiter)));
+}
+
+uint32_t Bench::throttled(Port port) {
+  return apb_read(uint16_t(BC_LIMIT_THROTTLED(limit_base(limit_port(port)))));
+}
+
+bool Bench::clear_throttled(Port port, uint32_t bits) {
+  return apb_write(uint16_t(BC_LIMIT_THROTTLED(limit_base(limit_port(port)))), bits);
+}
+
+uint32_t Bench::throttle_count(Port port) {
+  return apb_read(uint16_t(BC_LIMIT_THROTTLE_COUNT(limit_base(limit_port(port)))));
+}
+
+bool Bench::clear_throttle_count(Port port) {
+  return apb_write(uint16_t(BC_LIMIT_THROTTLE_COUNT(limit_base(limit_port(port)))), 0);
+}
+
+bool Bench::rate_prescale(uint16_t prescale) {
+  return apb_write(uint16_t(BC_CFG_RATE_PRESCALE), prescale);
+}
+
+LimiterTally Bench::limit_tally(Port port, unsigned limiter) const {
+  return sb.rate().tally(limit_port(port), limiter);
+}
+
+const std::vector<DoorbellOutcome> &Bench::limit_outcomes(Port port) const {
+  return sb.rate().outcomes(limit_port(port));
+}
+
+const DoorbellOutcome *Bench::limit_outcome(Port port, const TxnPtr &txn) const {
+  if (!txn || !txn->done || txn->abandoned) return nullptr;
+  return sb.rate().outcome_at(limit_port(port), txn->resp_cycle);
 }
 
 TxnPtr Bench::rd_read(uint32_t addr, uint8_t len, uint8_t size, uint8_t burst) {
@@ -548,7 +626,7 @@ void Bench::axi_addr(int port, AxiTxn &txn, uint64_t at) {
   trace_line(trace, at, port_name(port), txn.write ? "AW" : "AR", txn, 0);
   if (!scoring) return;
   if (txn.write)
-    sb.aw(port_of(port), at, txn.id, txn.addr, txn.len, txn.size, txn.burst);
+    sb.aw(port_of(port), at, txn.id, txn.addr, txn.len, txn.size, txn.burst, txn.device);
   else
     sb.ar(port_of(port), at, txn.id, txn.addr, txn.len, txn.size, txn.burst);
 }

@@ -84,17 +84,49 @@ class Bench : public AxiObserver, public ApbObserver {
   bool apb_write(uint16_t addr, uint32_t data);
   ApbPtr apb_post(bool write, uint16_t addr, uint32_t data = 0);
 
-  // doorbell port
-  TxnPtr doorbell(unsigned file, uint32_t identity, uint64_t not_before = 0);
+  // doorbell port, device is the ID driven on awuser
+  TxnPtr doorbell(unsigned file, uint32_t identity, uint64_t not_before = 0,
+                  uint16_t device = 0);
   TxnPtr db_write(uint32_t addr, const std::vector<uint64_t> &data,
-                  const std::vector<uint8_t> &strb, uint8_t len, uint8_t size, uint8_t burst);
+                  const std::vector<uint8_t> &strb, uint8_t len, uint8_t size, uint8_t burst,
+                  uint16_t device = 0);
   TxnPtr db_read(uint32_t addr, uint8_t len, uint8_t size = 2, uint8_t burst = BURST_INCR);
 
   // remote doorbell port
-  TxnPtr remote_doorbell(unsigned file, uint32_t identity, uint64_t not_before = 0);
+  TxnPtr remote_doorbell(unsigned file, uint32_t identity, uint64_t not_before = 0,
+                         uint16_t device = 0);
   TxnPtr rd_write(uint32_t addr, const std::vector<uint64_t> &data,
-                  const std::vector<uint8_t> &strb, uint8_t len, uint8_t size, uint8_t burst);
+                  const std::vector<uint8_t> &strb, uint8_t len, uint8_t size, uint8_t burst,
+                  uint16_t device = 0);
   TxnPtr rd_read(uint32_t addr, uint8_t len, uint8_t size = 2, uint8_t burst = BURST_INCR);
+
+  // Rate limiters, port Port::Doorbell or Port::Remote.
+  //   limit_set(port, limiter, value, mask, enable, rate, burst)
+  //       writes LIMIT_MATCH, then LIMIT_CFG, which fills the bucket to burst
+  //   limit_match(port, limiter, value, mask), limit_cfg(port, limiter, enable, rate, burst)
+  //   limit_tokens(port, limiter)             LIMIT_TOKENS
+  //   throttled(port), clear_throttled(port, bits)
+  //   throttle_count(port), clear_throttle_count(port)
+  //   rate_prescale(prescale)                 RATE_PRESCALE, a tick every prescale + 1 cycles
+  //   limit_addr(port, offset)                address of a register of the port's window
+  // The writes return false on PSLVERR. After traffic has been answered:
+  //   limit_tally(port, limiter)              passes, throttles and ambiguous doorbells
+  //   limit_outcomes(port)                    every doorbell that would set, in address order
+  //   limit_outcome(port, txn)                the outcome of one answered doorbell, or null
+  bool limit_set(Port port, unsigned limiter, uint16_t value, uint16_t mask, bool enable,
+                 unsigned rate, unsigned burst);
+  bool limit_match(Port port, unsigned limiter, uint16_t value, uint16_t mask);
+  bool limit_cfg(Port port, unsigned limiter, bool enable, unsigned rate, unsigned burst);
+  uint32_t limit_tokens(Port port, unsigned limiter);
+  uint32_t throttled(Port port);
+  bool clear_throttled(Port port, uint32_t bits);
+  uint32_t throttle_count(Port port);
+  bool clear_throttle_count(Port port);
+  bool rate_prescale(uint16_t prescale);
+  static uint16_t limit_addr(Port port, uint32_t offset);
+  LimiterTally limit_tally(Port port, unsigned limiter) const;
+  const std::vector<DoorbellOutcome> &limit_outcomes(Port port) const;
+  const DoorbellOutcome *limit_outcome(Port port, const TxnPtr &txn) const;
 
   // register port
   TxnPtr rg_read(unsigned slot, uint32_t offset, uint8_t len = 0, uint8_t size = 2,

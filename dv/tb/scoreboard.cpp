@@ -231,6 +231,7 @@ struct InjectRecord {
 struct WriteTxn {
   uint32_t id = 0;
   unsigned file = 0;
+  unsigned device = 0;
   AddrPhase aw;
   uint64_t aw_cycle = 0;
   std::vector<WriteBeat> beats;
@@ -454,6 +455,10 @@ struct Scoreboard::Impl {
   std::vector<std::pair<uint64_t, uint32_t>> prescale_history;
   CfgMonitor* monitor = nullptr;
   uint64_t remote_register_checks = 0;
+
+  // rate limiters
+  RateModel rate;
+  bool qacceptn = true;
 
   // power ports
   bool previous_qreqn = true;
@@ -1771,11 +1776,12 @@ struct Scoreboard::Impl {
     return port == Port::Remote ? "remote doorbell" : "register";
   }
 
-  void on_aw(Port port, uint64_t cycle, uint32_t id, const AddrPhase& phase) {
+  void on_aw(Port port, uint64_t cycle, uint32_t id, const AddrPhase& phase, unsigned device) {
     handshake(cycle, "AW");
     PortState& state = port_state(port);
     WriteTxn txn;
     txn.id = id;
+    txn.device = device;
     txn.aw = phase;
     txn.aw_cycle = cycle;
     txn.file = phase.addr / PAGE_BYTES;
@@ -3141,8 +3147,8 @@ Scoreboard::Scoreboard(const Geometry& geometry) : impl_(std::make_unique<Impl>(
 Scoreboard::~Scoreboard() = default;
 
 void Scoreboard::aw(Port port, uint64_t cycle, uint32_t id, uint32_t addr, unsigned len,
-                    unsigned size, unsigned burst) {
-  impl_->on_aw(port, cycle, id, AddrPhase{addr, len, size, burst});
+                    unsigned size, unsigned burst, unsigned device) {
+  impl_->on_aw(port, cycle, id, AddrPhase{addr, len, size, burst}, device);
 }
 
 void Scoreboard::w(Port port, uint64_t cycle, uint64_t data, uint32_t strb, bool) {
@@ -3171,6 +3177,10 @@ void Scoreboard::apb(uint64_t cycle, bool write, uint32_t addr, uint32_t wdata, 
 void Scoreboard::end_cycle(uint64_t cycle, bool rst_n, const uint32_t* irq_words, bool err_irq) {
   impl_->end_cycle(cycle, rst_n, irq_words, err_irq);
 }
+
+void Scoreboard::q_channel(bool qacceptn) { impl_->qacceptn = qacceptn; }
+
+const RateModel& Scoreboard::rate() const { return impl_->rate; }
 
 void Scoreboard::power_ports(uint64_t cycle, bool qreqn, bool qacceptn, bool qdeny, bool qactive,
                              bool any_valid_or_select, bool any_wake_req) {

@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "bc_model.h"
+#include "bc_rate_model.h"
 
 namespace bc {
 
@@ -34,7 +35,7 @@ class Scoreboard {
 
   // axi handshakes of any port
   void aw(Port port, uint64_t cycle, uint32_t id, uint32_t addr, unsigned len, unsigned size,
-          unsigned burst);
+          unsigned burst, unsigned device = 0);
   void w(Port port, uint64_t cycle, uint64_t data, uint32_t strb, bool last);
   void b(Port port, uint64_t cycle, uint32_t id, unsigned resp);
   void ar(Port port, uint64_t cycle, uint32_t id, uint32_t addr, unsigned len, unsigned size,
@@ -51,6 +52,11 @@ class Scoreboard {
   // word s / 32 (the layout of a Verilator wide signal). A cycle with rst_n low
   // abandons every open transaction and resets the model.
   void end_cycle(uint64_t cycle, bool rst_n, const uint32_t* irq_words, bool err_irq);
+  // o_qacceptn as seen in the cycle of the next end_cycle(), high when not given
+  void q_channel(bool qacceptn);
+
+  // the rate limiters as the responses so far have narrowed them
+  const RateModel& rate() const;
 
   // A SET from a wired source, ordered anywhere from cycle on and against no
   // port. wired_settled() orders it before every operation accepted after cycle.

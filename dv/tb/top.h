@@ -30,6 +30,7 @@ struct Top {
   uint8_t &i_db_awlen;
   uint8_t &i_db_awsize;
   uint8_t &i_db_awburst;
+  uint16_t &i_db_awuser;
   uint8_t &i_db_awvalid;
   uint8_t &o_db_awready;
   uint64_t &i_db_wdata;
@@ -61,6 +62,7 @@ struct Top {
   uint8_t &i_rd_awlen;
   uint8_t &i_rd_awsize;
   uint8_t &i_rd_awburst;
+  uint16_t &i_rd_awuser;
   uint8_t &i_rd_awvalid;
   uint8_t &o_rd_awready;
   uint64_t &i_rd_wdata;
