@@ -474,6 +474,7 @@ bool plain_register(uint32_t addr) {
     case cfg::MOD_PRESCALE:
     case cfg::REMOTE_DROP_COUNT:
     case cfg::REMOTE_ERR_COUNT:
+    case cfg::RATE_PRESCALE:
       return true;
     default:
       return remote_en_index(addr) >= 0;
@@ -517,6 +518,12 @@ CfgDecode decode_cfg(uint32_t addr, const Geometry& geometry) {
       decode.index = offset / 4;
       decode.mapped = aligned && decode.index < geometry.num_wired;
       break;
+    case BC_DB_LIMIT_BASE >> 12:
+      if (!in_limit_window(addr)) break;
+      decode.window = CfgWindow::Limit;
+      decode.mapped = decode_limit(addr).kind != LimitDecode::None;
+      decode.index = decode_limit(addr).limiter;
+      break;
     default:
       break;
   }
@@ -545,13 +552,13 @@ bool cfg_is_mapped(uint32_t addr) { return cfg_is_mapped(addr, Geometry::full())
 
 bool cfg_may_wait(uint32_t addr, const Geometry& geometry) {
   const CfgDecode decode = decode_cfg(addr, geometry);
-  return decode.mapped && decode.window != CfgWindow::None;
+  return decode.mapped && decode.window != CfgWindow::None && decode.window != CfgWindow::Limit;
 }
 
 uint32_t cfg_write_mask(uint32_t addr) {
   switch (addr) {
     case cfg::ERR_CTRL:
-      return BC_ERR_CTRL_UE_IRQ;
+      return BC_ERR_CTRL_UE_IRQ | BC_ERR_CTRL_THROTTLE_IRQ;
     case cfg::ERR_STATUS:
       return BC_ERR_STATUS_CE | BC_ERR_STATUS_UE;
     case cfg::INJECT:
@@ -560,6 +567,8 @@ uint32_t cfg_write_mask(uint32_t addr) {
       return BC_BANK_IDLE_MASK;
     case cfg::MOD_PRESCALE:
       return cfg::PRESCALE_MASK;
+    case cfg::RATE_PRESCALE:
+      return BC_RATE_PRESCALE_MASK;
     default:
       return 0;
   }
@@ -663,15 +672,19 @@ void Model::reset() {
   prescale_ = 0;
   swap_busy_ = false;
   last_swap_ = 0;
+  limiters_ = {};
+  rate_prescale_ = 0;
   if (extension_ != nullptr) extension_->reset();
 }
 
 void Model::count(uint32_t& counter) { counter = saturating_add(counter); }
 
-Resp Model::doorbell_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats) {
+Resp Model::doorbell_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats,
+                           unsigned device) {
   const WriteDecode decode = decode_doorbell_write(aw, beats, geometry_);
   if (decode.counted_error) count(db_err_count_);
   if (decode.dropped) count(db_drop_count_);
+  if (!decode.ops.empty() && !limit(LimitPort::Doorbell, device)) return Resp::SlvErr;
   for (const FileOp& op : decode.ops) execute(decode.file, op);
   return decode.resp;
 }
@@ -680,13 +693,101 @@ bool Model::remote_open(unsigned file) const {
   return file < geometry_.files() && (remote_en_[BC_REMOTE_EN_REG(file)] & BC_REMOTE_EN_BIT(file)) != 0;
 }
 
-Resp Model::remote_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats) {
+Resp Model::remote_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats,
+                         unsigned device) {
   const unsigned file = aw.addr / PAGE_BYTES;
   const WriteDecode decode = decode_remote_write(aw, beats, remote_open(file), geometry_);
   if (decode.counted_error) count(remote_err_count_);
   if (decode.dropped) count(remote_drop_count_);
+  if (!decode.ops.empty() && !limit(LimitPort::Remote, device)) return Resp::SlvErr;
   for (const FileOp& op : decode.ops) execute(decode.file, op);
   return decode.resp;
+}
+
+// false when the doorbell is throttled
+bool Model::limit(LimitPort port, unsigned device) {
+  Limiters& limiters = limiters_[static_cast<unsigned>(port)];
+  for (unsigned index = 0; index < NUM_LIMITERS; ++index) {
+    if (!limiters.fields[index].matches(device)) continue;
+    if (limiters.tokens[index] > 0) {
+      --limiters.tokens[index];
+      return true;
+    }
+    limiters.throttled |= 1u << index;
+    count(limiters.throttle_count);
+    return false;
+  }
+  return true;
+}
+
+void Model::rate_tick() {
+  for (Limiters& limiters : limiters_)
+    for (unsigned index = 0; index < NUM_LIMITERS; ++index)
+      limiters.tokens[index] = std::min(limiters.fields[index].burst,
+                                        limiters.tokens[index] + limiters.fields[index].rate);
+}
+
+void Model::quiescence_end() {
+  for (Limiters& limiters : limiters_)
+    for (unsigned index = 0; index < NUM_LIMITERS; ++index)
+      if (limiters.fields[index].enable) limiters.tokens[index] = limiters.fields[index].burst;
+}
+
+unsigned Model::tokens(LimitPort port, unsigned limiter) const {
+  return limiters_[static_cast<unsigned>(port)].tokens.at(limiter);
+}
+
+const LimiterFields& Model::limiter(LimitPort port, unsigned index) const {
+  return limiters_[static_cast<unsigned>(port)].fields.at(index);
+}
+
+uint32_t Model::throttled(LimitPort port) const {
+  return limiters_[static_cast<unsigned>(port)].throttled;
+}
+
+uint32_t Model::throttle_count(LimitPort port) const {
+  return limiters_[static_cast<unsigned>(port)].throttle_count;
+}
+
+uint32_t Model::limit_read(const LimitDecode& decode) const {
+  const Limiters& limiters = limiters_[static_cast<unsigned>(decode.port)];
+  switch (decode.kind) {
+    case LimitDecode::Match:
+      return limiters.fields[decode.limiter].match_register();
+    case LimitDecode::Cfg:
+      return limiters.fields[decode.limiter].cfg_register();
+    case LimitDecode::Tokens:
+      return limiters.tokens[decode.limiter];
+    case LimitDecode::Throttled:
+      return limiters.throttled;
+    case LimitDecode::ThrottleCount:
+      return limiters.throttle_count;
+    case LimitDecode::None:
+      break;
+  }
+  return 0;
+}
+
+void Model::limit_write(const LimitDecode& decode, uint32_t data) {
+  Limiters& limiters = limiters_[static_cast<unsigned>(decode.port)];
+  switch (decode.kind) {
+    case LimitDecode::Match:
+      limiters.fields[decode.limiter].set_match(data);
+      break;
+    case LimitDecode::Cfg:
+      limiters.fields[decode.limiter].set_cfg(data);
+      limiters.tokens[decode.limiter] = limiters.fields[decode.limiter].burst;
+      break;
+    case LimitDecode::Throttled:
+      limiters.throttled &= ~data;
+      break;
+    case LimitDecode::ThrottleCount:
+      limiters.throttle_count = 0;
+      break;
+    case LimitDecode::Tokens:
+    case LimitDecode::None:
+      break;
+  }
 }
 
 Resp Model::register_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats) {
@@ -739,10 +840,14 @@ uint32_t Model::apb_read(uint32_t addr, bool& slverr) {
     case CfgWindow::CoreSet:
     case CfgWindow::Route:
       return 0;
+    case CfgWindow::Limit:
+      return limit_read(decode_limit(addr));
     case CfgWindow::None:
       break;
   }
   switch (addr) {
+    case cfg::RATE_PRESCALE:
+      return rate_prescale_;
     case cfg::ID:
       return cfg::ID_VALUE;
     case cfg::STATUS:
@@ -804,15 +909,21 @@ bool Model::apb_write(uint32_t addr, uint32_t data) {
     case CfgWindow::CoreSet:
     case CfgWindow::Route:
       return true;
+    case CfgWindow::Limit:
+      limit_write(decode_limit(addr), data);
+      return true;
     case CfgWindow::None:
       break;
   }
   switch (addr) {
+    case cfg::RATE_PRESCALE:
+      rate_prescale_ = data & BC_RATE_PRESCALE_MASK;
+      break;
     case cfg::MOD_PRESCALE:
       prescale_ = data & cfg::PRESCALE_MASK;
       break;
     case cfg::ERR_CTRL:
-      err_ctrl_ = data & 1;
+      err_ctrl_ = data & (BC_ERR_CTRL_UE_IRQ | BC_ERR_CTRL_THROTTLE_IRQ);
       break;
     case cfg::ERR_STATUS:
       err_status_ &= ~(data & 3);
@@ -931,6 +1042,10 @@ bool Model::file_line(unsigned file) const {
 
 bool Model::line(unsigned slot) const { return file_line(slot_file_[slot]); }
 
-bool Model::err_irq() const { return (err_status_ & 2) != 0 && (err_ctrl_ & 1) != 0; }
+bool Model::err_irq() const {
+  const bool throttled = limiters_[0].throttled != 0 || limiters_[1].throttled != 0;
+  return ((err_status_ & BC_ERR_STATUS_UE) != 0 && (err_ctrl_ & BC_ERR_CTRL_UE_IRQ) != 0) ||
+         (throttled && (err_ctrl_ & BC_ERR_CTRL_THROTTLE_IRQ) != 0);
+}
 
 }  // namespace bc

@@ -6,6 +6,7 @@
 #include <string>
 #include <vector>
 
+#include "bc_rate_model.h"
 #include "bc_regs.h"
 
 namespace bc {
@@ -165,6 +166,7 @@ constexpr uint32_t WIRED_DROP_COUNT = BC_CFG_WIRED_DROP_COUNT;
 constexpr uint32_t MOD_PRESCALE = BC_CFG_MOD_PRESCALE;
 constexpr uint32_t REMOTE_DROP_COUNT = BC_CFG_REMOTE_DROP_COUNT;
 constexpr uint32_t REMOTE_ERR_COUNT = BC_CFG_REMOTE_ERR_COUNT;
+constexpr uint32_t RATE_PRESCALE = BC_CFG_RATE_PRESCALE;
 constexpr uint32_t REMOTE_EN = BC_CFG_REMOTE_EN(0);
 constexpr unsigned REMOTE_EN_REGS = BC_REMOTE_EN_REGS;
 constexpr uint32_t MODERATION = BC_CFG_MODERATION(0);
@@ -187,7 +189,8 @@ constexpr unsigned MAX_WAIT_STATES = 8;
 
 // Configuration addresses from 0x1000 up are windows served by the units with
 // wait states. An index out of range or a misaligned address is an error.
-enum class CfgWindow : uint8_t { None, Moderation, SlotFile, Swap, CoreSet, Route };
+// The limiter windows answer without wait states like the plain registers.
+enum class CfgWindow : uint8_t { None, Moderation, SlotFile, Swap, CoreSet, Route, Limit };
 
 struct CfgDecode {
   bool mapped = false;
@@ -324,8 +327,12 @@ class Model {
   void reset();
   const Geometry& geometry() const { return geometry_; }
 
-  Resp doorbell_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats);
-  Resp remote_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats);
+  // device is the ID on awuser; a doorbell that would set takes a token of
+  // its hit limiter or is throttled
+  Resp doorbell_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats,
+                      unsigned device = 0);
+  Resp remote_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats,
+                    unsigned device = 0);
   Resp register_write(const AddrPhase& aw, const std::vector<WriteBeat>& beats);
   Resp doorbell_read(const AddrPhase& ar, std::vector<uint64_t>& data);
   Resp remote_read(const AddrPhase& ar, std::vector<uint64_t>& data);
@@ -364,6 +371,15 @@ class Model {
   void tick();
   void compare_timers();
 
+  // rate limiters, one refill of every bucket a tick and the fill at the end
+  // of a quiescence
+  void rate_tick();
+  void quiescence_end();
+  unsigned tokens(LimitPort port, unsigned limiter) const;
+  const LimiterFields& limiter(LimitPort port, unsigned index) const;
+  uint32_t throttled(LimitPort port) const;
+  uint32_t throttle_count(LimitPort port) const;
+
   // slot map and swap
   unsigned file_in_slot(unsigned slot) const { return slot_file_[slot]; }
   unsigned slot_of(unsigned file) const { return file_slot_[file]; }
@@ -377,6 +393,16 @@ class Model {
   void record_error(unsigned bank, unsigned row, bool enable_word, bool double_bit);
   void update_window(unsigned file, bool counts);
   void check_release(unsigned file, bool with_timer);
+  bool limit(LimitPort port, unsigned device);
+  uint32_t limit_read(const LimitDecode& decode) const;
+  void limit_write(const LimitDecode& decode, uint32_t data);
+
+  struct Limiters {
+    std::array<LimiterFields, NUM_LIMITERS> fields{};
+    std::array<unsigned, NUM_LIMITERS> tokens{};
+    uint32_t throttled = 0;
+    uint32_t throttle_count = 0;
+  };
 
   Geometry geometry_;
   std::vector<FileState> files_;
@@ -401,6 +427,8 @@ class Model {
   uint32_t remote_err_count_ = 0;
   std::vector<uint32_t> remote_en_;
   uint32_t bank_idle_ = cfg::BANK_IDLE_RESET;
+  std::array<Limiters, LIMIT_PORTS> limiters_{};
+  uint32_t rate_prescale_ = 0;
 };
 
 }  // namespace bc

@@ -1,5 +1,6 @@
 #include <cinttypes>
 #include <cstdlib>
+#include <algorithm>
 #include <cstdio>
 #include <deque>
 #include <functional>
@@ -108,7 +109,7 @@ void test_remote_decode() {
   for (uint32_t addr : {BC_CFG_REMOTE_DROP_COUNT, BC_CFG_REMOTE_ERR_COUNT, BC_CFG_REMOTE_EN(0),
                         BC_CFG_REMOTE_EN(15)})
     expect(cfg_is_mapped(addr), "remote register mapped");
-  for (uint32_t addr : {BC_CFG_REMOTE_ERR_COUNT + 4, BC_CFG_REMOTE_EN(0) - 4, BC_CFG_REMOTE_EN(16),
+  for (uint32_t addr : {BC_CFG_RATE_PRESCALE + 4, BC_CFG_REMOTE_EN(0) - 4, BC_CFG_REMOTE_EN(16),
                         BC_CFG_REMOTE_EN(0) + 1})
     expect(!cfg_is_mapped(addr), "address around the remote registers unmapped");
 
@@ -504,22 +505,22 @@ struct Bench {
   }
 
   // doorbell with its address and data in this cycle and its response after
-  void doorbell(unsigned file, uint64_t identity, unsigned gap = 1) {
+  void doorbell(unsigned file, uint64_t identity, unsigned gap = 1, unsigned device = 0) {
     const AddrPhase aw = phase(page(file, 0), 0, 2, 1);
-    board.aw(Port::Doorbell, cycle, 1, aw.addr, 0, 2, 1);
+    board.aw(Port::Doorbell, cycle, 1, aw.addr, 0, 2, 1, device);
     board.w(Port::Doorbell, cycle, identity, 0x0F, true);
-    const Resp resp = design.doorbell_write(aw, beat(identity, 0x0F));
+    const Resp resp = design.doorbell_write(aw, beat(identity, 0x0F), device);
     step(gap);
     board.b(Port::Doorbell, cycle, 1, static_cast<unsigned>(resp));
     step();
   }
 
   // remote doorbell with its address and data in this cycle and its response after
-  void remote(unsigned file, uint64_t identity, unsigned gap = 1) {
+  void remote(unsigned file, uint64_t identity, unsigned gap = 1, unsigned device = 0) {
     const AddrPhase aw = phase(page(file, 0), 0, 2, 1);
-    board.aw(Port::Remote, cycle, 4, aw.addr, 0, 2, 1);
+    board.aw(Port::Remote, cycle, 4, aw.addr, 0, 2, 1, device);
     board.w(Port::Remote, cycle, identity, 0x0F, true);
-    const Resp resp = design.remote_write(aw, beat(identity, 0x0F));
+    const Resp resp = design.remote_write(aw, beat(identity, 0x0F), device);
     step(gap);
     board.b(Port::Remote, cycle, 4, static_cast<unsigned>(resp));
     step();
@@ -1390,6 +1391,469 @@ void test_scoreboard_swap() {
   expect(bench.board.mismatches() == 4, "no mismatch beyond the four provoked ones");
 }
 
+
+// rate limiters
+
+uint32_t limit_cfg(bool enable, unsigned rate, unsigned burst) {
+  return (enable ? BC_LIMIT_ENABLE : 0) | BC_LIMIT_RATE(rate) | BC_LIMIT_BURST(burst);
+}
+
+uint32_t limit_match(unsigned value, unsigned mask) { return BC_LIMIT_MATCH_VALUE(value, mask); }
+
+void test_limit_decode() {
+  expect(decode_limit(BC_LIMIT_MATCH(BC_DB_LIMIT_BASE, 0)).kind == LimitDecode::Match &&
+             decode_limit(BC_LIMIT_CFG(BC_RD_LIMIT_BASE, 31)).kind == LimitDecode::Cfg &&
+             decode_limit(BC_LIMIT_CFG(BC_RD_LIMIT_BASE, 31)).limiter == 31 &&
+             decode_limit(BC_LIMIT_CFG(BC_RD_LIMIT_BASE, 31)).port == LimitPort::Remote &&
+             decode_limit(BC_LIMIT_TOKENS(BC_DB_LIMIT_BASE, 7)).kind == LimitDecode::Tokens &&
+             decode_limit(BC_LIMIT_THROTTLED(BC_DB_LIMIT_BASE)).kind == LimitDecode::Throttled &&
+             decode_limit(BC_LIMIT_THROTTLE_COUNT(BC_RD_LIMIT_BASE)).kind ==
+                 LimitDecode::ThrottleCount,
+         "limiter registers decoded");
+  for (uint32_t addr : {BC_DB_LIMIT_BASE + 0x188u, BC_DB_LIMIT_BASE + 0x3FCu, BC_DB_LIMIT_BASE + 2u,
+                        BC_RD_LIMIT_BASE + 0x200u, BC_RD_LIMIT_BASE + 0x181u})
+    expect(!cfg_is_mapped(addr) && decode_cfg(addr, Geometry::full()).window == CfgWindow::Limit,
+           "unmapped limiter window address");
+  expect(!cfg_is_mapped(BC_RD_LIMIT_BASE + 0x400) && !cfg_is_mapped(BC_DB_LIMIT_BASE - 4),
+         "addresses around the limiter windows unmapped");
+  expect(cfg_is_mapped(BC_CFG_RATE_PRESCALE) && cfg_is_mapped(BC_LIMIT_TOKENS(BC_RD_LIMIT_BASE, 31)) &&
+             !cfg_may_wait(BC_LIMIT_CFG(BC_DB_LIMIT_BASE, 3), Geometry::full()),
+         "limiter registers mapped without wait states");
+  LimiterFields fields;
+  fields.set_cfg(0xFFFFFFFF);
+  fields.set_match(0xFFFF1234);
+  expect(fields.cfg_register() == 0x03FFFF01 && fields.match_register() == 0xFFFF1234 &&
+             fields.burst == 0x3FF && fields.rate == 0xFF,
+         "limiter fields keep their bits");
+  fields.set_match(limit_match(0x120, 0xFFF0));
+  expect(fields.matches(0x12F) && fields.matches(0x120) && !fields.matches(0x130),
+         "range mask matches its devices");
+  fields.set_match(limit_match(0x5555, 0));
+  expect(fields.matches(0) && fields.matches(0xFFFF), "mask 0 matches every device");
+  fields.enable = false;
+  expect(!fields.matches(0x5555), "disabled limiter matches nothing");
+}
+
+// the sequential model takes a token per doorbell and throttles an empty bucket
+void test_limit_sequential() {
+  Model model(Geometry::full());
+  const AddrPhase aw = phase(page(5, 0), 0, 2, 1);
+  const uint32_t base = BC_DB_LIMIT_BASE;
+  expect(model.apb_write(BC_LIMIT_MATCH(base, 2), limit_match(7, 0xFFFF)) &&
+             model.apb_write(BC_LIMIT_CFG(base, 2), limit_cfg(true, 1, 2)),
+         "limiter configured");
+  bool slverr = false;
+  expect(model.apb_read(BC_LIMIT_TOKENS(base, 2), slverr) == 2 && !slverr, "bucket filled");
+  expect(model.doorbell_write(aw, beat(9, 0x0F), 7) == Resp::Okay &&
+             model.doorbell_write(aw, beat(10, 0x0F), 7) == Resp::Okay &&
+             model.doorbell_write(aw, beat(11, 0x0F), 7) == Resp::SlvErr,
+         "third doorbell throttled");
+  expect(model.pending(5, 9) && model.pending(5, 10) && !model.pending(5, 11),
+         "a throttled doorbell sets nothing");
+  expect(model.doorbell_write(aw, beat(0, 0x0F), 7) == Resp::Okay &&
+             model.doorbell_write(aw, beat(12, 0x0F), 8) == Resp::Okay,
+         "dropped and unlimited doorbells pass");
+  expect(model.apb_read(cfg::DB_ERR_COUNT, slverr) == 0 &&
+             model.apb_read(BC_LIMIT_THROTTLE_COUNT(base), slverr) == 1 &&
+             model.apb_read(BC_LIMIT_THROTTLED(base), slverr) == 4u,
+         "throttle counted in its own registers");
+  expect(!model.err_irq(), "o_err_irq needs THROTTLE_IRQ");
+  model.apb_write(cfg::ERR_CTRL, BC_ERR_CTRL_THROTTLE_IRQ);
+  expect(model.err_irq() && model.apb_read(cfg::ERR_CTRL, slverr) == 2, "o_err_irq on a throttle");
+  model.apb_write(BC_LIMIT_THROTTLED(base), 1);
+  expect(model.err_irq(), "other bits leave THROTTLED alone");
+  model.apb_write(BC_LIMIT_THROTTLED(base), 4);
+  expect(!model.err_irq() && model.apb_read(BC_LIMIT_THROTTLE_COUNT(base), slverr) == 1,
+         "THROTTLED cleared by its own bit");
+  model.rate_tick();
+  expect(model.tokens(LimitPort::Doorbell, 2) == 1, "a tick adds RATE");
+  model.rate_tick();
+  model.rate_tick();
+  expect(model.tokens(LimitPort::Doorbell, 2) == 2, "a tick stops at BURST");
+  model.apb_write(BC_LIMIT_TOKENS(base, 2), 0);
+  expect(model.tokens(LimitPort::Doorbell, 2) == 2, "LIMIT_TOKENS is read-only");
+
+  // remote port: a closed file takes no token
+  const uint32_t remote = BC_RD_LIMIT_BASE;
+  model.apb_write(BC_LIMIT_MATCH(remote, 31), limit_match(0, 0));
+  model.apb_write(BC_LIMIT_CFG(remote, 31), limit_cfg(true, 0, 1));
+  model.remote_write(aw, beat(20, 0x0F), 3);
+  expect(model.tokens(LimitPort::Remote, 31) == 1 && model.throttle_count(LimitPort::Remote) == 0,
+         "refused remote doorbell takes no token");
+  model.apb_write(BC_CFG_REMOTE_EN(0), BC_REMOTE_EN_BIT(5));
+  expect(model.remote_write(aw, beat(20, 0x0F), 3) == Resp::Okay &&
+             model.remote_write(aw, beat(21, 0x0F), 4) == Resp::SlvErr &&
+             model.throttled(LimitPort::Remote) == 0x80000000u &&
+             model.throttle_count(LimitPort::Doorbell) == 1,
+         "shared last limiter of the remote port");
+  model.apb_write(BC_LIMIT_CFG(base, 2), limit_cfg(false, 1, 2));
+  model.apb_write(BC_LIMIT_CFG(remote, 31), limit_cfg(true, 0, 0));
+  model.quiescence_end();
+  expect(model.tokens(LimitPort::Doorbell, 2) == 2 && model.tokens(LimitPort::Remote, 31) == 0,
+         "quiescence fill of enabled limiters");
+  model.apb_write(BC_CFG_RATE_PRESCALE, 0xFFFF1234);
+  expect(model.apb_read(BC_CFG_RATE_PRESCALE, slverr) == 0x1234, "RATE_PRESCALE field");
+  model.reset();
+  expect(model.apb_read(BC_LIMIT_CFG(base, 2), slverr) == 0 &&
+             model.tokens(LimitPort::Remote, 31) == 0 && model.throttled(LimitPort::Remote) == 0 &&
+             model.apb_read(BC_CFG_RATE_PRESCALE, slverr) == 0,
+         "reset clears every limiter");
+}
+
+// The rate model alone. Doorbells are answered at a given cycle, and the
+// horizon follows the earliest check of those still open.
+struct RateBench {
+  RateModel model;
+  uint64_t cycle = 0;
+  std::vector<uint64_t> open;
+  std::vector<std::string> rejected;
+  unsigned judged = 0;
+  bool qacceptn = true;
+
+  RateBench() {
+    model.report = [this](const char*, bool ok, const std::string& message) {
+      ++judged;
+      if (!ok) rejected.push_back(message);
+    };
+    model.reset();
+  }
+
+  void step(unsigned count = 1) {
+    for (unsigned i = 0; i < count; ++i) {
+      model.clock(cycle, qacceptn);
+      uint64_t horizon = cycle + 1;
+      for (uint64_t earliest : open) horizon = std::min(horizon, earliest);
+      model.horizon(LimitPort::Doorbell, horizon);
+      model.horizon(LimitPort::Remote, horizon);
+      ++cycle;
+    }
+  }
+
+  void run_to(uint64_t target) {
+    while (cycle < target) step();
+  }
+
+  // configuration writes complete in the current cycle
+  void cfg(unsigned limiter, bool enable, unsigned rate, unsigned burst,
+           LimitPort port = LimitPort::Doorbell) {
+    model.cfg_write(port, limiter, cycle, limit_cfg(enable, rate, burst));
+    step();
+  }
+  void match(unsigned limiter, unsigned value, unsigned mask,
+             LimitPort port = LimitPort::Doorbell) {
+    model.match_write(port, limiter, cycle, limit_match(value, mask));
+    step();
+  }
+  void prescale(unsigned value) {
+    model.prescale_write(cycle, value);
+    step();
+  }
+
+  // a doorbell whose handshakes are both done in complete, answered in resp
+  uint64_t issue(uint64_t complete) {
+    open.push_back(complete + 1);
+    return complete + 1;
+  }
+  DoorbellOutcome answer(unsigned device, uint64_t complete, uint64_t resp, bool slverr,
+                         LimitPort port = LimitPort::Doorbell, bool may_refuse = false) {
+    run_to(resp);
+    open.erase(std::find(open.begin(), open.end(), complete + 1));
+    return model.answer(port, 1, 1, device, complete, complete + 1, resp, slverr, may_refuse);
+  }
+  DoorbellOutcome ring(unsigned device, uint64_t complete, uint64_t resp, bool slverr) {
+    issue(complete);
+    return answer(device, complete, resp, slverr);
+  }
+  bool read_fits(unsigned limiter, uint32_t value, LimitPort port = LimitPort::Doorbell) {
+    const size_t before = rejected.size();
+    model.tokens_read(port, limiter, cycle, value);
+    step();
+    return rejected.size() == before;
+  }
+};
+
+void test_rate_prescaler() {
+  RateBench bench;
+  bench.step(20);
+  expect(bench.model.ticks() == 20, "a tick every cycle after reset");
+  bench.prescale(3);
+  bench.run_to(33);
+  expect(bench.model.ticks() == 24, "ticks at W + 1 + PRESCALE and every PRESCALE + 1 after");
+
+  // a write restarts the count, whatever it had reached
+  bench.run_to(30 + 2);
+  RateBench other;
+  other.prescale(4);
+  other.run_to(7);
+  other.prescale(4);
+  other.run_to(13);
+  expect(other.model.ticks() == 3, "a write restarts the period, the first tick with PRESCALE 0");
+
+  // a bucket of rate 2 and burst 5 fills 2 a tick from an empty start
+  RateBench fill;
+  fill.prescale(9);
+  fill.cfg(0, true, 2, 5);
+  fill.step();
+  expect(fill.read_fits(0, 5), "configuration write fills to BURST");
+  fill.cfg(0, true, 2, 0);
+  fill.cfg(0, true, 2, 5);
+  fill.run_to(12);
+  expect(fill.read_fits(0, 5), "refill stops at BURST");
+}
+
+void test_rate_exact() {
+  RateBench bench;
+  bench.match(0, 5, 0xFFFF);
+  bench.cfg(0, true, 0, 2);
+  bench.step(4);
+  const uint64_t start = bench.cycle;
+  std::vector<bool> expected = {false, false, true, true};
+  for (unsigned n = 0; n < 4; ++n) {
+    const uint64_t complete = start + 3 * n;
+    const DoorbellOutcome outcome = bench.ring(5, complete, complete + 3, expected[n]);
+    expect(outcome.allowed && outcome.exact() && outcome.may_throttle == expected[n] &&
+               outcome.limiters == 1,
+           "rate 0, burst 2: doorbell " + std::to_string(n) + " exact");
+  }
+  expect(bench.rejected.empty(), "the four answers accepted");
+  const DoorbellOutcome wrong = bench.ring(5, bench.cycle, bench.cycle + 2, false);
+  expect(!wrong.allowed && bench.rejected.size() == 1, "a pass from an empty bucket flagged");
+  const LimiterTally tally = bench.model.tally(LimitPort::Doorbell, 0);
+  expect(tally.passes == 2 && tally.throttles == 2 && tally.ambiguous == 0,
+         "tally of passes and throttles");
+  expect(bench.ring(6, bench.cycle, bench.cycle + 2, false).may_unlimited,
+         "a device that matches nothing is not limited");
+  expect(bench.read_fits(0, 0) && !bench.read_fits(0, 1), "LIMIT_TOKENS read exact");
+
+  // two doorbells in flight at once are checked one after the other
+  RateBench pair;
+  pair.match(3, 9, 0xFFFF);
+  pair.cfg(3, true, 0, 1);
+  pair.step(3);
+  const uint64_t at = pair.cycle;
+  pair.issue(at);
+  pair.issue(at + 1);
+  const DoorbellOutcome first = pair.answer(9, at, at + 6, false);
+  const DoorbellOutcome second = pair.answer(9, at + 1, at + 7, true);
+  expect(first.exact() && second.exact() && pair.rejected.empty(),
+         "overlapping checks of one limiter decided in address order");
+  RateBench swapped;
+  swapped.match(3, 9, 0xFFFF);
+  swapped.cfg(3, true, 0, 1);
+  swapped.step(3);
+  swapped.issue(at);
+  swapped.issue(at + 1);
+  swapped.answer(9, at, at + 6, true);
+  swapped.answer(9, at + 1, at + 7, false);
+  expect(swapped.rejected.size() == 1, "the later doorbell taking the token flagged");
+}
+
+void test_rate_either() {
+  // prescale 9 from cycle 10 puts ticks at 20, 30, 40 and so on
+  RateBench bench;
+  bench.run_to(10);
+  bench.prescale(9);
+  bench.match(1, 2, 0xFFFF);
+  bench.cfg(1, true, 1, 1);
+  bench.run_to(14);
+  expect(bench.ring(2, 14, 17, false).exact(), "the first token taken");
+  const DoorbellOutcome empty = bench.ring(2, 16, 19, true);
+  expect(empty.exact() && empty.may_throttle, "no tick in the window, throttled");
+  const DoorbellOutcome across = bench.ring(2, 18, 23, false);
+  expect(across.ambiguous() && across.allowed, "a tick in the window allows a pass");
+  RateBench other;
+  other.run_to(10);
+  other.prescale(9);
+  other.match(1, 2, 0xFFFF);
+  other.cfg(1, true, 1, 1);
+  other.run_to(14);
+  other.ring(2, 14, 17, false);
+  const DoorbellOutcome throttled = other.ring(2, 18, 23, true);
+  expect(throttled.ambiguous() && throttled.allowed && other.rejected.empty(),
+         "a tick in the window allows a throttle");
+  expect(other.model.tally(LimitPort::Doorbell, 1).ambiguous == 1, "ambiguous doorbell counted");
+
+  // After a throttle with the tick in its window the token may or may not
+  // be left, so a read then allows both counts.
+  other.run_to(26);
+  expect(other.read_fits(1, 1), "token read after the window");
+  const DoorbellOutcome next = other.ring(2, 27, 29, false);
+  expect(next.exact() && next.allowed, "the refilled token taken");
+
+  // the take of the last token by the doorbell before, with a tick in both windows
+  RateBench race;
+  race.run_to(10);
+  race.prescale(9);
+  race.match(0, 4, 0xFFFF);
+  race.cfg(0, true, 1, 1);
+  race.run_to(17);
+  race.issue(17);
+  race.issue(18);
+  const DoorbellOutcome lead = race.answer(4, 17, 22, false);
+  const DoorbellOutcome follow = race.answer(4, 18, 24, true);
+  expect(lead.exact() && follow.ambiguous() && race.rejected.empty(),
+         "the second doorbell may see the first take the last token");
+}
+
+void test_rate_configuration() {
+  RateBench bench;
+  bench.prescale(1000);
+  bench.match(0, 1, 0xFFFF);
+  bench.cfg(0, true, 0, 3);
+  bench.run_to(20);
+
+  // checked in W + 1: matched and decided under the old fields, its take lost in the fill
+  bench.issue(20);
+  bench.model.cfg_write(LimitPort::Doorbell, 0, bench.cycle, limit_cfg(true, 0, 5));
+  bench.step();
+  const DoorbellOutcome lost = bench.answer(1, 20, 22, false);
+  expect(lost.exact() && lost.allowed, "doorbell checked in W + 1 passes on the old count");
+  expect(bench.read_fits(0, 5), "its take lost in the fill");
+
+  // a doorbell that may pair before or after a match write may be limited or not
+  bench.match(1, 3, 0xFFFF);
+  bench.cfg(1, true, 0, 0);
+  bench.model.match_write(LimitPort::Doorbell, 1, bench.cycle, limit_match(9, 0xFFFF));
+  const uint64_t written = bench.cycle;
+  bench.step();
+  bench.issue(written - 1);
+  const DoorbellOutcome straddle = bench.answer(3, written - 1, written + 4, false);
+  expect(straddle.ambiguous() && straddle.may_unlimited && straddle.limiters == 2,
+         "limited or not around a match write");
+  const DoorbellOutcome after = bench.ring(3, bench.cycle, bench.cycle + 2, false);
+  expect(after.exact() && after.may_unlimited && after.limiters == 0,
+         "the new match applies after the write");
+  bench.step(2);
+  const DoorbellOutcome before = bench.ring(9, bench.cycle, bench.cycle + 2, true);
+  expect(before.exact() && before.limiters == 2, "burst 0 throttles its new device");
+  expect(bench.rejected.empty(), "configuration answers accepted");
+}
+
+void test_rate_quiescence_and_reset() {
+  RateBench bench;
+  bench.prescale(5000);
+  bench.match(7, 0, 0);
+  bench.cfg(7, true, 0, 2);
+  bench.match(8, 0, 0);
+  bench.cfg(8, false, 0, 3);
+  for (int n = 0; n < 2; ++n) bench.ring(0x99, bench.cycle, bench.cycle + 2, false);
+  expect(bench.read_fits(7, 0) && bench.ring(0x99, bench.cycle, bench.cycle + 2, true).exact(),
+         "bucket empty before the quiescence");
+  bench.qacceptn = false;
+  bench.step(3);
+  bench.qacceptn = true;
+  bench.step();
+  expect(bench.read_fits(7, 2) && bench.read_fits(8, 3), "quiescence fills enabled limiters only");
+  expect(!bench.read_fits(8, 2), "LIMIT_TOKENS of a disabled limiter keeps its count");
+  bench.model.reset();
+  bench.cycle = 0;
+  bench.step(2);
+  expect(bench.model.fields(LimitPort::Doorbell, 7).cfg_register() == 0 && bench.read_fits(7, 0),
+         "reset clears the limiter");
+  expect(bench.ring(0x99, bench.cycle, bench.cycle + 2, false).may_unlimited,
+         "no limit after reset");
+}
+
+// the scoreboard judges responses, sets and registers by the rate model
+void test_scoreboard_limit() {
+  const uint32_t base = BC_DB_LIMIT_BASE;
+  Bench bench;
+  bench.reset_and_init();
+  bench.enable(12, {30, 31, 32, 33});
+  bench.apb_write(BC_CFG_RATE_PRESCALE, 0xFFFF);
+  bench.apb_write(BC_LIMIT_MATCH(base, 4), limit_match(0x42, 0xFFFF));
+  bench.apb_write(BC_LIMIT_CFG(base, 4), limit_cfg(true, 0, 1));
+  bench.step(4);
+  expect(!flags(bench, [&] { bench.doorbell(12, 30, 3, 0x42); }), "first doorbell passes");
+  expect(!flags(bench, [&] { bench.doorbell(12, 31, 3, 0x42); }), "second doorbell throttled");
+  expect(!flags(bench, [&] { bench.doorbell(12, 32, 3, 0x43); }), "other device not limited");
+  expect(flags(bench, [&] {
+           bench.board.aw(Port::Doorbell, bench.cycle, 1, page(12, 0), 0, 2, 1, 0x42);
+           bench.board.w(Port::Doorbell, bench.cycle, 33, 0x0F, true);
+           bench.step(3);
+           bench.board.b(Port::Doorbell, bench.cycle, 1, 0);
+           bench.design.set(12, 33);
+           bench.step();
+         }),
+         "OKAY from an empty bucket flagged");
+  bench.step(20);
+  const uint64_t word = bench.design_read(12, reg::PENDING);
+  expect(word == ((1ull << 30) | (1ull << 32) | (1ull << 33)),
+         "scripted design set the passed doorbells only");
+  expect(!flags(bench, [&] { bench.reg_read(12, reg::PENDING); }), "throttled set missing");
+  expect(!flags(bench, [&] { bench.apb_read(BC_LIMIT_THROTTLE_COUNT(base), 1); }) &&
+             !flags(bench, [&] { bench.apb_read(BC_LIMIT_THROTTLED(base), 1u << 4); }) &&
+             !flags(bench, [&] { bench.apb_read(cfg::DB_ERR_COUNT, 0); }),
+         "throttle counted in THROTTLE_COUNT and THROTTLED only");
+  expect(flags(bench, [&] { bench.apb_read(BC_LIMIT_THROTTLE_COUNT(base), 2); }),
+         "THROTTLE_COUNT too high flagged");
+  expect(flags(bench, [&] { bench.apb_read(BC_LIMIT_THROTTLED(base), 0); }),
+         "THROTTLED bit missing flagged");
+  expect(flags(bench, [&] { bench.apb_read(cfg::DB_ERR_COUNT, 1); }),
+         "throttle in DB_ERR_COUNT flagged");
+  expect(!flags(bench, [&] { bench.apb_read(BC_LIMIT_TOKENS(base, 4), 0); }) &&
+             flags(bench, [&] {
+               bench.apb_read(BC_LIMIT_TOKENS(base, 4), 1);
+               bench.step(4);
+             }),
+         "LIMIT_TOKENS judged");
+  expect(!flags(bench, [&] { bench.apb_read(BC_LIMIT_CFG(base, 4), limit_cfg(true, 0, 1)); }) &&
+             flags(bench, [&] { bench.apb_read(BC_LIMIT_MATCH(base, 4), 0); }),
+         "limiter fields read back");
+  expect(!flags(bench, [&] { bench.apb_read(BC_CFG_RATE_PRESCALE, 0xFFFF); }),
+         "RATE_PRESCALE read back");
+
+  // o_err_irq follows THROTTLED while THROTTLE_IRQ is set
+  bench.apb_write(cfg::ERR_CTRL, BC_ERR_CTRL_THROTTLE_IRQ);
+  bench.step(4);
+  expect(flags(bench, [&] { bench.step(2); }), "o_err_irq low with a THROTTLED bit flagged");
+  bench.err_irq = true;
+  expect(!flags(bench, [&] { bench.step(2); }), "o_err_irq high with a THROTTLED bit");
+  bench.apb_write(BC_LIMIT_THROTTLED(base), 1u << 4);
+  bench.step(2);
+  bench.err_irq = false;
+  bench.step(8);
+  expect(flags(bench, [&] {
+           bench.err_irq = true;
+           bench.step(2);
+           bench.err_irq = false;
+         }),
+         "o_err_irq high after the clear flagged");
+  expect(!flags(bench, [&] { bench.apb_read(BC_LIMIT_THROTTLED(base), 0); }),
+         "THROTTLED cleared");
+
+  // the remote port refuses a closed file without a token and throttles an open one
+  bench.apb_write(cfg::ERR_CTRL, 0);
+  const uint32_t remote = BC_RD_LIMIT_BASE;
+  bench.apb_write(BC_LIMIT_MATCH(remote, 31), limit_match(0, 0));
+  bench.apb_write(BC_LIMIT_CFG(remote, 31), limit_cfg(true, 0, 1));
+  expect(!flags(bench, [&] { bench.remote(12, 40, 3, 0x7); }), "closed file refused");
+  bench.apb_write(BC_CFG_REMOTE_EN(0), BC_REMOTE_EN_BIT(12));
+  bench.step(12);
+  expect(!flags(bench, [&] {
+           bench.remote(12, 33, 3, 0x7);
+           bench.remote(12, 31, 3, 0x8);
+           bench.step(20);
+         }),
+         "shared remote bucket throttles the second device");
+  expect(!flags(bench, [&] {
+           bench.apb_read(BC_LIMIT_THROTTLE_COUNT(remote), 1);
+           bench.apb_read(cfg::REMOTE_ERR_COUNT, 1);
+           bench.apb_read(cfg::STATUS, 1);
+         }),
+         "remote counters");
+  expect(!flags(bench, [&] { bench.reg_read(12, reg::PENDING); }), "remote set of the pass only");
+  bench.step(80);
+  expect(bench.board.mismatches() == 11, "no mismatch beyond the eleven provoked ones");
+
+  // the refusal answered as the REMOTE_EN write began may also have been checked open
+  const auto& remote_outcomes = bench.board.rate().outcomes(LimitPort::Remote);
+  expect(bench.board.rate().outcomes(LimitPort::Doorbell).size() == 4 &&
+             remote_outcomes.size() == 3 && remote_outcomes[0].may_refuse &&
+             remote_outcomes[2].throttled && remote_outcomes[2].exact(),
+         "outcomes of the doorbells that would set");
+}
+
 }  // namespace
 
 int main() {
@@ -1415,6 +1879,14 @@ int main() {
   test_scoreboard_wired_choice();
   test_scoreboard_swap();
   test_scoreboard_remote();
+  test_limit_decode();
+  test_limit_sequential();
+  test_rate_prescaler();
+  test_rate_exact();
+  test_rate_either();
+  test_rate_configuration();
+  test_rate_quiescence_and_reset();
+  test_scoreboard_limit();
   printf("model self-test: %u checks passed, %u failed\n", passes, failures);
   return failures == 0 ? 0 : 1;
 }

@@ -166,13 +166,18 @@ int RateModel::hit_limiter(const PortModel& model, unsigned device, uint64_t pai
   return -1;
 }
 
-bool RateModel::may_hit(LimitPort port, unsigned device, uint64_t from) const {
+uint32_t RateModel::hit_candidates(LimitPort port, unsigned device, uint64_t from) const {
   const PortModel& model = port_model(port);
-  if (hit_limiter(model, device, from) >= 0) return true;
+  uint32_t mask = 0;
+  auto add = [&](uint64_t paired) {
+    const int hit = hit_limiter(model, device, paired);
+    if (hit >= 0) mask |= 1u << hit;
+  };
+  add(from);
   for (unsigned limiter = 0; limiter < NUM_LIMITERS; ++limiter)
     for (const Write& write : model.writes[limiter])
-      if (write.cycle >= from && hit_limiter(model, device, write.cycle + 1) >= 0) return true;
-  return false;
+      if (write.cycle >= from) add(write.cycle + 1);
+  return mask;
 }
 
 bool RateModel::is_tick(uint64_t cycle) const {
@@ -254,7 +259,9 @@ const DoorbellOutcome& RateModel::answer(LimitPort port, unsigned file, unsigned
   outcome.earliest_check = earliest_check;
   outcome.resp_cycle = resp_cycle;
   outcome.throttled = slverr;
-  const uint64_t last = resp_cycle - 1;
+  // a response in the cycle after the handshakes leaves no cycle for the
+  // check, which is then taken as the earliest
+  const uint64_t last = std::max(resp_cycle - 1, earliest_check);
 
   // Cycles at which the token counts or the hit limiter change. Between
   // them a later check gives the same state with a later last check, which
@@ -265,6 +272,7 @@ const DoorbellOutcome& RateModel::answer(LimitPort port, unsigned file, unsigned
   for (const auto& writes : model.writes)
     for (const Write& write : writes) marks.insert({write.cycle + 1, write.cycle + 2});
 
+  // the states that fit the answer, and those that follow from it if none does
   std::vector<World> consistent;
   std::vector<World> every;
   for (const World& world : model.worlds) {
@@ -287,11 +295,14 @@ const DoorbellOutcome& RateModel::answer(LimitPort port, unsigned file, unsigned
       advance(model, before, check - 1);
       const int hit = hit_limiter(model, device, check - 1);
       bool fits = false;
+      auto checked = [&](World after, int take) {
+        end_of_cycle(model, check, after, take);
+        after.last_check = check;
+        return after;
+      };
       if (hit < 0) {
         outcome.may_unlimited = true;
-        World after = before;
-        end_of_cycle(model, check, after, -1);
-        after.last_check = check;
+        const World after = checked(before, -1);
         every.push_back(after);
         if (!slverr) {
           consistent.push_back(after);
@@ -303,28 +314,29 @@ const DoorbellOutcome& RateModel::answer(LimitPort port, unsigned file, unsigned
         const unsigned high = before.high[hit];
         if (high > 0) {
           outcome.may_pass = true;
-          World after = before;
-          after.low[hit] = static_cast<uint16_t>(std::max(low, 1u));
-          end_of_cycle(model, check, after, hit);
-          after.last_check = check;
-          every.push_back(after);
+          World taken = before;
+          taken.low[hit] = static_cast<uint16_t>(std::max(low, 1u));
+          const World after = checked(taken, hit);
           if (!slverr) {
             consistent.push_back(after);
+            every.push_back(after);
             fits = true;
           }
         }
         if (low == 0) {
           outcome.may_throttle = true;
-          World after = before;
-          after.high[hit] = 0;
-          end_of_cycle(model, check, after, -1);
-          after.last_check = check;
-          every.push_back(after);
+          World empty = before;
+          empty.high[hit] = 0;
+          const World after = checked(empty, -1);
           if (slverr) {
             consistent.push_back(after);
+            every.push_back(after);
             fits = true;
           }
         }
+        // an answer the model does not allow: a throttle took nothing, a pass took nothing
+        if (slverr && low > 0) every.push_back(checked(before, -1));
+        if (!slverr && high == 0) every.push_back(checked(before, -1));
       }
       if (fits) reach = segment_end;
     }
@@ -405,9 +417,12 @@ void RateModel::horizon(LimitPort port, uint64_t cycle) {
   if (cycle == 0) return;
   judge_reads(model, cycle);
 
-  // no check falls before the horizon, so every state can start from its eve
+  // No check falls before the horizon, so every state can start from its
+  // eve. A fill at the end of the last clocked cycle is known only at the
+  // next edge, so the states stay before it.
+  const uint64_t eve = std::min(cycle - 1, last_cycle_ > 0 ? last_cycle_ - 1 : 0);
   for (World& world : model.worlds)
-    if (world.last_check + 1 < cycle) advance(model, world, cycle - 1);
+    if (world.last_check < eve) advance(model, world, eve);
   compact(model);
   prune_history();
 }

@@ -96,9 +96,9 @@ class RateModel {
   uint32_t prescale() const { return prescale_; }
   const LimiterFields& fields(LimitPort port, unsigned limiter) const;
 
-  // true when a doorbell of device that is paired in from or later may have a
-  // hit limiter, under the fields written so far
-  bool may_hit(LimitPort port, unsigned device, uint64_t from) const;
+  // the limiters that may be the hit limiter of a doorbell of device that is
+  // paired in from or later, under the fields written so far
+  uint32_t hit_candidates(LimitPort port, unsigned device, uint64_t from) const;
 
   // The answer of a doorbell that would set, in address order of its port.
   // earliest_check is the cycle after the later of its address and data

@@ -1,6 +1,7 @@
 #include "scoreboard.h"
 
 #include <algorithm>
+#include <array>
 #include <cinttypes>
 #include <cstdarg>
 #include <deque>
@@ -252,6 +253,22 @@ struct WriteTxn {
   size_t refuse_event = SIZE_MAX;
   uint64_t b_cycle = OPEN;
   unsigned b_resp = 0;
+
+  // rate limiting: the cycle both handshakes were done, whether its set may
+  // be throttled, and its mark in THROTTLED and THROTTLE_COUNT
+  uint64_t complete_cycle = OPEN;
+  bool limited = false;
+  uint64_t throttle_id = 0;
+};
+
+// a doorbell that may be throttled, with the limiters whose THROTTLED bit it
+// may set; last is its response, OPEN while the throttle is not certain
+struct ThrottleMark {
+  uint64_t first = 0;
+  uint64_t last = OPEN;
+  uint32_t mask = 0;
+  bool removed = false;
+  size_t event = SIZE_MAX;
 };
 
 struct ReadTxn {
@@ -459,6 +476,13 @@ struct Scoreboard::Impl {
   // rate limiters
   RateModel rate;
   bool qacceptn = true;
+  uint64_t next_throttle_id = 1;
+  std::array<std::map<uint64_t, ThrottleMark>, LIMIT_PORTS> throttle_marks;
+  std::array<std::array<uint64_t, NUM_LIMITERS>, LIMIT_PORTS> throttled_clear{};
+  std::array<std::vector<Event>, LIMIT_PORTS> throttle_events;
+  std::array<Tally, LIMIT_PORTS> throttle_count;
+  std::array<uint64_t, LIMIT_PORTS> throttle_known{};
+  uint64_t limit_register_checks = 0;
 
   // power ports
   bool previous_qreqn = true;
@@ -484,6 +508,13 @@ struct Scoreboard::Impl {
     reg_err_count.known = &reg_err_known;
     remote_drop_count.known = &remote_drop_known;
     remote_err_count.known = &remote_err_known;
+    for (unsigned port = 0; port < LIMIT_PORTS; ++port) {
+      throttle_count[port].events = &throttle_events[port];
+      throttle_count[port].known = &throttle_known[port];
+    }
+    rate.report = [this](const char* category, bool ok, const std::string& message) {
+      check(ok, category, "%s", message.c_str());
+    };
     clear_state();
   }
 
@@ -553,6 +584,14 @@ struct Scoreboard::Impl {
     prescale = previous_prescale = 0;
     prescale_cycle = 0;
     prescale_history.assign(1, {0, 0});
+    rate.reset();
+    for (unsigned port = 0; port < LIMIT_PORTS; ++port) {
+      throttle_marks[port].clear();
+      throttled_clear[port].fill(0);
+      throttle_events[port].clear();
+      throttle_count[port].clear_low = throttle_count[port].clear_high = 0;
+      throttle_known[port] = 0;
+    }
     if (monitor != nullptr) monitor->reset();
   }
 
@@ -1745,6 +1784,8 @@ struct Scoreboard::Impl {
       txn.drop_event = drop_events.size();
       drop_events.push_back(Event{cycle, OPEN, COUNT_LAG});
     }
+    txn.complete_cycle = cycle;
+    if (is_doorbell) limit_candidate(port, txn, cycle, cycle);
   }
 
   // Each beat is an operation of its own from the cycle in which both the
@@ -1835,15 +1876,22 @@ struct Scoreboard::Impl {
       remote_verdicts.push_back(std::move(txn));
       return;
     }
-    check(resp == static_cast<unsigned>(txn.decode.resp), "response code",
-          "%s port write to 0x%08x (len %u size %u burst %u) answered %s at cycle %" PRIu64
-          ", expected %s",
-          port_name(port), txn.aw.addr, txn.aw.len, txn.aw.size, txn.aw.burst,
-          resp_name(static_cast<Resp>(resp & 3)), cycle, resp_name(txn.decode.resp));
+
+    // a doorbell that would set is answered OKAY, or SLVERR when it is throttled
+    const bool would_set = port == Port::Doorbell && !txn.decode.ops.empty();
+    const bool throttled = would_set && resp == static_cast<unsigned>(Resp::SlvErr);
+    if (!throttled)
+      check(resp == static_cast<unsigned>(txn.decode.resp), "response code",
+            "%s port write to 0x%08x (len %u size %u burst %u) answered %s at cycle %" PRIu64
+            ", expected %s",
+            port_name(port), txn.aw.addr, txn.aw.len, txn.aw.size, txn.aw.burst,
+            resp_name(static_cast<Resp>(resp & 3)), cycle, resp_name(txn.decode.resp));
+    if (would_set) answer_limit(Port::Doorbell, txn, cycle, throttled, false);
     if (txn.event != SIZE_MAX) err_events(port)[txn.event].last = cycle;
     if (txn.drop_event != SIZE_MAX) drop_events[txn.drop_event].last = cycle;
     FileTrack& track = files[txn.file % files.size()];
     for (uint64_t uid : txn.uids) {
+      if (txn.limited) settle_set(txn.file, uid, !throttled, cycle);
       note_end(txn.file % files.size(), uid, cycle);
       Op* op = find_op(track, uid);
       if (op == nullptr) continue;
@@ -1930,6 +1978,7 @@ struct Scoreboard::Impl {
   // the check waits for the end of the cycle.
   void finalize_remote(WriteTxn& txn, uint64_t cycle) {
     txn.decode = decode_doorbell_write(txn.aw, txn.beats, geometry);
+    txn.complete_cycle = cycle;
     if (txn.decode.counted_error) {
       txn.event = remote_err_events.size();
       remote_err_events.push_back(Event{cycle, OPEN, COUNT_LAG});
@@ -1957,6 +2006,7 @@ struct Scoreboard::Impl {
         txn.remote_uid = create_op(file, txn.decode.ops.front(), Chain::Remote, txn.paired,
                                    txn.aw_cycle, !txn.may_close);
         if (txn.may_close) remote_droppable(file, txn.remote_uid, cycle);
+        limit_candidate(Port::Remote, txn, txn.paired, cycle);
       }
     }
     if (!open && !txn.may_close) {
@@ -1996,13 +2046,21 @@ struct Scoreboard::Impl {
     const Resp open_resp = txn.decode.resp;
     const bool okay = txn.b_resp == static_cast<unsigned>(open_resp);
     const bool refused = txn.b_resp == static_cast<unsigned>(Resp::SlvErr);
-    check((okay && txn.may_open) || (refused && txn.may_close), "remote",
-          "remote doorbell to file %u identity %" PRIu64 " answered %s at cycle %" PRIu64
-          ", expected %s (REMOTE_EN bit %s)",
-          file, txn.beats.front().data & 0xFFFFFFFFull,
-          resp_name(static_cast<Resp>(txn.b_resp & 3)), cycle,
-          txn.may_open ? resp_name(open_resp) : "SLVERR",
-          txn.may_open && txn.may_close ? "either" : txn.may_open ? "1" : "0");
+
+    // A doorbell that would set in an open file is checked against its
+    // bucket, so its SLVERR can be a throttle as well as a refusal.
+    Verdict verdict = refused ? Verdict::Refused : Verdict::Passed;
+    if (txn.remote_uid != 0 && (okay || refused)) {
+      verdict = answer_limit(Port::Remote, txn, cycle, refused, txn.may_close);
+    } else {
+      check((okay && txn.may_open) || (refused && txn.may_close), "remote",
+            "remote doorbell to file %u identity %" PRIu64 " answered %s at cycle %" PRIu64
+            ", expected %s (REMOTE_EN bit %s)",
+            file, txn.beats.front().data & 0xFFFFFFFFull,
+            resp_name(static_cast<Resp>(txn.b_resp & 3)), cycle,
+            txn.may_open ? resp_name(open_resp) : "SLVERR",
+            txn.may_open && txn.may_close ? "either" : txn.may_open ? "1" : "0");
+    }
 
     // continue from the design's answer
     const bool passed = okay || !refused;
@@ -2013,40 +2071,236 @@ struct Scoreboard::Impl {
       else
         event = Event{OPEN, OPEN, COUNT_LAG};
     }
+    // a SLVERR that may be a refusal or a throttle leaves both counters open
     if (txn.refuse_event != SIZE_MAX) {
       Event& event = remote_err_events[txn.refuse_event];
-      if (passed)
+      if (passed || verdict == Verdict::Throttled)
         event = Event{OPEN, OPEN, COUNT_LAG};
-      else
+      else if (verdict == Verdict::Refused)
         event.last = cycle;
     }
     if (txn.remote_uid == 0) return;
     FileTrack& track = files[file];
-    const uint64_t id = txn.remote_uid;
-    auto found = choices.find(id);
-    if (found != choices.end()) {
-      // the states may already have settled the choice
-      Choice& choice = found->second;
-      check(passed ? !choice.excluded.count(file) : choice.landed < 0, "remote",
-            "remote doorbell to file %u answered %s at cycle %" PRIu64 ", but its set %s",
-            file, passed ? "OKAY" : "SLVERR", cycle,
-            passed ? "is missing from a read of the file" : "shows in a read of the file");
-      prune_picks(file, id, passed, !passed,
-                  passed ? "was answered OKAY but did not land" : "was refused but landed",
-                  cycle);
-      found = choices.find(id);
-      if (found != choices.end()) {
-        if (passed)
-          found->second.landed = 0;
-        else
-          found->second.targets.clear();
-      }
-    }
+    settle_set(file, txn.remote_uid, passed, cycle);
     note_end(file, txn.remote_uid, cycle);
     Op* op = find_op(track, txn.remote_uid);
     if (op == nullptr) return;
     op->end = std::min(op->end, cycle);
     note_answered(file, *op);
+  }
+
+  // the set of a doorbell that may not land, once its answer is known
+  void settle_set(unsigned file, uint64_t id, bool passed, uint64_t cycle) {
+    auto found = choices.find(id);
+    if (found == choices.end()) return;
+    // the states may already have settled the choice
+    Choice& choice = found->second;
+    check(passed ? !choice.excluded.count(file) : choice.landed < 0, "refused set",
+          "doorbell to file %u answered %s at cycle %" PRIu64 ", but its set %s", file,
+          passed ? "OKAY" : "SLVERR", cycle,
+          passed ? "is missing from a read of the file" : "shows in a read of the file");
+    prune_picks(file, id, passed, !passed,
+                passed ? "was answered OKAY but did not land" : "was refused but landed", cycle);
+    found = choices.find(id);
+    if (found != choices.end()) {
+      if (passed)
+        found->second.landed = 0;
+      else
+        found->second.targets.clear();
+    }
+  }
+
+  // rate limiting
+  static LimitPort limit_port(Port port) {
+    return port == Port::Remote ? LimitPort::Remote : LimitPort::Doorbell;
+  }
+
+  // A doorbell whose hit limiter may exist for a pairing from cycle from on
+  // may be throttled. Its set then lands as a choice, and it may count in
+  // THROTTLE_COUNT and THROTTLED.
+  void limit_candidate(Port port, WriteTxn& txn, uint64_t from, uint64_t cycle) {
+    const uint64_t uid =
+        port == Port::Remote ? txn.remote_uid : (txn.uids.empty() ? 0 : txn.uids.front());
+    if (uid == 0) return;
+    const unsigned index = static_cast<unsigned>(limit_port(port));
+    const uint32_t mask = rate.hit_candidates(limit_port(port), txn.device, from);
+    if (mask == 0) return;
+    if (txn.throttle_id == 0) {
+      txn.throttle_id = next_throttle_id++;
+      ThrottleMark mark;
+      mark.first = txn.complete_cycle + 1;
+      mark.event = throttle_events[index].size();
+      throttle_events[index].push_back(Event{mark.first, OPEN, COUNT_LAG});
+      throttle_marks[index][txn.throttle_id] = mark;
+    }
+    throttle_marks[index][txn.throttle_id].mask |= mask;
+    if (txn.limited) return;
+    txn.limited = true;
+    remote_droppable(txn.file, uid, cycle);
+  }
+
+  // the limiter fields changed for doorbells paired after cycle
+  void limiter_written(Port port, uint64_t cycle) {
+    for (WriteTxn& txn : port_state(port).writes)
+      if (txn.complete) limit_candidate(port, txn, cycle + 1, cycle);
+  }
+
+  enum class Verdict : uint8_t { Passed, Throttled, Refused, Either };
+
+  // Judges the answer of a doorbell that would set against the model. With
+  // may_refuse the SLVERR of a remote doorbell may also be a refusal.
+  Verdict answer_limit(Port port, WriteTxn& txn, uint64_t cycle, bool slverr, bool may_refuse) {
+    const LimitPort which = limit_port(port);
+    const unsigned index = static_cast<unsigned>(which);
+    const DoorbellOutcome& outcome =
+        rate.answer(which, txn.file, static_cast<unsigned>(txn.decode.ops.front().data),
+                    txn.device, txn.aw_cycle, txn.complete_cycle + 1, cycle, slverr, may_refuse);
+    Verdict verdict = Verdict::Passed;
+    if (slverr && may_refuse)
+      verdict = outcome.may_throttle ? Verdict::Either : Verdict::Refused;
+    else if (slverr)
+      verdict = Verdict::Throttled;
+
+    auto found = throttle_marks[index].find(txn.throttle_id);
+    if (found == throttle_marks[index].end()) return verdict;
+    ThrottleMark& mark = found->second;
+    Event& event = throttle_events[index][mark.event];
+    if (verdict == Verdict::Passed || verdict == Verdict::Refused) {
+      event = Event{OPEN, OPEN, COUNT_LAG};
+      throttle_marks[index].erase(found);
+      return verdict;
+    }
+    if (outcome.limiters != 0) mark.mask = outcome.limiters;
+    if (verdict == Verdict::Throttled) {
+      mark.last = cycle;
+      event.last = cycle;
+    }
+    return verdict;
+  }
+
+  // THROTTLED bit of a limiter: whether it may be 1 and whether it must be 1
+  // in cycle, with lag more cycles of slack for a signal that follows it
+  bool throttled_may(unsigned port, unsigned limiter, uint64_t cycle, uint64_t lag) const {
+    const uint64_t clear = throttled_clear[port][limiter];
+    for (const auto& entry : throttle_marks[port]) {
+      const ThrottleMark& mark = entry.second;
+      if (mark.removed || !((mark.mask >> limiter) & 1) || mark.first > cycle) continue;
+      const bool cleared = mark.last != OPEN && clear > mark.last + COUNT_LAG && clear + lag < cycle;
+      if (!cleared) return true;
+    }
+    return false;
+  }
+
+  bool throttled_must(unsigned port, unsigned limiter, uint64_t cycle, uint64_t lag) const {
+    const uint64_t clear = throttled_clear[port][limiter];
+    for (const auto& entry : throttle_marks[port]) {
+      const ThrottleMark& mark = entry.second;
+      if (mark.removed || mark.last == OPEN || mark.mask != (1u << limiter)) continue;
+      if (mark.last + COUNT_LAG + lag < cycle && clear <= mark.first) return true;
+    }
+    return false;
+  }
+
+  void throttled_read(unsigned port, uint64_t cycle, uint32_t value) {
+    for (unsigned limiter = 0; limiter < NUM_LIMITERS; ++limiter) {
+      const bool bit = (value >> limiter) & 1;
+      check(bit ? throttled_may(port, limiter, cycle, 0) : !throttled_must(port, limiter, cycle, 0),
+            "throttled", "%s THROTTLED bit %u read %d at cycle %" PRIu64,
+            limit_port_name(static_cast<LimitPort>(port)), limiter, bit, cycle);
+    }
+  }
+
+  // marks whose every bit an earlier clear has surely reached, also at
+  // o_err_irq, are dropped
+  void throttled_cleared(unsigned port, uint64_t cycle, uint32_t bits) {
+    auto& marks = throttle_marks[port];
+    for (auto entry = marks.begin(); entry != marks.end();) {
+      const ThrottleMark& mark = entry->second;
+      bool gone = mark.last != OPEN;
+      for (unsigned limiter = 0; limiter < NUM_LIMITERS && gone; ++limiter) {
+        const uint64_t clear = throttled_clear[port][limiter];
+        if ((mark.mask >> limiter) & 1)
+          gone = clear > mark.last + COUNT_LAG && clear + IRQ_LAG < cycle;
+      }
+      entry = gone ? marks.erase(entry) : std::next(entry);
+    }
+    for (unsigned limiter = 0; limiter < NUM_LIMITERS; ++limiter)
+      if ((bits >> limiter) & 1) throttled_clear[port][limiter] = cycle;
+  }
+
+  // the cycle from which no doorbell of the port not yet judged can be checked
+  uint64_t limit_horizon(Port port, uint64_t cycle) const {
+    uint64_t horizon = cycle + 1;
+    auto earliest = [&](const WriteTxn& txn) {
+      if (txn.complete && txn.complete_cycle != OPEN && !txn.decode.ops.empty())
+        horizon = std::min(horizon, txn.complete_cycle + 1);
+    };
+    for (const WriteTxn& txn : port_state_const(port).writes) earliest(txn);
+    if (port == Port::Remote)
+      for (const WriteTxn& txn : remote_verdicts) earliest(txn);
+    return horizon;
+  }
+
+  const PortState& port_state_const(Port port) const {
+    if (port == Port::Doorbell) return doorbell;
+    return port == Port::Remote ? remote : regport;
+  }
+
+  // a register of a limiter window
+  void limit_transfer(uint64_t cycle, bool write, uint32_t addr, uint32_t wdata, uint32_t rdata) {
+    const LimitDecode decode = decode_limit(addr);
+    const LimitPort which = decode.port;
+    const unsigned index = static_cast<unsigned>(which);
+    const Port port = which == LimitPort::Remote ? Port::Remote : Port::Doorbell;
+    const char* name = limit_port_name(which);
+    const unsigned limiter = decode.limiter;
+    ++limit_register_checks;
+    switch (decode.kind) {
+      case LimitDecode::Match:
+        if (write) {
+          rate.match_write(which, limiter, cycle, wdata);
+          limiter_written(port, cycle);
+        } else {
+          const uint32_t expected = rate.fields(which, limiter).match_register();
+          check(rdata == expected, "limit config",
+                "%s LIMIT_MATCH[%u] read 0x%08x at cycle %" PRIu64 ", expected 0x%08x", name,
+                limiter, rdata, cycle, expected);
+        }
+        break;
+      case LimitDecode::Cfg:
+        if (write) {
+          rate.cfg_write(which, limiter, cycle, wdata);
+          limiter_written(port, cycle);
+        } else {
+          const uint32_t expected = rate.fields(which, limiter).cfg_register();
+          check(rdata == expected, "limit config",
+                "%s LIMIT_CFG[%u] read 0x%08x at cycle %" PRIu64 ", expected 0x%08x", name,
+                limiter, rdata, cycle, expected);
+        }
+        break;
+      case LimitDecode::Tokens:
+        if (write) break;
+        check((rdata & ~BC_LIMIT_TOKENS_MASK) == 0, "limit tokens",
+              "%s LIMIT_TOKENS[%u] read 0x%08x at cycle %" PRIu64, name, limiter, rdata, cycle);
+        rate.tokens_read(which, limiter, cycle, rdata & BC_LIMIT_TOKENS_MASK);
+        break;
+      case LimitDecode::Throttled:
+        if (write)
+          throttled_cleared(index, cycle, wdata);
+        else
+          throttled_read(index, cycle, rdata);
+        break;
+      case LimitDecode::ThrottleCount:
+        if (write) {
+          throttle_count[index].clear(cycle);
+        } else {
+          check_tally(throttle_count[index], cycle, rdata,
+                      which == LimitPort::Remote ? "remote THROTTLE_COUNT" : "THROTTLE_COUNT");
+        }
+        break;
+      case LimitDecode::None:
+        break;
+    }
   }
 
   void judge_remote_until(uint64_t cycle) {
@@ -2196,6 +2450,11 @@ struct Scoreboard::Impl {
         // the refusal rules of these units are checked by their own monitor
         if (!write) check(!slverr, "config", "APB read of 0x%04x answered PSLVERR", addr);
         return;
+      case CfgWindow::Limit:
+        check(!slverr, "limit config", "APB %s of 0x%04x answered PSLVERR at cycle %" PRIu64,
+              write ? "write" : "read", addr, cycle);
+        limit_transfer(cycle, write, addr, wdata, rdata);
+        return;
       case CfgWindow::None:
         return;
     }
@@ -2282,8 +2541,11 @@ struct Scoreboard::Impl {
   void apb_write(uint64_t cycle, uint32_t addr, uint32_t data) {
     switch (addr) {
       case cfg::ERR_CTRL:
-        err_ctrl = data & BC_ERR_CTRL_UE_IRQ;
+        err_ctrl = data & cfg_write_mask(cfg::ERR_CTRL);
         err_ctrl_cycle = cycle;
+        break;
+      case cfg::RATE_PRESCALE:
+        rate.prescale_write(cycle, data);
         break;
       case cfg::ERR_STATUS:
         if (data & BC_ERR_STATUS_CE) ce_status.clear(cycle);
@@ -2502,6 +2764,10 @@ struct Scoreboard::Impl {
       case cfg::MOD_PRESCALE:
         check(value == prescale, "config", "MOD_PRESCALE read 0x%08x, expected 0x%08x", value,
               prescale);
+        break;
+      case cfg::RATE_PRESCALE:
+        check(value == rate.prescale(), "limit config",
+              "RATE_PRESCALE read 0x%08x, expected 0x%08x", value, rate.prescale());
         break;
       case cfg::BANK_STATUS:
         check_bank_status(cycle, value);
@@ -3015,19 +3281,40 @@ struct Scoreboard::Impl {
     const bool settled = cycle > err_ctrl_cycle + IRQ_LAG && cycle > err_status_cycle + IRQ_LAG;
     if (!settled) return;
     if (err_ctrl == 0) {
-      check(!err_irq, "memory error", "o_err_irq high at cycle %" PRIu64 " with ERR_CTRL.UE_IRQ 0", cycle);
+      check(!err_irq, "memory error", "o_err_irq high at cycle %" PRIu64 " with ERR_CTRL 0", cycle);
       return;
     }
+
+    // a THROTTLED bit reaches the output a few cycles after a read could see it
+    bool throttle_may = false;
+    bool throttle_must = false;
+    if (err_ctrl & BC_ERR_CTRL_THROTTLE_IRQ) {
+      for (unsigned port = 0; port < LIMIT_PORTS; ++port) {
+        for (unsigned limiter = 0; limiter < NUM_LIMITERS; ++limiter) {
+          throttle_may = throttle_may || throttled_may(port, limiter, cycle, IRQ_LAG);
+          throttle_must = throttle_must || throttled_must(port, limiter, cycle, IRQ_LAG);
+        }
+      }
+    }
+    const bool ue_enabled = (err_ctrl & BC_ERR_CTRL_UE_IRQ) != 0;
     if (err_irq) {
-      if (!ue_irq_seen) {
+      if (ue_enabled && !ue_irq_seen && !throttle_may) {
         check(ue_status.high(cycle) > 0, "memory error",
               "o_err_irq rose at cycle %" PRIu64 " with no double-bit error possible", cycle);
         ue_status.observe(1);
         ue_irq_seen = true;
+      } else if (!ue_irq_seen) {
+        check(throttle_may || (ue_enabled && ue_status.high(cycle) > 0), "throttled",
+              "o_err_irq high at cycle %" PRIu64
+              " with no THROTTLED bit and no double-bit error possible",
+              cycle);
       }
     } else {
-      check(ue_status.low(cycle) == 0, "memory error",
+      check(!ue_enabled || ue_status.low(cycle) == 0, "memory error",
             "o_err_irq low at cycle %" PRIu64 " with ERR_STATUS.UE set", cycle);
+      check(!throttle_must, "throttled",
+            "o_err_irq low at cycle %" PRIu64 " with ERR_CTRL.THROTTLE_IRQ and a THROTTLED bit set",
+            cycle);
     }
   }
 
@@ -3064,6 +3351,8 @@ struct Scoreboard::Impl {
 
     for (WriteTxn& txn : remote.writes)
       if (txn.check_waiting) check_remote(txn);
+    rate.clock(cycle, qacceptn);
+    qacceptn = true;
     for (const Ended& each : ended) finish_read(each.file, each.uid, cycle);
     ended.clear();
     if (cycle >= REMOTE_VERDICT_WAIT) judge_remote_until(cycle - REMOTE_VERDICT_WAIT);
@@ -3074,6 +3363,8 @@ struct Scoreboard::Impl {
     check_lines(cycle, irq_words);
     check_bounds(cycle, irq_words);
     check_err_irq(cycle, err_irq);
+    for (Port port : {Port::Doorbell, Port::Remote})
+      rate.horizon(limit_port(port), limit_horizon(port, cycle));
   }
 
   void power_ports(uint64_t cycle, bool qreqn, bool qacceptn, bool qdeny, bool qactive,
@@ -3132,6 +3423,8 @@ struct Scoreboard::Impl {
   void finish(uint64_t cycle) {
     check(reset_seen, "finish", "no reset seen by cycle %" PRIu64, cycle);
     judge_remote_until(OPEN);
+    for (Port port : {Port::Doorbell, Port::Remote})
+      rate.horizon(limit_port(port), limit_horizon(port, cycle));
     const size_t open = doorbell.writes.size() + regport.writes.size() + regport.reads.size() +
                         doorbell.reads.size() + remote.writes.size() + remote.reads.size();
     check(open == 0, "finish", "%zu transactions without a response at cycle %" PRIu64, open, cycle);
@@ -3241,6 +3534,8 @@ uint64_t Scoreboard::wired_maybe(uint64_t cycle, unsigned file, unsigned identit
 void Scoreboard::set_cfg_monitor(CfgMonitor* monitor) { impl_->monitor = monitor; }
 
 uint64_t Scoreboard::remote_register_checks() const { return impl_->remote_register_checks; }
+
+uint64_t Scoreboard::limit_register_checks() const { return impl_->limit_register_checks; }
 
 unsigned Scoreboard::file_in_slot(unsigned slot) const { return impl_->map_slot(slot); }
 

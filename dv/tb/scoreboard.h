@@ -106,6 +106,8 @@ class Scoreboard {
   uint64_t checks() const;
   // APB transfers to the remote port's counters and REMOTE_EN registers checked
   uint64_t remote_register_checks() const;
+  // APB transfers to the mapped registers of the limiter windows checked
+  uint64_t limit_register_checks() const;
   uint64_t mismatches() const;
   std::string summary() const;
 
