@@ -5,7 +5,6 @@
 #include <string>
 
 #include <type_traits>
-#include <utility>
 
 #include "Vbc_top.h"
 #include "bench.h"
@@ -25,62 +24,35 @@ decltype(auto) port(Signal &signal) {
     return signal.data();
 }
 
-// A design without the device ID inputs gets a stand-in, so that the harness
-// builds before and after the ports are added.
-template <typename Model, typename = void>
-struct HasDeviceId : std::false_type {};
-template <typename Model>
-struct HasDeviceId<Model, std::void_t<decltype(std::declval<Model &>().i_db_awuser)>>
-    : std::true_type {};
-
-uint16_t db_user_stand_in = 0;
-uint16_t rd_user_stand_in = 0;
-
-template <typename Model>
-uint16_t &db_user(Model &model) {
-  if constexpr (HasDeviceId<Model>::value)
-    return model.i_db_awuser;
-  else
-    return db_user_stand_in;
-}
-
-template <typename Model>
-uint16_t &rd_user(Model &model) {
-  if constexpr (HasDeviceId<Model>::value)
-    return model.i_rd_awuser;
-  else
-    return rd_user_stand_in;
-}
-
 bc::Top ports_of(Vbc_top &model, VerilatedContext &context) {
   return bc::Top{
       model.i_clk,          model.i_rst_n,
 
-      model.i_db_awid,      model.i_db_awaddr,   model.i_db_awlen,    model.i_db_awsize,
-      model.i_db_awburst,   db_user(model),      model.i_db_awvalid,  model.o_db_awready,  model.i_db_wdata,
-      model.i_db_wstrb,     model.i_db_wlast,    model.i_db_wvalid,   model.o_db_wready,
-      model.o_db_bid,       model.o_db_bresp,    model.o_db_bvalid,   model.i_db_bready,
-      model.i_db_arid,      model.i_db_araddr,   model.i_db_arlen,    model.i_db_arsize,
-      model.i_db_arburst,   model.i_db_arvalid,  model.o_db_arready,  model.o_db_rid,
-      model.o_db_rdata,     model.o_db_rresp,    model.o_db_rlast,    model.o_db_rvalid,
-      model.i_db_rready,
+      model.i_db_awid,      model.i_db_awaddr,    model.i_db_awlen,     model.i_db_awsize,
+      model.i_db_awburst,   model.i_db_awuser,    model.i_db_awvalid,   model.o_db_awready,
+      model.i_db_wdata,     model.i_db_wstrb,     model.i_db_wlast,     model.i_db_wvalid,
+      model.o_db_wready,    model.o_db_bid,       model.o_db_bresp,     model.o_db_bvalid,
+      model.i_db_bready,    model.i_db_arid,      model.i_db_araddr,    model.i_db_arlen,
+      model.i_db_arsize,    model.i_db_arburst,   model.i_db_arvalid,   model.o_db_arready,
+      model.o_db_rid,       model.o_db_rdata,     model.o_db_rresp,     model.o_db_rlast,
+      model.o_db_rvalid,    model.i_db_rready,
 
-      model.i_rd_awid,      model.i_rd_awaddr,   model.i_rd_awlen,    model.i_rd_awsize,
-      model.i_rd_awburst,   rd_user(model),      model.i_rd_awvalid,  model.o_rd_awready,  model.i_rd_wdata,
-      model.i_rd_wstrb,     model.i_rd_wlast,    model.i_rd_wvalid,   model.o_rd_wready,
-      model.o_rd_bid,       model.o_rd_bresp,    model.o_rd_bvalid,   model.i_rd_bready,
-      model.i_rd_arid,      model.i_rd_araddr,   model.i_rd_arlen,    model.i_rd_arsize,
-      model.i_rd_arburst,   model.i_rd_arvalid,  model.o_rd_arready,  model.o_rd_rid,
-      model.o_rd_rdata,     model.o_rd_rresp,    model.o_rd_rlast,    model.o_rd_rvalid,
-      model.i_rd_rready,
+      model.i_rd_awid,      model.i_rd_awaddr,    model.i_rd_awlen,     model.i_rd_awsize,
+      model.i_rd_awburst,   model.i_rd_awuser,    model.i_rd_awvalid,   model.o_rd_awready,
+      model.i_rd_wdata,     model.i_rd_wstrb,     model.i_rd_wlast,     model.i_rd_wvalid,
+      model.o_rd_wready,    model.o_rd_bid,       model.o_rd_bresp,     model.o_rd_bvalid,
+      model.i_rd_bready,    model.i_rd_arid,      model.i_rd_araddr,    model.i_rd_arlen,
+      model.i_rd_arsize,    model.i_rd_arburst,   model.i_rd_arvalid,   model.o_rd_arready,
+      model.o_rd_rid,       model.o_rd_rdata,     model.o_rd_rresp,     model.o_rd_rlast,
+      model.o_rd_rvalid,    model.i_rd_rready,
 
-      model.i_rg_awid,      model.i_rg_awaddr,   model.i_rg_awlen,    model.i_rg_awsize,
-      model.i_rg_awburst,   model.i_rg_awvalid,  model.o_rg_awready,  model.i_rg_wdata,
-      model.i_rg_wstrb,     model.i_rg_wlast,    model.i_rg_wvalid,   model.o_rg_wready,
-      model.o_rg_bid,       model.o_rg_bresp,    model.o_rg_bvalid,   model.i_rg_bready,
-      model.i_rg_arid,      model.i_rg_araddr,   model.i_rg_arlen,    model.i_rg_arsize,
-      model.i_rg_arburst,   model.i_rg_arvalid,  model.o_rg_arready,  model.o_rg_rid,
-      model.o_rg_rdata,     model.o_rg_rresp,    model.o_rg_rlast,    model.o_rg_rvalid,
+      model.i_rg_awid,      model.i_rg_awaddr,    model.i_rg_awlen,     model.i_rg_awsize,
+      model.i_rg_awburst,   model.i_rg_awvalid,   model.o_rg_awready,   model.i_rg_wdata,
+      model.i_rg_wstrb,     model.i_rg_wlast,     model.i_rg_wvalid,    model.o_rg_wready,
+      model.o_rg_bid,       model.o_rg_bresp,     model.o_rg_bvalid,    model.i_rg_bready,
+      model.i_rg_arid,      model.i_rg_araddr,    model.i_rg_arlen,     model.i_rg_arsize,
+      model.i_rg_arburst,   model.i_rg_arvalid,   model.o_rg_arready,   model.o_rg_rid,
+      model.o_rg_rdata,     model.o_rg_rresp,     model.o_rg_rlast,     model.o_rg_rvalid,
       model.i_rg_rready,
 
       model.i_apb_psel,     model.i_apb_penable, model.i_apb_pwrite,  model.i_apb_paddr,
