@@ -218,15 +218,18 @@ BC_TEST(apb_map, 50000) {
                                   BC_CFG_SRAM_WRITES,
                                   BC_CFG_MOD_PRESCALE,
                                   BC_CFG_REMOTE_DROP_COUNT,
-                                  BC_CFG_REMOTE_ERR_COUNT};
+                                  BC_CFG_REMOTE_ERR_COUNT,
+                                  BC_CFG_RATE_PRESCALE};
   for (unsigned reg = 0; reg < BC_REMOTE_EN_REGS; ++reg)
     mapped.push_back(uint16_t(BC_CFG_REMOTE_EN(reg)));
-  const std::vector<uint16_t> unmapped = {0x008,  0x00C,  0x028,  0x02C,  0x05C,  0x07C,
+  const std::vector<uint16_t> unmapped = {0x008,  0x00C,  0x028,  0x02C,  0x060,  0x07C,
                                           0x0C0,  0x100,  0x1002, 0x1800, 0x2804, 0x3100,
-                                          0x4400, 0x7FFC, 0xFFFC, 0x002,  0x082};
+                                          0x4400, 0x5800, 0x5FFC, 0x7FFC, 0xFFFC, 0x002,
+                                          0x082};
   for (uint16_t addr : mapped) bench.apb_read(addr);
   for (uint16_t addr : unmapped) bench.apb_read(addr);
-  for (uint16_t addr : {0x008, 0x05C, 0x0C0, 0x1800, 0xFFFC}) bench.apb_write(addr, 0xFFFFFFFF);
+  for (uint16_t addr : {0x008, 0x060, 0x0C0, 0x1800, 0x5800, 0xFFFC})
+    bench.apb_write(addr, 0xFFFFFFFF);
   bench.apb_read(BC_CFG_STATUS);
 
   // unit windows at both ends of their index range
@@ -250,6 +253,41 @@ BC_TEST(apb_map, 50000) {
     bench.apb_read(addr);
   }
 
+  // Limiter windows of both doorbell ports: reset values, fields, the
+  // read-only token count, THROTTLED written 1 to clear, and the holes.
+  for (uint32_t base : {BC_DB_LIMIT_BASE, BC_RD_LIMIT_BASE}) {
+    for (unsigned limiter = 0; limiter < BC_NUM_LIMITERS; ++limiter) {
+      bench.apb_read(uint16_t(BC_LIMIT_MATCH(base, limiter)));
+      bench.apb_read(uint16_t(BC_LIMIT_CFG(base, limiter)));
+      bench.apb_read(uint16_t(BC_LIMIT_TOKENS(base, limiter)));
+    }
+    for (unsigned limiter : {0u, 1u, 17u, 31u}) {
+      const uint16_t match = uint16_t(BC_LIMIT_MATCH(base, limiter));
+      const uint16_t config = uint16_t(BC_LIMIT_CFG(base, limiter));
+      const uint16_t tokens = uint16_t(BC_LIMIT_TOKENS(base, limiter));
+      for (uint32_t value : {0xFFFFFFFFu, 0x5A5AA5A5u, 0u}) {
+        bench.apb_write(match, value);
+        bench.apb_read(match);
+        bench.apb_write(config, value);
+        bench.apb_read(config);
+        bench.apb_write(tokens, ~value);
+        bench.apb_read(tokens);
+      }
+    }
+    for (uint16_t addr : {uint16_t(BC_LIMIT_THROTTLED(base)), uint16_t(BC_LIMIT_THROTTLE_COUNT(base))}) {
+      bench.apb_read(addr);
+      bench.apb_write(addr, 0xFFFFFFFF);
+      bench.apb_read(addr);
+    }
+    for (uint32_t offset : {0x002u, 0x07Eu, 0x181u, 0x188u, 0x18Cu, 0x1FCu, 0x200u, 0x3FCu}) {
+      bench.apb_read(uint16_t(base + offset));
+      bench.apb_write(uint16_t(base + offset), 0xFFFFFFFF);
+    }
+  }
+  bench.check(bench.sb.limit_register_checks() == 2 * (3 * BC_NUM_LIMITERS + 4 * 3 * 6 + 6),
+              "%llu limiter register transfers checked",
+              (unsigned long long)bench.sb.limit_register_checks());
+
   // INJECT read back with a bit number that flips nothing
   bench.apb_write(BC_CFG_INJECT, 0x00FFFFFF);
   bench.apb_read(BC_CFG_INJECT);
@@ -259,8 +297,8 @@ BC_TEST(apb_map, 50000) {
   const uint64_t remote = bench.sb.remote_register_checks() - checked;
   bench.check(remote == 4 * (2 + BC_REMOTE_EN_REGS) + 2 + BC_REMOTE_EN_REGS,
               "%llu remote register transfers checked", (unsigned long long)remote);
-  bench.note("%zu mapped, 7 window and %zu unmapped configuration addresses", mapped.size(),
-             unmapped.size());
+  bench.note("%zu mapped, 7 window and %zu unmapped configuration addresses, and the limiter "
+             "windows", mapped.size(), unmapped.size());
 }
 
 // random bursts on the four arrays
