@@ -3557,6 +3557,12 @@ std::string Scoreboard::summary() const {
     if (failed != impl_->failures.end()) text << ", " << failed->second << " failed";
     text << "\n";
   }
+  const RateModel& rate = impl_->rate;
+  const size_t judged =
+      rate.outcomes(LimitPort::Doorbell).size() + rate.outcomes(LimitPort::Remote).size();
+  if (judged != 0 || rate.token_reads_judged() != 0)
+    text << "  rate model: " << judged << " doorbells and " << rate.token_reads_judged()
+         << " token reads judged, states folded " << rate.folds() << " times\n";
   return text.str();
 }
 
