@@ -148,7 +148,7 @@ that each file carries the load of one hot file at full size. Without that,
 the operations racing on each of the four files of the reduced size gave the
 scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 168 tests run, and at reduced size 135. These tests run at full
+At mid size 178 tests run, and at reduced size 145. These tests run at full
 size only:
 
 .. list-table::
@@ -289,6 +289,48 @@ must see the set. How long the bit may stay at 1 is checked by
 queue after at most 14 operations of 2 cycles, and a ``STATUS`` read takes at
 least 2 cycles, so the test allows 449 reads (32 times 14 times 2 over 2, plus
 the read of 0).
+
+Rate limiting is judged by a model of the token buckets of both doorbell
+ports beside the scoreboard. The cycle in which a doorbell is checked is not
+seen at the ports, so the model keeps every token state that the interface
+specification allows. A state holds the token count of each limiter of the
+port and the cycle of the port's last check. A doorbell that would set is
+judged at its response, and responses come in address order, which is the
+order of the checks. Each state is carried to every cycle from the one after
+the later of the doorbell's handshakes, and after the state's last check, to
+the cycle before the response. On the way it takes the ticks, the fills of
+``LIMIT_CFG`` writes and the fill at the end of a quiescence. In each such
+cycle the doorbell meets the hit limiter of the fields written before the
+cycle in which it was paired, and either takes a token or, with none, is
+throttled. The response must fit one of these outcomes, and only the states
+that give it are kept. An answer that fits no state is flagged, and the
+states then follow the design's answer. Checks in successive cycles give the
+same counts unless a tick, a fill or a field change lies between them, so
+only the cycles at those events are tried. Of two states with equal counts
+whose last checks have no such event between them, the later adds nothing
+and is dropped. Both outcomes are thus accepted only where the doorbell's
+possible check cycles hold a tick, a fill or a field change, or where the
+take of the last token by the doorbell before may fall on either side of one.
+Everywhere else the outcome is exact. Above 1,024 states of a port, the
+states with one last check are folded into ranges of counts, which accept
+more and never less. None of the tests reached that limit.
+
+A ``LIMIT_TOKENS`` read is judged once no unanswered doorbell of its port can
+have been checked before the read completed. It must return a count that an
+allowed state holds at the start of that cycle. The set of a doorbell that its
+hit limiter may throttle lands as a choice, like the set of a remote doorbell
+that may be refused, and the response decides it. A throttled doorbell counts
+in ``THROTTLE_COUNT`` and in no error counter, in a window from its earliest
+check to 4 cycles after its response. A ``THROTTLED`` bit must read 1 once a
+throttle by that limiter alone is 4 cycles past its response and no clear of
+the bit came after the throttle's earliest check. It may read 1 while a
+throttle that may have hit the limiter is not surely cleared. ``o_err_irq``
+is held to the same bounds 3 cycles later while ``ERR_CTRL.THROTTLE_IRQ`` is
+1. A SLVERR of a remote doorbell that may be a refusal or a throttle may
+count in ``REMOTE_ERR_COUNT`` or in ``THROTTLE_COUNT``. A throttled remote
+doorbell answered SLVERR holds no set, so it cannot explain a
+``STATUS.REMOTE_BUSY`` of 1. Reset clears every state and register of the
+limiters.
 
 Moderation is checked by bounds rather than cycles, from both sides. The
 scoreboard follows each file's possible window, which opens no earlier than
@@ -542,7 +584,10 @@ R channels of both ports are held off at random.
        legal doorbells, ``DB_ERR_COUNT`` and ``DB_DROP_COUNT``
    * - ``apb_map``
      - reset values, writes and clears of every configuration register,
-       unmapped addresses with ``PSLVERR``
+       unmapped addresses with ``PSLVERR``. In the limiter windows of both
+       doorbell ports, every register's reset value, the fields of four
+       limiters, writes to the read-only ``LIMIT_TOKENS``, ``THROTTLED``
+       written 1 to clear, and the unmapped offsets of each window
    * - ``array_bursts``
      - 200 bursts of 1 to 16 beats on the four arrays of four slots, INCR and
        single-beat FIXED, with doorbells in between
@@ -1390,6 +1435,42 @@ R channels of both ports are held off at random.
    * - ``remote_refusal_order``
      - in 32 rounds, a refusal for a closed file must be answered after an
        older remote doorbell that waits for its busy bank
+   * - ``limit_back_to_back``
+     - on each doorbell port, 64 doorbells of one device at one a cycle into
+       one limiter of rate 1 and burst 4, a tick every 16 cycles, with
+       ``LIMIT_TOKENS`` read meanwhile. Some must pass and some be throttled
+   * - ``limit_devices``
+     - on each doorbell port, 400 doorbells of four devices on four limiters
+       of different rates and bursts and of one unlisted device, with random
+       gaps and back-pressure and the limiter registers read between them
+   * - ``limit_first_match``
+     - a device listed by limiters 2 and 5 is limited by limiter 2, 2 of 6
+       passing and only ``THROTTLED`` bit 2 set, and by limiter 5 once
+       limiter 2 is disabled
+   * - ``limit_range_mask``
+     - sixteen devices of one masked range share a bucket of 8, so 8 pass,
+       and devices outside the range are not limited
+   * - ``limit_shared_last``
+     - limiter 31 with mask 0 and burst 3 is the shared bucket of every
+       device that limiters 0 and 1 do not list. 3 of 10 unlisted doorbells
+       pass, the listed ones all pass, and only ``THROTTLED`` bit 31 is set
+   * - ``limit_burst_zero``
+     - burst 0 throttles all 20 doorbells of its device while another
+       device and dropped identities pass. ``o_err_irq`` follows
+       ``THROTTLED`` with ``THROTTLE_IRQ``, the bit clears by its own bit
+       only, and on the remote port a file closed under throttled traffic
+       reads ``REMOTE_BUSY``
+   * - ``limit_rate_zero``
+     - rate 0 and burst 5 with a tick every cycle: 5 of 30 doorbells pass
+       over 200 cycles, ``LIMIT_TOKENS`` reads 0, and a ``LIMIT_CFG`` write
+       refills the bucket to its new burst
+   * - ``limit_no_match``
+     - with 32 enabled limiters of burst 0 for other devices and a disabled
+       one of mask 0, 60 doorbells of unlisted devices all pass
+   * - ``limit_reset``
+     - a reset under traffic on both ports with enabled limiters. Every
+       limiter register and ``RATE_PRESCALE`` read 0 after it, and no
+       doorbell is throttled
    * - ``perf_throughput_dual``
      - ``perf_throughput`` with both doorbell ports ringing every cycle. Each
        must accept at least 0.9 doorbells a cycle
@@ -1413,7 +1494,12 @@ R channels of both ports are held off at random.
        map and the swap, and scripted handshake
        sequences that the scoreboard must accept or flag, among them reads
        racing the beats of a write burst and writes answered between the
-       address and data of another write
+       address and data of another write. For the rate limiters, the
+       register decoding, the bucket rule of the sequential model, the
+       prescaler, exact and either outcomes of the rate model around ticks,
+       configuration writes and the take of the last token, the quiescence
+       fill, and throttles and their registers that the scoreboard must
+       accept or flag
    * - ``unit_bank``
      - the bitmap bank's own testbench, run by ``make -C dv/unit/bank run``
 
