@@ -1625,6 +1625,19 @@ void test_rate_exact() {
          "a device that matches nothing is not limited");
   expect(bench.read_fits(0, 0) && !bench.read_fits(0, 1), "LIMIT_TOKENS read exact");
 
+  // the lowest-numbered enabled match limits the device
+  RateBench priority;
+  priority.match(6, 0x10, 0xFFF0);
+  priority.cfg(6, true, 0, 5);
+  priority.match(2, 0x12, 0xFFFF);
+  priority.cfg(2, true, 0, 0);
+  priority.step(2);
+  const DoorbellOutcome listed = priority.ring(0x12, priority.cycle, priority.cycle + 2, true);
+  const DoorbellOutcome ranged = priority.ring(0x13, priority.cycle, priority.cycle + 2, false);
+  expect(listed.limiters == 1u << 2 && listed.exact() && ranged.limiters == 1u << 6 &&
+             ranged.exact() && priority.rejected.empty(),
+         "the lowest-numbered match limits");
+
   // two doorbells in flight at once are checked one after the other
   RateBench pair;
   pair.match(3, 9, 0xFFFF);

@@ -1,7 +1,6 @@
 #include "bc_rate_model.h"
 
 #include <algorithm>
-#include <bitset>
 #include <cinttypes>
 #include <cstdarg>
 #include <cstdio>

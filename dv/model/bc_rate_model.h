@@ -15,7 +15,6 @@ constexpr unsigned NUM_LIMITERS = BC_NUM_LIMITERS;
 constexpr unsigned LIMIT_PORTS = 2;
 constexpr unsigned MAX_BURST = 0x3FF;
 constexpr unsigned MAX_RATE = 0xFF;
-constexpr uint64_t THROTTLE_LAG = 4;
 
 enum class LimitPort : uint8_t { Doorbell = 0, Remote = 1 };
 

@@ -109,7 +109,8 @@ class Bench : public AxiObserver, public ApbObserver {
   //   throttle_count(port), clear_throttle_count(port)
   //   rate_prescale(prescale)                 RATE_PRESCALE, a tick every prescale + 1 cycles
   //   limit_addr(port, offset)                address of a register of the port's window
-  // The writes return false on PSLVERR. After traffic has been answered:
+  // The writes return false on PSLVERR. After traffic has been answered, and
+  // for the remote port 8 cycles more, when the scoreboard judges it:
   //   limit_tally(port, limiter)              passes, throttles and ambiguous doorbells
   //   limit_outcomes(port)                    every doorbell that would set, in address order
   //   limit_outcome(port, txn)                the outcome of one answered doorbell, or null

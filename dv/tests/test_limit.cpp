@@ -15,11 +15,12 @@ constexpr unsigned COUNTER_DELAY = 5;
 
 const char *name_of(Port port) { return port == Port::Remote ? "remote" : "doorbell"; }
 
-// doorbells of one port, with their answers counted
+// doorbells of one port to a few files, with their answers counted
 struct Ringer {
   Bench &bench;
   Port port;
   std::vector<TxnPtr> sent;
+  std::vector<unsigned> files = fold({3, 17, 64, 129, 200, 311, 402, 511});
 
   Ringer(Bench &bench_in, Port port_in) : bench(bench_in), port(port_in) {}
 
@@ -32,7 +33,7 @@ struct Ringer {
   }
 
   TxnPtr ring_any(uint16_t device) {
-    return ring(unsigned(bench.rng() % NUM_FILES), 1 + uint32_t(bench.rng() % (NUM_IDS - 1)),
+    return ring(files[bench.rng() % files.size()], 1 + uint32_t(bench.rng() % (NUM_IDS - 1)),
                 device);
   }
 
@@ -61,8 +62,11 @@ struct Ringer {
                 name_of(port), judged, sent.size() - from);
   }
 
-  // counters are read for the scoreboard to judge
+  // Counters and the pending words of the files are read for the scoreboard
+  // to judge. A throttled doorbell must have set nothing.
   void read_registers(std::initializer_list<unsigned> limiters) {
+    for (unsigned file : files) bench.rg_read(file, BC_RG_PENDING(0), uint8_t(WORDS - 1), 3);
+    bench.drain();
     bench.step(COUNTER_DELAY);
     bench.throttle_count(port);
     bench.throttled(port);
@@ -98,7 +102,8 @@ BC_TEST(limit_back_to_back, 1000000) {
     const size_t before = bench.limit_outcomes(port).size();
     bench.limit_set(port, 0, 0x0042, 0xFFFF, true, 1, 4);
     bench.step(3);
-    for (int n = 0; n < 64; ++n) ringer.ring(unsigned(n * 37), 1 + unsigned(n * 13) % (NUM_IDS - 1), 0x42);
+    for (unsigned n = 0; n < 64; ++n)
+      ringer.ring(ringer.files[n % ringer.files.size()], 1 + n * 13 % (NUM_IDS - 1), 0x42);
     for (int n = 0; n < 8; ++n) bench.limit_tokens(port, 0);
     ringer.settle();
     ringer.judged(before);
