@@ -319,7 +319,9 @@ A ``LIMIT_TOKENS`` read is judged once no unanswered doorbell of its port can
 have been checked before the read completed. It must return a count that an
 allowed state holds at the start of that cycle. The set of a doorbell that its
 hit limiter may throttle lands as a choice, like the set of a remote doorbell
-that may be refused, and the response decides it. A throttled doorbell counts
+that may be refused, and the response decides it. The limit tests read the
+pending words of their files after their doorbells, so a throttled set that
+lands is flagged. A throttled doorbell counts
 in ``THROTTLE_COUNT`` and in no error counter, in a window from its earliest
 check to 4 cycles after its response. A ``THROTTLED`` bit must read 1 once a
 throttle by that limiter alone is 4 cycles past its response and no clear of
@@ -4129,6 +4131,41 @@ set to that unit. The other proofs and mutant rows were not run again. The
 new assertion of ``bc_moderation``, that every window released
 by its own limits is released, was also added to a copy of the design
 before the change, where it fired in ``mod_write_glitch`` at reduced size.
+
+The rate limiter checks were run on copies of the rate model and the
+scoreboard, each with one deliberate test bug, with
+``make -C dv run T=<name>@reduced`` and ``model_selftest``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bug in the copy
+     - flagged by
+   * - a take outside a tick leaves the count
+     - ``limit_back_to_back`` (a ``LIMIT_TOKENS`` read), ``limit_range_mask``
+       (a throttle), ``model_selftest``. ``limit_rate_zero`` passed, because
+       with a tick in every cycle the take is applied in the tick's update
+   * - the highest-numbered match limits
+     - ``limit_first_match`` (a throttle of the listed device).
+       ``model_selftest`` passed, so a check of the priority was added to it
+   * - a tick adds no token
+     - ``limit_back_to_back``, ``limit_devices``, ``model_selftest``
+   * - a throttle never counts in ``THROTTLE_COUNT``
+     - ``limit_burst_zero``, ``limit_first_match``, ``model_selftest``
+   * - ``o_err_irq`` ignores ``THROTTLE_IRQ``
+     - ``limit_burst_zero``, ``model_selftest``
+   * - a throttle sets the ``THROTTLED`` bit of the next limiter
+     - ``limit_shared_last``, ``limit_first_match``, ``limit_burst_zero``,
+       ``model_selftest``
+   * - the set of a throttled doorbell lands
+     - ``limit_rate_zero`` (a ``PENDING`` read), ``model_selftest``
+
+On the design with the rate limiters, the nine limit tests, ``apb_map`` and
+the register, doorbell and remote doorbell tests of the list passed at full,
+mid and reduced size, 35 runs a size with ``make -C dv run``, and
+``model_selftest`` passed with 374 checks. The rate model folded no states
+in any of these runs. The rest of the list, the proofs, the mutant rows and
+coverage were not run again.
 
 Known issues
 ------------
