@@ -88,6 +88,7 @@ void RateModel::reset() {
   prescale_ = 0;
   previous_prescale_ = 0;
   prescale_cycle_ = NONE;
+  last_cycle_ = 0;
   count_ = 0;
   counting_ = false;
   last_qacceptn_ = true;
@@ -262,18 +263,59 @@ const DoorbellOutcome& RateModel::answer(LimitPort port, unsigned file, unsigned
   // check, which is then taken as the earliest
   const uint64_t last = std::max(resp_cycle - 1, earliest_check);
 
+  // With no limiter written since reset every count stays 0 and nothing is
+  // limited, so only the earliest check of each state matters.
+  bool written = false;
+  for (const auto& writes : model.writes) written = written || !writes.empty();
+  if (!written) {
+    outcome.may_unlimited = true;
+    outcome.may_throttle = slverr && may_refuse;
+    outcome.may_refuse = may_refuse;
+    outcome.allowed = !slverr || may_refuse;
+    for (World& world : model.worlds) {
+      if (slverr) continue;
+      const uint64_t first = std::max(earliest_check, world.last_check + 1);
+      for (PendingRead& read : model.reads)
+        if (read.cycle > world.last_check && read.cycle <= last) read.seen[0] = true;
+      world.last_check = std::min(first, last);
+    }
+    compact(model);
+    if (report)
+      report("rate limit", outcome.allowed,
+             format("%s doorbell of device 0x%04x to file %u identity %u (address at cycle %" PRIu64
+                    ") answered %s at cycle %" PRIu64 " with no limiter set",
+                    limit_port_name(port), device, file, identity, addr_cycle,
+                    slverr ? "SLVERR" : "OKAY", resp_cycle));
+    model.outcomes.push_back(outcome);
+    return model.outcomes.back();
+  }
+
   // Cycles at which the token counts or the hit limiter change. Between
   // them a later check gives the same state with a later last check, which
   // the earlier one covers.
+  uint64_t from = last;
+  for (const World& world : model.worlds)
+    from = std::min(from, std::max(earliest_check, world.last_check + 1));
   std::set<uint64_t> marks;
-  for (uint64_t tick : ticks_) marks.insert({tick, tick + 1});
-  for (uint64_t fill : fills_) marks.insert({fill, fill + 1});
+  for (auto tick = std::lower_bound(ticks_.begin(), ticks_.end(), from);
+       tick != ticks_.end() && *tick <= last; ++tick)
+    marks.insert({*tick, *tick + 1});
+  for (auto fill = std::lower_bound(fills_.begin(), fills_.end(), from);
+       fill != fills_.end() && *fill <= last; ++fill)
+    marks.insert({*fill, *fill + 1});
   for (const auto& writes : model.writes)
     for (const Write& write : writes) marks.insert({write.cycle + 1, write.cycle + 2});
 
-  // the states that fit the answer, and those that follow from it if none does
+  // The states that fit the answer, and those that follow from it if none
+  // does. A state that an earlier check of the same state reaches with no
+  // take between them adds nothing, so it is left out.
   std::vector<World> consistent;
   std::vector<World> every;
+  struct Kept {
+    std::vector<World>* into;
+    World carry;
+    bool any = false;
+  };
   for (const World& world : model.worlds) {
     const uint64_t first = std::max(earliest_check, world.last_check + 1);
     if (may_refuse) {
@@ -286,11 +328,23 @@ const DoorbellOutcome& RateModel::answer(LimitPort port, unsigned file, unsigned
     for (auto mark = marks.lower_bound(first + 1); mark != marks.end() && *mark <= last; ++mark)
       candidates.push_back(*mark);
 
+    Kept fitting{&consistent};
+    Kept following{&every};
+    auto keep = [&](Kept& kept, const World& after) {
+      if (kept.any) {
+        advance(model, kept.carry, after.last_check);
+        if (kept.carry.low == after.low && kept.carry.high == after.high) return;
+      }
+      kept.carry = after;
+      kept.any = true;
+      kept.into->push_back(after);
+    };
+
     uint64_t reach = 0;
+    World before = world;
     for (size_t index = 0; index < candidates.size(); ++index) {
       const uint64_t check = candidates[index];
       const uint64_t segment_end = index + 1 < candidates.size() ? candidates[index + 1] - 1 : last;
-      World before = world;
       advance(model, before, check - 1);
       const int hit = hit_limiter(model, device, check - 1);
       bool fits = false;
@@ -302,9 +356,9 @@ const DoorbellOutcome& RateModel::answer(LimitPort port, unsigned file, unsigned
       if (hit < 0) {
         outcome.may_unlimited = true;
         const World after = checked(before, -1);
-        every.push_back(after);
+        keep(following, after);
         if (!slverr) {
-          consistent.push_back(after);
+          keep(fitting, after);
           fits = true;
         }
       } else {
@@ -317,8 +371,8 @@ const DoorbellOutcome& RateModel::answer(LimitPort port, unsigned file, unsigned
           taken.low[hit] = static_cast<uint16_t>(std::max(low, 1u));
           const World after = checked(taken, hit);
           if (!slverr) {
-            consistent.push_back(after);
-            every.push_back(after);
+            keep(fitting, after);
+            keep(following, after);
             fits = true;
           }
         }
@@ -328,14 +382,13 @@ const DoorbellOutcome& RateModel::answer(LimitPort port, unsigned file, unsigned
           empty.high[hit] = 0;
           const World after = checked(empty, -1);
           if (slverr) {
-            consistent.push_back(after);
-            every.push_back(after);
+            keep(fitting, after);
+            keep(following, after);
             fits = true;
           }
         }
         // an answer the model does not allow: a throttle took nothing, a pass took nothing
-        if (slverr && low > 0) every.push_back(checked(before, -1));
-        if (!slverr && high == 0) every.push_back(checked(before, -1));
+        if ((slverr && low > 0) || (!slverr && high == 0)) keep(following, checked(before, -1));
       }
       if (fits) reach = segment_end;
     }
