@@ -267,7 +267,6 @@ struct ThrottleMark {
   uint64_t first = 0;
   uint64_t last = OPEN;
   uint32_t mask = 0;
-  bool removed = false;
   size_t event = SIZE_MAX;
 };
 
@@ -2184,7 +2183,7 @@ struct Scoreboard::Impl {
     const uint64_t clear = throttled_clear[port][limiter];
     for (const auto& entry : throttle_marks[port]) {
       const ThrottleMark& mark = entry.second;
-      if (mark.removed || !((mark.mask >> limiter) & 1) || mark.first > cycle) continue;
+      if (!((mark.mask >> limiter) & 1) || mark.first > cycle) continue;
       const bool cleared = mark.last != OPEN && clear > mark.last + COUNT_LAG && clear + lag < cycle;
       if (!cleared) return true;
     }
@@ -2195,7 +2194,7 @@ struct Scoreboard::Impl {
     const uint64_t clear = throttled_clear[port][limiter];
     for (const auto& entry : throttle_marks[port]) {
       const ThrottleMark& mark = entry.second;
-      if (mark.removed || mark.last == OPEN || mark.mask != (1u << limiter)) continue;
+      if (mark.last == OPEN || mark.mask != (1u << limiter)) continue;
       if (mark.last + COUNT_LAG + lag < cycle && clear <= mark.first) return true;
     }
     return false;
