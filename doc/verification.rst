@@ -4164,8 +4164,10 @@ On the design with the rate limiters, the nine limit tests, ``apb_map`` and
 the register, doorbell and remote doorbell tests of the list passed at full,
 mid and reduced size, 35 runs a size with ``make -C dv run``, and
 ``model_selftest`` passed with 374 checks. The rate model folded no states
-in any of these runs. The rest of the list, the proofs, the mutant rows and
-coverage were not run again.
+in any of these runs. At mid size the ECC, error interrupt, random, power,
+Q-Channel, idle, wired mixed, swap and moderation random tests of the list
+(46 runs) passed as well. The rest of the list, the proofs, the mutant rows
+and coverage were not run again.
 
 Known issues
 ------------
