@@ -104,7 +104,6 @@ struct DeviceTally {
   uint64_t okay = 0;
   uint64_t throttled = 0;
   uint64_t other = 0;
-  uint64_t first_handshake = 0;
   uint64_t last_response = 0;
 };
 
@@ -135,7 +134,6 @@ class DeviceStream : public Agent {
     txn->on_done = [this, device, before](AxiTxn &done) {
       if (before) before(done);
       DeviceTally &entry = tallies[device];
-      if (entry.first_handshake == 0) entry.first_handshake = std::max(done.addr_cycle, done.last_data_cycle);
       entry.last_response = std::max(entry.last_response, done.resp_cycle);
       if (done.resp == RESP_OKAY)
         ++entry.okay;

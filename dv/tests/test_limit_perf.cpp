@@ -320,13 +320,12 @@ BC_TEST(perf_limit_idle, 400000) {
   start(bench, 100);
   tight(bench);
   remote_open_all(bench);
-  const std::vector<unsigned> files = fold({5, 77, 300});
-  enable_slots(bench, files);
+  enable_slots(bench, all_slots());
   write_rate_prescale(bench, 3);
   const uint16_t slow = 0x4001, slower = 0x4002, other = 0x4003;
   Limiter slow_limit;
   slow_limit.value = slow;
-  slow_limit.rate = 2;
+  slow_limit.rate = 1;
   slow_limit.burst = 12;
   Limiter slower_limit;
   slower_limit.value = slower;
@@ -338,10 +337,9 @@ BC_TEST(perf_limit_idle, 400000) {
     set_limiter(bench, side, 31, ample(0, 0));
   }
 
+  // each device offers about 0.3 doorbells a cycle against a refill of 0.25
   DeviceStream local(bench, Port::Doorbell, {slow, slower, other});
   DeviceStream remote(bench, Port::Remote, {slow, slower, other});
-  for (DeviceStream *stream : {&local, &remote})
-    stream->pick_file = [&] { return files[bench.rng() % files.size()]; };
   CoreClaimer cores(bench);
   cores.per_mille = 300;
   bench.agents = {&local, &remote, &cores};

@@ -243,8 +243,10 @@ BC_TEST(limit_quiesce_fill, 2000000) {
   QChannelController qchannel(bench);
   bench.agents = {&qchannel};
 
+  // The prescaler stops with the clock while the bench's cycle count runs on,
+  // so it is written again after each quiescence to keep the tick cycles known.
   const uint64_t period = 64;
-  const TickPhase phase{write_rate_prescale(bench, uint32_t(period - 1)), period};
+  TickPhase phase{write_rate_prescale(bench, uint32_t(period - 1)), period};
   const uint16_t slow = 0x0101, fixed = 0x0202, flood = 0x0303;
   const unsigned burst = 16, fixed_burst = 4;
   Limiter slow_limit;
@@ -302,8 +304,9 @@ BC_TEST(limit_quiesce_fill, 2000000) {
     }
     if (round == rounds) break;
 
+    // a request is sure to be accepted after 128 idle cycles
     bench.drain();
-    bench.step(8);
+    bench.step(128);
     const uint64_t accepted = qchannel.accepted;
     const uint64_t stopped = bench.stopped_cycles;
     qchannel.stop_clock = true;
@@ -324,6 +327,7 @@ BC_TEST(limit_quiesce_fill, 2000000) {
     }
     bench.note("round %u: clock stopped for %llu cycles, both ports' buckets full after the exit",
                round, (unsigned long long)(bench.stopped_cycles - stopped));
+    phase = TickPhase{write_rate_prescale(bench, uint32_t(period - 1)), period};
   }
 
   // a device that floods one port while quiescence is requested again and again
@@ -332,7 +336,7 @@ BC_TEST(limit_quiesce_fill, 2000000) {
     bench.agents = {&qchannel, &stream};
     Limiter flood_limit = slow_limit;
     flood_limit.value = flood;
-    ApbPtr match = post_limit_match(bench, side, 2, flood_limit);
+    post_limit_match(bench, side, 2, flood_limit);
     ApbPtr cfg = post_limit_cfg(bench, side, 2, flood_limit);
     bench.run_until([&] { return cfg->done; }, 100, "limiter write");
     const uint64_t written = cfg->done_cycle;
@@ -366,7 +370,6 @@ BC_TEST(limit_quiesce_fill, 2000000) {
                "against a bucket of %u and %llu ticks",
                side_name(side), requests, (unsigned long long)tally.okay,
                (unsigned long long)tally.offered, burst, (unsigned long long)ticks);
-    (void)match;
   }
   bench.agents.clear();
   bench.drain();
@@ -400,7 +403,9 @@ BC_TEST(limit_stopped_release, 3000000) {
     int64_t worst_timer = INT64_MIN, worst_count = INT64_MIN;
     unsigned stopped_rounds = 0, rounds = 0;
 
-    auto run = [&](unsigned file, unsigned count, unsigned timer, uint32_t prescale) {
+    // at, when not 0, places the doorbell's handshakes in that cycle
+    auto run = [&](unsigned file, unsigned count, unsigned timer, uint32_t prescale, uint64_t at,
+                   bool verbose) {
       enable_slots(bench, {file});
       bench.check(bench.apb_write(uint16_t(BC_CFG_MOD_PRESCALE), prescale), "MOD_PRESCALE refused");
       const uint32_t moderation = ModerationSettings{0, count, timer}.to_register();
@@ -413,17 +418,20 @@ BC_TEST(limit_stopped_release, 3000000) {
         bench.check(set->resp == RESP_OKAY, "%s: set %u of file %u answered %u", side_name(side),
                     n, file, set->resp);
       }
-      bench.step(300);
+      if (at == 0)
+        bench.step(300);
+      else
+        step_to(bench, at - 8);
       const uint32_t banks = bench.apb_read(BC_CFG_BANK_STATUS);
       const bool stopped = (banks >> bank_of(file)) & 1;
       stopped_rounds += stopped;
       bench.check(stopped, "%s: bank %u of file %u runs after 300 idle cycles", side_name(side),
                   bank_of(file), file);
-      bench.check(early.seen() == 0, "%s: file %u released at %llu after %u of %u sets",
-                  side_name(side), file, (unsigned long long)early.seen(), count - 1, count);
+      bench.check(early.seen() == 0, "%s: file %u released at %llu before its last set",
+                  side_name(side), file, (unsigned long long)early.seen());
 
       RiseWatch watch(bench, file);
-      TxnPtr set = ring(bench, side, file, 700, device);
+      TxnPtr set = ring(bench, side, file, 700, device, at);
       bench.run_until([&] { return both_handshakes(set); }, 200, "doorbell accepted");
       const uint64_t A = handshake_cycle(set);
       uint64_t low_through = A, high_by = A + LINE_BOUND_CYCLES;
@@ -440,11 +448,14 @@ BC_TEST(limit_stopped_release, 3000000) {
                   side_name(side), file, timer ? "timer release" : "count release",
                   (unsigned long long)A, (unsigned long long)high,
                   (unsigned long long)(low_through + 1), (unsigned long long)high_by);
-      bench.note("%s, file %u, %s %u, PRESCALE %u: bound %llu cycles after the doorbell, line "
-                 "after %llu%s",
-                 side_name(side), file, timer ? "TIMER" : "COUNT", timer ? timer : count, prescale,
-                 (unsigned long long)(high_by - A),
-                 (unsigned long long)(high ? high - A : 0), stopped ? ", bank stopped" : "");
+      if (verbose)
+        bench.note("%s, file %u, %s %u, PRESCALE %u: bound %llu cycles after the doorbell, line "
+                   "after %llu%s",
+                   side_name(side), file, timer ? "TIMER" : "COUNT", timer ? timer : count,
+                   prescale, (unsigned long long)(high_by - A),
+                   (unsigned long long)(high ? high - A : 0), stopped ? ", bank stopped" : "");
+      if (at != 0) bench.check(A == at, "%s: doorbell planned at %llu accepted at %llu",
+                               side_name(side), (unsigned long long)at, (unsigned long long)A);
       const int64_t margin = high ? int64_t(high) - int64_t(high_by) : INT64_MAX;
       (timer ? worst_timer : worst_count) =
           std::max(timer ? worst_timer : worst_count, margin);
@@ -452,12 +463,38 @@ BC_TEST(limit_stopped_release, 3000000) {
 
       bench.apb_write(uint16_t(BC_CFG_MODERATION(file)), 0);
       claim_empty(bench, file);
+      return high ? high - A : 0;
     };
 
     for (const TimerCase &each : timers)
       for (unsigned repeat = 0; repeat < 2; ++repeat)
-        run(any_file(bench), 0, each.timer, each.prescale);
-    for (unsigned count : counts) run(any_file(bench), count, 0, 0);
+        run(any_file(bench), 0, each.timer, each.prescale, 0, true);
+    for (unsigned count : counts) run(any_file(bench), count, 0, 0, 0, true);
+
+    // The timer scanner visits a file once every FILES_PER_BANK cycles, so
+    // doorbells in that many consecutive cycles, counted from a fixed cycle,
+    // meet every phase of the scanner and of the moderation prescaler.
+    const TimerCase sweeps[] = {{0, 1}, {3, 2}};
+    for (const TimerCase &each : sweeps) {
+      const unsigned file = any_file(bench);
+      const uint64_t origin = bench.cycle;
+      uint64_t latest = 0, earliest = UINT64_MAX;
+      for (uint64_t phase = 0; phase < files_per_bank; ++phase) {
+        const uint64_t after = bench.cycle + 400;
+        uint64_t at = origin + phase;
+        if (at < after) at += (after - at + files_per_bank - 1) / files_per_bank * files_per_bank;
+        const uint64_t seen = run(file, 0, each.timer, each.prescale, at, false);
+        latest = std::max(latest, seen);
+        earliest = std::min(earliest, seen);
+      }
+      bench.note("%s, file %u, TIMER %u, PRESCALE %u, doorbells at %llu phases of the scanner: "
+                 "line %llu to %llu cycles after the doorbell, bound %llu",
+                 side_name(side), file, each.timer, each.prescale,
+                 (unsigned long long)files_per_bank, (unsigned long long)earliest,
+                 (unsigned long long)latest,
+                 (unsigned long long)(LINE_BOUND_CYCLES + each.timer * (each.prescale + 1) +
+                                      files_per_bank));
+    }
 
     bench.note("%s: %u releases, %u of them into a stopped bank", side_name(side), rounds,
                stopped_rounds);
