@@ -148,7 +148,7 @@ that each file carries the load of one hot file at full size. Without that,
 the operations racing on each of the four files of the reduced size gave the
 scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 178 tests run, and at reduced size 145. These tests run at full
+At mid size 182 tests run, and at reduced size 149. These tests run at full
 size only:
 
 .. list-table::
@@ -156,7 +156,7 @@ size only:
 
    * - tests
      - reason
-   * - ``perf_throughput``, ``perf_line_latency``, ``perf_claim_latency``, ``perf_storm``, ``perf_idle``, ``perf_throughput_dual``, ``perf_remote_latency``, ``perf_storm_dual``, ``perf_idle_remote``
+   * - ``perf_throughput``, ``perf_line_latency``, ``perf_claim_latency``, ``perf_storm``, ``perf_idle``, ``perf_throughput_dual``, ``perf_remote_latency``, ``perf_storm_dual``, ``perf_idle_remote``, ``perf_limit_isolation``, ``perf_limit_isolation_remote``, ``perf_limit_throughput``, ``perf_limit_throughput_dual``, ``perf_limit_latency``, ``perf_limit_storm``, ``perf_limit_idle``
      - the targets are stated for the full-size block
    * - ``model_selftest``, ``wired_model_selftest``, ``unit_bank``
      - they check a reference model or the bank unit alone, at sizes that they set themselves
@@ -1483,6 +1483,50 @@ R channels of both ports are held off at random.
    * - ``perf_idle_remote``
      - ``perf_idle`` after remote traffic: no SRAM access, running bank or
        ``o_qactive`` in 500 cycles that follow 128 idle ones
+   * - ``limit_write_race``
+     - writes of a limiter's enable, match, mask and burst that complete from
+       4 cycles before to 4 cycles after the later handshake of a doorbell of
+       its device, with address and data together, address first and data
+       first, on both doorbell ports. A doorbell whose handshakes follow the
+       write must be decided under the new fields, one answered within two
+       cycles of it under the old ones, and each must leave the token count
+       of its side. ``THROTTLE_COUNT`` and ``THROTTLED`` must match
+   * - ``limit_quiesce_fill``
+     - buckets drained on both ports, a quiescence with the clock stopped, and
+       the next full burst must pass, also for a limiter of rate 0. A device
+       then floods each port while ten quiescence requests are made. Each must
+       be denied, and the device must pass its burst and one token a tick, at
+       most and at least that less 2
+   * - ``limit_stopped_release``
+     - count and timer releases of a moderated file whose doorbell, matched by
+       a limiter, finds its bank stopped, on both ports. The line must stay
+       low and rise within the bounds of the Moderation section, computed in
+       the test and printed with the cycle seen. Two timer settings are also
+       rung at every phase of the timer scanner, in ``FILES_PER_BANK``
+       consecutive cycles counted from a fixed cycle
+   * - ``limit_tick_phase``
+     - ``RATE_PRESCALE`` written at a known cycle. Doorbells one at a time and
+       back to back away from ticks must pass and be throttled exactly,
+       ``LIMIT_TOKENS`` read in tick cycles and two cycles later must show
+       each refill, doorbells at -4 to +4 cycles from a tick into an empty
+       bucket must pass exactly when their outcome is fixed, and rewrites of
+       ``RATE_PRESCALE`` in mid period and in a tick cycle must move the ticks
+       as specified
+   * - ``perf_limit_isolation``, ``perf_limit_isolation_remote``
+     - the isolation target on each doorbell port (see Measurements)
+   * - ``perf_limit_throughput``, ``perf_limit_throughput_dual``
+     - ``perf_throughput`` and ``perf_throughput_dual`` with every device
+       behind a limiter that never runs dry. No doorbell may be throttled
+   * - ``perf_limit_latency``
+     - ``perf_line_latency`` on both doorbell ports with every doorbell matched
+       by a limiter
+   * - ``perf_limit_storm``
+     - ``perf_storm_dual`` with every device behind a limiter that never runs
+       dry
+   * - ``perf_limit_idle``
+     - ``perf_idle_remote`` after throttled traffic on both ports, with
+       ``RATE_PRESCALE`` 3. The drained buckets must be full after the idle
+       time, and a quiescence request must then be accepted
    * - ``wired_model_selftest``
      - the wired model and the power checker on their own: route decoding and
        refusals at both sizes, edge and level sources, completion, every step
@@ -1745,6 +1789,56 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
        idle cycles, and banks running
      - 0
      - 0 and 0
+   * - ``perf_limit_isolation``
+     - doorbells accepted per cycle on the doorbell port over 20,000 cycles,
+       refused ones included. Devices A and B each offer every other
+       doorbell to uniform random files, claims run at a tenth of the
+       doorbell rate, A is limited to 1 token per 64 cycles with a burst of
+       16, and B's limiter adds 40 tokens a tick against B's 32
+     - at least 0.9
+     - 0.999
+   * - ``perf_limit_isolation``
+     - doorbells of B not answered OKAY, and sets of A against 16 plus the
+       ticks from the fill of A's bucket to its last check
+     - 0, and from 14 to 16 plus the ticks
+     - 0, and 328 with 312 ticks
+   * - ``perf_limit_isolation_remote``
+     - the same on the remote doorbell port
+     - at least 0.9, 0, and from 14 to 16 plus the ticks
+     - 1.000, 0, and 328 with 312 ticks
+   * - ``perf_limit_throughput``
+     - ``perf_throughput`` with 8 devices, each behind a limiter that never
+       runs dry
+     - at least 0.9
+     - 0.988, none throttled
+   * - ``perf_limit_throughput_dual``
+     - ``perf_throughput_dual`` with the same 8 devices on each doorbell port
+     - at least 0.9 each
+     - 0.916 and 0.916, none throttled
+   * - ``perf_limit_latency``
+     - worst cycles from a doorbell's handshakes to an asserted line, 64 idle
+       files on each doorbell port, 16 of them in a stopped bank, every
+       doorbell matched by a limiter
+     - at most 16
+     - 12 and 12
+   * - ``limit_stopped_release``
+     - latest timer and count release into a stopped bank past the bound of
+       the Moderation section, on each doorbell port, with the timer
+       doorbells of two settings placed at every phase of the scanner
+     - at most 0
+     - -2 and -3 on each port (``TIMER`` 1, ``PRESCALE`` 0: the line up to
+       79 cycles after the doorbell against 81)
+   * - ``perf_limit_storm``
+     - SRAM reads per doorbell in the storm of ``perf_storm_dual``, every
+       device behind a limiter that never runs dry
+     - at most 0.6
+     - 0.0002 (8 reads for 35,084 doorbells)
+   * - ``perf_limit_idle``
+     - cycles with ``o_qactive`` high, SRAM reads and writes in 500 idle
+       cycles after 128 idle ones, and banks running, with ``RATE_PRESCALE``
+       3 and the buckets drained by throttled traffic refilling
+     - 0
+     - 0, 0 and 0
    * - ``wired_edge_all``
      - worst cycles from the clock edge that samples a wired edge to the line
        of its idle, unmoderated file, 16 edges, 8 of them shorter than a
@@ -1858,6 +1952,11 @@ The rows of ``perf_throughput_dual``, ``perf_remote_latency``,
 ``perf_storm_dual`` and ``perf_idle_remote`` were read from their runs in the
 ``make coverage`` run with the remote port (see Coverage), on the full-size
 Verilator build.
+
+The rows of the rate limiter tests were read from ``make -C dv run`` of each
+test at full size, with the harness built by the simulator. ``perf_idle`` and
+``perf_idle_remote`` were run again on the same build and gave the figures
+above unchanged.
 
 Coverage
 --------
