@@ -148,7 +148,7 @@ that each file carries the load of one hot file at full size. Without that,
 the operations racing on each of the four files of the reduced size gave the
 scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 168 tests run, and at reduced size 135. These tests run at full
+At mid size 178 tests run, and at reduced size 145. These tests run at full
 size only:
 
 .. list-table::
@@ -1390,6 +1390,56 @@ R channels of both ports are held off at random.
    * - ``remote_refusal_order``
      - in 32 rounds, a refusal for a closed file must be answered after an
        older remote doorbell that waits for its busy bank
+   * - ``limit_refusal_order``
+     - six rounds of 40 writes, three on each doorbell port, with 32 held
+       open by B and then released. Throttled, passed, dropped, SLVERR and
+       DECERR writes and closed-file refusals are mixed, and every response
+       must come in address order with the code that the limiter's tokens
+       give in that order, which the model must also allow. The counters,
+       ``THROTTLED``, ``LIMIT_TOKENS`` and a ``TAKE`` of every file follow
+   * - ``limit_remote_closed``
+     - eight rounds of 48 remote doorbells from limited devices to open and
+       closed files, half with B held. A closed-file refusal must count in
+       ``REMOTE_ERR_COUNT`` and take no token, a throttle in
+       ``THROTTLE_COUNT`` only. A disabled limiter that matches is passed
+       over, a later enabled one is shadowed, and two devices share a masked
+       limiter's bucket
+   * - ``limit_remote_busy``
+     - eight throttled remote doorbells to two files held open by B across
+       a ``REMOTE_EN`` write that closes one of them or a third file, with
+       ``REMOTE_BUSY`` read as 0. Then a closing
+       write swept from 6 cycles before a doorbell of an empty bucket to 10
+       after, and an opening write swept around a doorbell of a bucket with
+       one token. Each doorbell must be refused as closed or decided by its
+       limiter as its handshakes and the write's cycle require, with exactly
+       one count, and a closed-file refusal must leave the token to the next
+       doorbell
+   * - ``limit_clear_race``
+     - a write that clears ``THROTTLED`` or ``THROTTLE_COUNT`` swept from 4
+       cycles before a stream of 10 throttles, one a cycle, to 12 after it,
+       on each port. A throttle paired in the write's cycle or later must
+       survive the clear, and one shown more than 4 cycles before it must
+       not
+   * - ``limit_err_irq``
+     - ``o_err_irq`` under every setting of ``ERR_CTRL``: low with
+       ``THROTTLED`` set while ``THROTTLE_IRQ`` is 0, high while a bit of
+       either port is set, low once both are cleared, and beside an injected
+       double-bit error with each enable. Every level must be reached within
+       8 cycles and kept for 40
+   * - ``limit_reset``
+     - four resets in mid-traffic on both ports with limiters armed, a long
+       prescale and ``THROTTLE_IRQ`` set. Every limiter register, the
+       prescale and ``ERR_CTRL`` must read 0 from the first cycle after
+       reset, doorbells of a device that had an empty bucket, held through
+       initialization, must pass, and a bucket of one token must refill
+       every cycle under the reset ``PRESCALE`` of 0
+   * - ``limit_random``
+     - both doorbell ports ring from eight devices with errors, drops and
+       reads while cores claim, and ``LIMIT_MATCH``, ``LIMIT_CFG``,
+       ``RATE_PRESCALE``, ``REMOTE_EN``, ``THROTTLED``, ``THROTTLE_COUNT``
+       and ``ERR_CTRL`` are written at random times, for 20,000 cycles
+       (12,000 at reduced size). Both ports must throttle and pass
+       doorbells. Run with three seeds
    * - ``perf_throughput_dual``
      - ``perf_throughput`` with both doorbell ports ringing every cycle. Each
        must accept at least 0.9 doorbells a cycle
@@ -3867,6 +3917,58 @@ on copies of the testbench with deliberate test bugs, each run with
      - ``wired_mixed_random_s3@mid``
      - 75 read mismatches, the first a claim of file 22 at cycle 1,508 that
        returned 439 where 1,004 was allowed
+
+The nine runs of the rate limiter tests (``limit_refusal_order`` to
+``limit_random_3``) passed with ``make -C dv run`` at full, mid and reduced
+size, and each of the seven tests also passed with seeds 1 to 5 at each size.
+Each test was shown to fail on a copy of the testbench with a deliberate test
+bug, run at reduced size:
+
+.. list-table::
+   :header-rows: 1
+
+   * - deliberate test bug
+     - run
+     - result
+   * - the expected responses give each limiter one token fewer
+     - ``limit_refusal_order``
+     - write 26 of round 0 answered OKAY where a throttle was expected, also
+       outside what the model allows, and ``THROTTLE_COUNT`` 6 where 7 was
+       expected
+   * - a closed-file refusal takes a token in the expected responses
+     - ``limit_remote_closed``
+     - write 6 of round 0 answered OKAY where a throttle was expected, and
+       ``THROTTLE_COUNT`` 20 where 22 was expected
+   * - the opening sweep expects the second doorbell to be throttled also
+       after a closed-file refusal
+     - ``limit_remote_busy``
+     - every offset at which the first doorbell was refused as closed
+       failed
+   * - a throttle paired up to 3 cycles before a clear is taken to survive it
+     - ``limit_clear_race``
+     - ``THROTTLED`` read 0 and ``THROTTLE_COUNT`` below the bound wherever
+       the clear fell inside the stream
+   * - the scoreboard restarts ``THROTTLE_COUNT`` 6 cycles after its clear
+     - ``limit_clear_race``
+     - the scoreboard flagged the reads, the first 10 where 6 to 9 were
+       allowed
+   * - the scoreboard leaves the remote port's ``THROTTLED`` out of
+       ``o_err_irq``
+     - ``limit_err_irq``
+     - the scoreboard flagged ``o_err_irq`` high from cycle 229 with the
+       remote bit still set
+   * - the rate model is not reset with the design
+     - ``limit_reset``
+     - the scoreboard flagged ``LIMIT_CFG[0]`` read as 0 after the first
+       reset, where the old value was expected
+   * - the rate model refills one token more at each tick
+     - ``limit_random_1``
+     - the scoreboard flagged a throttle of device ``0x0010`` at cycle 348
+       as a doorbell that had to pass
+   * - the scoreboard ignores the clears of ``THROTTLE_COUNT``
+     - ``limit_random_2``
+     - the scoreboard flagged the first read after a clear, 3 where 354 was
+       expected
 
 With the scoreboard and the swap line bounds as they are now, every line of
 ``make -C dv list`` except ``unit_bank`` passed with ``make -C dv run``: 108
