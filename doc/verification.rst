@@ -3944,7 +3944,7 @@ bug, run at reduced size:
      - ``limit_remote_busy``
      - every offset at which the first doorbell was refused as closed
        failed
-   * - a throttle paired up to 3 cycles before a clear is taken to survive it
+   * - a throttle paired up to 4 cycles before a clear is taken to survive it
      - ``limit_clear_race``
      - ``THROTTLED`` read 0 and ``THROTTLE_COUNT`` below the bound wherever
        the clear fell inside the stream
