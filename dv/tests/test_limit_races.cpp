@@ -900,7 +900,7 @@ BC_TEST(limit_err_irq, 1000000) {
 // first doorbells after initialization are not limited, and the prescaler
 // ticks every cycle, as PRESCALE 0 gives, although a long prescale ran
 // before the reset.
-BC_TEST(limit_reset, 1500000) {
+BC_TEST(limit_reset_traffic, 1500000) {
   start(bench, 100);
   bench.apb.gap_pct = 0;
   const std::vector<unsigned> files = fold({0, 1, 2, 3, 100, 101, 400});
