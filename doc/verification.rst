@@ -148,7 +148,7 @@ that each file carries the load of one hot file at full size. Without that,
 the operations racing on each of the four files of the reduced size gave the
 scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 187 tests run, and at reduced size 154. These tests run at full
+At mid size 188 tests run, and at reduced size 154. These tests run at full
 size only:
 
 .. list-table::
@@ -175,7 +175,9 @@ four files. ``swap_bound_load``, ``swap_bound_stretch``, ``swap_line_queue``,
 ``swap_queued``, ``swap_lines``, ``swap_queued_init`` and ``line_fair_swap``
 are left out there because they swap files of two different banks, and
 ``line_fair_bank`` because it needs more lower files in its bank than the
-four of the reduced size. ``steer_burst_wake``, ``steer_round_robin``,
+four of the reduced size. ``line_rescan_chain`` is left out there as well,
+because a chain of at most 3 files is all that a bank of four holds, and the
+mid size runs it. ``steer_burst_wake``, ``steer_round_robin``,
 ``steer_sleep_race`` and ``steer_mixed_sets`` pick among several member
 cores, and the reduced size has one. ``idle_all_units``, ``idle_bank_min``,
 ``mod_limits``, ``q_level_race``, ``q_stopped_edge``, ``q_stopped_gap``,
@@ -442,7 +444,9 @@ Bus-functional models
    * - cores
      - each core watches the lines of its four slots and claims at a set rate,
        with a limit of claims open per slot, and writes ``COMPLETE`` with the
-       claim result
+       claim result. The rate is set per cycle, or as a share of the doorbells
+       accepted on both doorbell ports. With a share, a claim that finds no
+       asserted line within its limit is started as soon as one is found
    * - save and restore
      - saves a file with ``ENABLE`` and ``TAKE`` bursts of random lengths and
        restores it with ``ENABLE``, ``THRESHOLD``, ``DELIVER`` and
@@ -916,6 +920,17 @@ R channels of both ports are held off at random.
        ``STATUS.SWAP_BUSY`` as 0, with at most ``FILES_PER_BANK - 1``
        changes of lower files of its bank seen from two cycles after that
        read, and the partner's line must show within 16
+   * - ``line_rescan_chain``
+     - claims to the lowest 3, 7, 15 or 63 files of a bank (3 or 7 at mid
+       size) start together, each emptying its file, so that their rescans
+       and line changes follow one another. Each file holds one identity for
+       its claim and, in two further forms, 1 or 3 identities in higher words,
+       which ``CLEAR_PEND`` writes started with the claim remove, so that a
+       rescan can find its word emptied. A doorbell to the idle, unmoderated
+       file with the highest local index comes at every offset from the
+       claims until the chain has settled, one cycle apart for 48 cycles and
+       then 5 apart. Its line must rise within the bound below, and every
+       claim result and line is checked against the model
    * - ``swap_claim_clear``
      - 16 swaps written right after eight ``CLAIM`` reads alternating with
        eight ``CLEAR_PEND`` writes on one slot, each claim emptying its word
@@ -1734,10 +1749,14 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
      - result
    * - ``perf_throughput``
      - doorbells accepted per cycle over 20,000 cycles after initialization,
-       identities uniform over all files with every identity enabled, claims
-       at a tenth of the doorbell rate (1,999 claims)
+       identities uniform over all files with every identity enabled, one
+       claim started for every ten doorbells accepted (1,973 claims)
      - at least 0.9
      - 0.987
+   * - ``perf_throughput``
+     - claims accepted per doorbell accepted over the same 20,000 cycles
+     - 0.09 to 0.11
+     - 0.0999
    * - ``perf_line_latency``
      - worst cycles from the cycle in which a doorbell's address and data have
        both been accepted to an asserted line, on 64 idle files, 16 of them in
@@ -1776,10 +1795,15 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
      - 6
    * - ``perf_throughput_dual``
      - doorbells accepted per cycle on each doorbell port over 20,000 cycles,
-       both ports ringing uniform random files, claims at a tenth of the
-       doorbell rate
+       both ports ringing uniform random files, one claim started for every
+       ten doorbells accepted on the two ports
      - at least 0.9 each
-     - 0.918 and 0.920
+     - 0.919 and 0.919
+   * - ``perf_throughput_dual``
+     - claims accepted per doorbell accepted on both ports over the same
+       20,000 cycles
+     - 0.09 to 0.11
+     - 0.1000
    * - ``perf_remote_latency``
      - worst cycles from a remote doorbell's address and data handshakes to
        an asserted line, 64 idle files, some in a stopped bank
@@ -1904,10 +1928,85 @@ operation in the bank. The SRAM counts are the design's own ``SRAM_READS``,
      - -90, -96 and -90, the line up to 33, 123 and 33 cycles after the last
        edge
 
-The rows of ``perf_throughput_dual``, ``perf_remote_latency``,
-``perf_storm_dual`` and ``perf_idle_remote`` were read from their runs in the
-``make coverage`` run with the remote port (see Coverage), on the full-size
-Verilator build.
+The rows of ``perf_remote_latency``, ``perf_storm_dual`` and
+``perf_idle_remote`` were read from their runs in the ``make coverage`` run
+with the remote port (see Coverage), on the full-size Verilator build. The
+rows of ``perf_throughput`` and ``perf_throughput_dual`` come from
+``make -C dv run T=<name>`` on the full-size harness of the team simulator,
+after the claim agent took its rate from the doorbells accepted.
+
+The throughput target states its claim load as a tenth of the doorbell rate,
+and both throughput tests check it. The claim agent starts one claim for
+every ten doorbells accepted and holds one back only while no line is
+asserted, so over the 1,800 or more claims of a run the ratio moves only by
+the few claims still open at either end of the window. The band of 0.09 to
+0.11 allows a tenth of the load either way, far more than those claims, and
+fails a claim load that is further off.
+
+``line_rescan_chain`` bounds each line by the sum that Interrupt lines and
+Bank queues of the interface specification give for a doorbell that waits
+behind nothing in its own port: 16 cycles, the queue wait of the operations
+ahead of it with the rescans that they cause, and one cycle for each other
+file of the bank with a line change that can be taken ahead. The test counts
+as ahead every operation of the chain that its port accepted by the
+doorbell's response and that had not finished when the doorbell was
+accepted. A claim has finished once it is answered, and every operation of a
+file once the file's line has fallen, because the line falls only when the
+file is empty. Each counts 2 cycles, a claim 4 more when a clear of its file
+may have entered the bank first, and 2 cycles for each rescan that it can
+cause: one for a claim and one more for each clear of its file, and for the
+clears of a file in rising word order 3, 2 and 1 of three, or 1 of one. Only
+the 14 costliest count. A file of the chain counts as taken ahead while its
+line is still high when the doorbell is accepted, because a line that has
+fallen has sent the file's only change. The rescans of claims answered
+before the doorbell are not counted, although the specification's queue wait
+counts rescans still waiting in the bank, so the test's bound is the
+stricter one. The worst cases of this sum for the chains of the
+test are below, with the trial that came latest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - chain
+     - size
+     - worst case of the bound, cycles
+     - latest line, cycles
+     - its bound, cycles
+   * - one claim to each of 63 files
+     - full
+     - 16 + 8 x 4 + 63 = 111
+     - 21
+     - 107
+   * - a claim and a clear to each of 63 files
+     - full
+     - 16 + 8 x 10 + 6 x 4 + 63 = 183
+     - 28
+     - 182
+   * - a claim and 3 clears to each of 15 files
+     - full
+     - 16 + 8 x 14 + 6 x 8 + 15 = 191
+     - 35
+     - 187
+   * - one claim to each of 7 files
+     - mid
+     - 16 + 7 x 4 + 7 = 51
+     - 17
+     - 43
+   * - a claim and a clear to each of 7 files
+     - mid
+     - 16 + 7 x 10 + 7 x 4 + 7 = 121
+     - 28
+     - 106
+   * - a claim and 3 clears to each of 7 files
+     - mid
+     - 16 + 7 x 14 + 7 x 8 + 7 = 177
+     - 33
+     - 157
+
+The register port keeps at most 8 claims open, so no more than 8 claims are
+ahead, and at mid size the chain has only 7 files. A doorbell with nothing
+counted ahead keeps the bound of 16 cycles, and those lines rose 10 cycles
+after their doorbells at both sizes.
 
 Coverage
 --------
@@ -1918,7 +2017,7 @@ at two sizes, full and mid, and runs every test of the list that uses the
 harness, up to ``COVERAGE_JOBS`` at a time. A test runs at mid size when
 ``dv/tests/tests.list`` names mid among its sizes, and at full size
 otherwise. ``model_selftest`` and ``unit_bank`` do not run the harness and
-are left out. With the list as it is, 165 tests run at mid size and 15 at
+are left out. With the list as it is, 166 tests run at mid size and 15 at
 full size. The two builds start together, with half of ``JOBS`` compiler
 jobs each (``COVERAGE_BUILD_JOBS``) to bound their memory beside the other
 CI steps, and the tests of a size start as soon as its build ends, longest
@@ -3867,6 +3966,16 @@ round-robin choice both tests passed: the line rose at most 59 cycles after
 its doorbell behind 43 changes, and a moved line showed at most 50 cycles
 after the swap ended behind 48 changes.
 
+``line_rescan_chain`` passed with ``make -C dv run T=line_rescan_chain`` and
+``make -C dv run T=line_rescan_chain@mid``, with 561 doorbells at full size
+and 214 at mid size, 507 and 184 of them behind operations and line changes
+of the chain. The latest line rose 35 cycles after its doorbell at full size
+(bound 187) and 33 at mid size (bound 157), and a doorbell with nothing
+counted ahead rose in 10 cycles (bound 16). A copy of the test that left the
+queue wait out of its bound, a deliberate test bug, failed at mid size with
+lines up to 10 cycles past that bound, so the lines behind the chain do wait
+for it. The full-size run took 50 s.
+
 A copy of the scoreboard in which every moderation release was due 40
 cycles before its bound, a deliberate test bug, was run with
 ``make -C dv run T=mod_bank_stream@mid``. It flagged all 24 releases of the
@@ -4342,15 +4451,12 @@ Testbench bounds
   initialization are bounded only when no bank gets more than 8 of them and
   all can have been sent before it ends, because otherwise the gateway may
   still hold some of them.
-* The queue wait counts the rescans of the operations ahead, but not a
-  rescan still waiting for an operation that finished executing just before.
-  The margins of the item table are relied on to cover it, and no test
-  drives that case to its worst.
-* The testbench runs 155 tests at the mid size and 122 at the reduced size
-  as well as 164 at full size. Thirteen run at full size only: the five
-  performance tests, whose targets are stated at full size, the model and
-  bank self-tests, four tests whose set-up needs the full size and
-  ``wired_mixed_random_s1`` (see Sizes).
+* ``line_rescan_chain`` places doorbells behind up to 12 rescans of
+  answered claims and checks its lines against a bound without them, which
+  is stricter than the specification's. No test drives that case to its
+  worst.
+* The testbench runs 183 tests at full size, 170 at the mid size and 136 at
+  the reduced size. Seventeen run at full size only (see Sizes).
 * The scoreboard keeps at most 4,096 allowed states of a file. It merges
   states that differ only in which of several wired sets of one identity
   have executed, which holds while such sets settle in the order in which
