@@ -4127,13 +4127,13 @@ bug, run at reduced size:
      - result
    * - the expected responses give each limiter one token fewer
      - ``limit_refusal_order``
-     - write 26 of round 0 answered OKAY where a throttle was expected, also
-       outside what the model allows, and ``THROTTLE_COUNT`` 6 where 7 was
+     - write 21 of round 0 answered OKAY where a throttle was expected, also
+       outside what the model allows, and ``THROTTLE_COUNT`` 5 where 6 was
        expected
    * - a closed-file refusal takes a token in the expected responses
      - ``limit_remote_closed``
-     - write 6 of round 0 answered OKAY where a throttle was expected, and
-       ``THROTTLE_COUNT`` 20 where 22 was expected
+     - write 6 of round 0 answered OKAY where a throttle was expected, also
+       outside what the model allows
    * - the opening sweep expects the second doorbell to be throttled also
        after a closed-file refusal
      - ``limit_remote_busy``
@@ -4158,12 +4158,12 @@ bug, run at reduced size:
        reset, where the old value was expected
    * - the rate model refills one token more at each tick
      - ``limit_random_1``
-     - the scoreboard flagged a throttle of device ``0x0010`` at cycle 348
+     - the scoreboard flagged a throttle of device ``0x0012`` at cycle 1,503
        as a doorbell that had to pass
    * - the scoreboard ignores the clears of ``THROTTLE_COUNT``
      - ``limit_random_2``
-     - the scoreboard flagged the first read after a clear, 3 where 354 was
-       expected
+     - the scoreboard flagged the first read after a clear, 100 where 209 to
+       213 were allowed
 
 With the scoreboard and the swap line bounds as they are now, every line of
 ``make -C dv list`` except ``unit_bank`` passed with ``make -C dv run``: 108
