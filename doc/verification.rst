@@ -1503,10 +1503,9 @@ R channels of both ports are held off at random.
    * - ``limit_remote_busy``
      - eight throttled remote doorbells to two files held open by B across
        a ``REMOTE_EN`` write that closes one of them or a third file, with
-       ``REMOTE_BUSY`` read as 0. Then a closing
-       write swept from 6 cycles before a doorbell of an empty bucket to 10
-       after, and an opening write swept around a doorbell of a bucket with
-       one token. Each doorbell must be refused as closed or decided by its
+       ``REMOTE_BUSY`` read as 0. Then a closing write swept from 6 cycles
+       before a doorbell of an empty bucket to 10 after, and an opening
+       write swept around a doorbell of a bucket with one token. Each doorbell must be refused as closed or decided by its
        limiter as its handshakes and the write's cycle require, with exactly
        one count, and a closed-file refusal must leave the token to the next
        doorbell
