@@ -277,10 +277,10 @@ module bc_doorbell_port
 
   // check stage
   // A paired doorbell spends one cycle in a check stage, where its limiter
-  // decides and, on the remote port, the enable of its file is selected,
-  // before it reaches the push register. Neither would fit in the push
-  // register's cycle, whose request runs on through the bank router into the
-  // bank queues. A spare entry behind the skid entry gives a doorbell in the
+  // decides and, on the remote port, its file's enable refuses it, before it
+  // reaches the push register. Neither would fit in the push register's
+  // cycle, whose request runs on through the bank router into the bank
+  // queues. A spare entry behind the skid entry gives a doorbell in the
   // stage a place whatever the router does, so the pairing waits on flops
   // alone and the router's ready stays off it.
   always_ff @(posedge i_clk) begin
@@ -368,36 +368,52 @@ module bc_doorbell_port
   end
 
   // remote access check
+  // The enable of the file is selected in the pairing cycle, from the enables
+  // as they stand after that cycle's edge with a REMOTE_EN write of the same
+  // cycle applied, and carried into the check stage. The check thus sees the
+  // enables of its own cycle, and the limiter's take starts from a flop
+  // rather than from the 512-way select.
   if (REMOTE) begin : g_remote
     localparam int PLACE_W = LOCAL_W + BANK_W;
 
     logic [ NUM_FILES-1:0] enable_r;
+    logic [ NUM_FILES-1:0] enable_nxt;
     logic [2**PLACE_W-1:0] enable_by_place;
+    logic                  open_nxt;
+    logic                  open_r;
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        enable_r <= '0;
-      end else begin
-        for (int f = 0; f < NUM_FILES; f++) begin
-          if (i_remote_en_write && f / APB_DATA_W == int'(i_remote_en_index)) begin
-            enable_r[f] <= i_remote_en_wdata[f%APB_DATA_W];
-          end
+    always_comb begin
+      enable_nxt = enable_r;
+      for (int f = 0; f < NUM_FILES; f++) begin
+        if (i_remote_en_write && f / APB_DATA_W == int'(i_remote_en_index)) begin
+          enable_nxt[f] = i_remote_en_wdata[f%APB_DATA_W];
         end
       end
     end
 
-    // The enables are laid out by bank and local file, so that the select
-    // takes its index straight from the entry's flops.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) enable_r <= '0;
+      else enable_r <= enable_nxt;
+    end
+
+    // The enables are laid out by bank and local file, the fields that the
+    // address entries carry, so the select needs no decode of its own.
     always_comb begin
       enable_by_place = '0;
       for (int f = 0; f < NUM_FILES; f++) begin
         enable_by_place[{
           file_local(FILE_W'(f), BANK_BITS), file_bank(FILE_W'(f), BANK_BITS)
-        }] = enable_r[f];
+        }] = enable_nxt[f];
       end
     end
 
-    assign open = enable_by_place[{check_r.req.op.local_file, check_r.req.bank}];
+    assign open_nxt = enable_by_place[{aw_cur.local_file, aw_cur.bank}];
+
+    always_ff @(posedge i_clk) begin
+      if (complete) open_r <= open_nxt;
+    end
+
+    assign open = open_r;
     assign o_remote_en = enable_r;
 
     // busy marks
