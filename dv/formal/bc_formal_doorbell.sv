@@ -397,11 +397,15 @@ module bc_formal_doorbell
 
   assign passed_set = REMOTE && paired_r && fresh_set && !fresh_closed && !fresh_throttled;
 
+  logic check_open;
+
   if (REMOTE) begin : g_marks
+    assign check_open = dut.g_remote.open_r;
     assign main_mark  = dut.g_remote.main_mark_r;
     assign skid_mark  = dut.g_remote.skid_mark_r;
     assign spare_mark = dut.g_remote.spare_mark_r;
   end else begin : g_no_marks
+    assign check_open = 1'b1;
     assign main_mark  = 1'b0;
     assign skid_mark  = 1'b0;
     assign spare_mark = 1'b0;
@@ -734,7 +738,8 @@ module bc_formal_doorbell
         assert (remote_en == en_r);
         if (dut.check_valid_r && dut.check_r.resp == AXI_RESP_OKAY)
           assert (int'(dut.check_r.req.bank) < NUM_BANKS
-                  && int'(dut.check_r.req.op.local_file) < NUM_FILES / NUM_BANKS);
+                  && int'(dut.check_r.req.op.local_file) < NUM_FILES / NUM_BANKS
+                  && check_open == en_r[fresh_file]);
         for (int k = 0; k < 2; k++) begin
           if (k < int'(dut.aw_count_r) && dut.aw_hold_r[k].resp == AXI_RESP_OKAY)
             assert (int'(dut.aw_hold_r[k].bank) < NUM_BANKS
