@@ -27,7 +27,9 @@ Units
    * - module
      - function
    * - ``bc_doorbell_port``
-     - AXI4 slave on the mesh, decodes doorbell pages into set operations, answers errors, returns each response once its set has entered its bank queue; its second instance, with ``REMOTE`` set, is the remote doorbell port and adds the remote enables and the access check
+     - AXI4 slave on the mesh, decodes doorbell pages into set operations, answers errors, checks each doorbell against its device's rate limiter, returns each response once its set has entered its bank queue; its second instance, with ``REMOTE`` set, is the remote doorbell port and adds the remote enables and the access check
+   * - ``bc_rate_limit``
+     - the limiter table of one doorbell port: match of a device ID, token buckets, refill and ``THROTTLED`` bits
    * - ``bc_reg_port``
      - AXI4 slave for the slot pages, decodes every register into bank operations, reserves read-response space before it pushes a read, returns responses in order
    * - ``bc_remap``
@@ -57,7 +59,7 @@ Units
    * - ``bc_line_router``
      - one flop per slot, driven by line events
    * - ``bc_apb_cfg``
-     - configuration registers, error status, injection and counters
+     - configuration registers, error status, injection, counters, the rate prescaler and the decode of the limiter windows
    * - ``bc_steering``
      - core sets, ``CORE_SET`` registers and the round-robin pick of a core for steered wired messages
    * - ``bc_power``
@@ -143,11 +145,10 @@ Remote doorbell port
 
 The remote doorbell port (``u_remote_port``) is a second instance of
 ``bc_doorbell_port`` with the parameter ``REMOTE`` set. It shares the decode,
-holding queues, push register, skid entry and response queue of the doorbell
-port, and adds a check stage between the pairing of address and data and
-the push register, and a spare entry behind the skid entry. With ``REMOTE``
-clear neither is built, and the doorbell port keeps its cycles and its
-paths.
+holding queues, check stage, push register, skid and spare entries, rate
+limiter and response queue of the doorbell port, and adds the remote enables
+and the access check. The check stage lies between the pairing of address
+and data and the push register, and the spare entry behind the skid entry.
 
 The 512 ``REMOTE_EN`` bits are flops in the remote instance. The
 configuration port decodes a write of ``REMOTE_EN[j]`` in the access phase
@@ -156,18 +157,23 @@ edge that completes the transfer. Reads of ``REMOTE_EN`` take the bits back
 from the port.
 
 A doorbell that is paired in one cycle sits in the check stage in the next,
-whatever the state of the push register. There the enable of its file is
-selected from a copy of the bits ordered by local index and bank, so the
-512-way select takes its index from the stage's own flops with no decode in
-front of it. A legal doorbell to a closed file leaves the stage as an error
-entry with SLVERR, no set and no drop, and from then on it is handled like
-any other error of the port, in order with the other responses. The outcome
-is fixed in the entry, so a set that waits for its bank keeps the enable it
-was checked against. The stage adds one cycle, and a remote doorbell reaches
-its line in 12 cycles against 11 for the doorbell port (see Budgets). It is
-there because the select, placed in the push register's cycle, lengthened
-the path through the bank router into the bank queues past the clock period
-by about 0.3 ns in synthesis.
+whatever the state of the push register. The enable of its file is selected
+in the pairing cycle from a copy of the bits ordered by local index and bank,
+the fields that the address entry carries, and is registered with the
+doorbell. The select reads the bits as they will stand after the edge that
+ends the pairing cycle, with a ``REMOTE_EN`` write of that cycle applied, so
+the registered bit is the enable of the check stage's own cycle. A legal
+doorbell to a closed file leaves the stage as an error entry with SLVERR, no
+set and no drop, and from then on it is handled like any other error of the
+port, in order with the other responses. The outcome is fixed in the entry,
+so a set that waits for its bank keeps the enable it was checked against.
+
+The check has a stage of its own because the select, placed in the push
+register's cycle, lengthened the path through the bank router into the bank
+queues past the clock period by about 0.3 ns in synthesis. Placed in the
+check stage itself, it lay in front of the limiter's token update and missed
+the clock by 79 ps, so it was moved into the pairing cycle, where it ends at
+a flop.
 
 The check stage holds an entry for one cycle only. The push register, the
 skid entry and the spare entry form a queue of three, which the router
@@ -195,7 +201,7 @@ cycle after the router takes the oldest set.
    * - 0
      - later of the address and data handshakes, pairing when the holding queues are empty
    * - 1
-     - check stage, against ``REMOTE_EN`` as it stands after the edge that ends cycle 0
+     - check stage, against ``REMOTE_EN`` as it stands after the edge that ends cycle 0, and against the rate limiter
    * - 2
      - push register, set offered to the bank router
    * - last cycle before the router takes the set
@@ -219,6 +225,77 @@ The remote port has its own drop and error outputs, counted in
 port's counters. Its valid inputs are in ``o_qactive``, its ``o_busy`` is in
 ``i_idle``, and its ready outputs take the same enable as those of the
 doorbell port.
+
+Rate limiting
+-------------
+
+Each doorbell port holds a rate limiter (``u_limit``, a ``bc_rate_limit``)
+with a table of its own of ``NUM_LIMITERS`` (32) limiters, so the two ports
+never share a bucket. A limiter keeps its match value and mask, enable, rate,
+burst, token count and ``THROTTLED`` bit in flops, 62 bits in all, about
+2,000 flops for each port. The device ID (``awuser``) is taken with the
+address into the address holding queue and leaves it when the doorbell is
+paired.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - doorbell
+   * - pairing
+     - the device ID of the address entry being paired is compared with every
+       enabled limiter under its mask, and a find-first gives a one-hot hit
+       vector, or 0 when no limiter matches, which is registered with the
+       doorbell
+   * - check stage
+     - the hit vector selects the hit limiter's token count; a doorbell that
+       would set takes a token when the count is not 0 and is throttled
+       otherwise
+   * - push register
+     - a set is offered to the bank router, a throttled doorbell retires
+
+The match reads the table as it stands in the pairing cycle, so a write that
+completes in that cycle applies to later doorbells only. The decision reads
+the hit vector, the token counts and the doorbell's outcome from flops. Only
+a doorbell that would set, one with ``OKAY``, an identity in range and, on
+the remote port, an open file, is passed to the limiter. A throttled doorbell
+leaves the stage as an entry with SLVERR, no set, no drop and a throttle
+mark, and keeps its place among the port's responses. When it leaves the
+push register the port pulses ``o_throttle`` instead of ``o_error``, and the
+configuration port counts it in the port's ``THROTTLE_COUNT``, registered
+once like the other counters. The refusal also sets the limiter's
+``THROTTLED`` bit, which a clearing write in the same cycle leaves set.
+
+The check stage holds one doorbell at a time, and doorbells enter it in
+address order, so two doorbells of one device in consecutive cycles are
+decided one after the other and the second sees the take of the first. The
+stage and the spare entry behind the skid entry are described under Remote
+doorbell port, and both ports have them. A doorbell reaches its line 12
+cycles after its handshakes on either port (see Budgets). The stage and the
+spare entry hold writes whose responses are still owed, which the port's
+``o_busy`` covers, so the Q-Channel needs no new term.
+
+Refill
+~~~~~~
+
+The rate prescaler in ``bc_apb_cfg`` counts cycles from reset and restarts
+at a tick and at a ``RATE_PRESCALE`` write. The tick is a flop loaded from
+the next count and period, so it is high in exactly the cycles whose count
+equals the ``PRESCALE`` in force, and it reaches both limiters. In a tick
+each bucket becomes ``min(BURST, tokens - take + RATE)``, from the count
+before the take. A ``LIMIT_CFG`` write fills its bucket to the new burst one
+cycle after the write, in the limiter itself. ``bc_power`` gives a fill pulse
+in the cycle in the stopped state whose request view is high, which is the
+cycle at whose end ``o_qacceptn`` rises, and every enabled bucket of both
+ports is then filled to its burst. Neither the ticks nor the fills count as
+activity, so they raise no ``o_qactive`` and start no bank clock.
+
+The configuration port decodes the two limiter windows in the access phase,
+with no wait state. Writes reach the limiter in the cycle in which the
+transfer completes, and reads take the table entry of the address's index
+combinationally from the limiter. ``THROTTLE_COUNT`` and the
+``THROTTLE_IRQ`` enable are held in ``bc_apb_cfg``, and ``o_err_irq`` ORs
+their term with the memory error term.
 
 Bank router
 -----------
@@ -407,7 +484,7 @@ counts as released in every state, so the reset state gives unmoderated
 delivery with the latency of the budget table.
 
 The release is registered before the line rule sees it, so a count release
-reaches ``o_irq`` one cycle later than an unmoderated line (12 cycles after
+reaches ``o_irq`` one cycle later than an unmoderated line (13 cycles after
 the doorbell on an idle bank). An urgent best takes the unmoderated path.
 
 ``MODERATION`` accesses reach only the slice of the file's bank. The
@@ -451,10 +528,10 @@ stays open for any time keeps its elapsed count exact or aged, and a later
 
 From the cycle in which the ``TIMER``-th tick after the opening is counted,
 the scan reaches the file within ``FILES_PER_BANK`` cycles, and ``o_irq``
-follows 6 cycles after that visit. On an idle bank the window opens 7 cycles
-after the doorbell, so ``o_irq`` rises at most ``13 + TIMER * (PRESCALE + 1)
-+ FILES_PER_BANK`` cycles after the doorbell, and at least ``15 + (TIMER - 1)
-* (PRESCALE + 1)`` cycles after it.
+follows 6 cycles after that visit. On an idle bank the window opens 8 cycles
+after the doorbell on either doorbell port, so ``o_irq`` rises at most
+``14 + TIMER * (PRESCALE + 1) + FILES_PER_BANK`` cycles after the doorbell,
+and at least ``16 + (TIMER - 1) * (PRESCALE + 1)`` cycles after it.
 
 ``o_timer_open`` is high while any file of the slice is open with ``TIMER``
 not 0, and also in the cycle in which such a window opens, so the block never
@@ -812,10 +889,8 @@ Budgets
 
    * - path
      - cycles
-   * - doorbell to line on an idle file
-     - handshakes 0, decode 1, router and queue 2, issue 3, read and correct 4, modify 5, write and update 6, selection 7, delivery 8, event choice 9, line event 10, ``o_irq`` 11
-   * - remote doorbell to line on an idle file
-     - handshakes 0, check 1, decode 2, then as above, ``o_irq`` 12
+   * - doorbell to line on an idle file, either doorbell port
+     - handshakes 0, check 1, decode 2, router and queue 3, issue 4, read and correct 5, modify 6, write and update 7, selection 8, delivery 9, event choice 10, line event 11, ``o_irq`` 12
    * - claim to response
      - address 0, decode and slot map 1, queue 2, issue 3, bank response 4, ``RVALID`` 5
    * - second claim to one file

@@ -2996,8 +2996,8 @@ hit vector of the check stage is one-hot or 0, which the unit asserts. The
 properties are held in ``bc_rate_limit_checker`` in ``dv/bind``, which keeps
 its own copy of the table and of every bucket from the writes, ticks and
 fills at the unit's ports, and which is bound into every ``bc_rate_limit``
-with each property as a concurrent assertion. The unit is not yet
-instantiated in ``bc_top``, so no test of the list runs the checker yet.
+with each property as a concurrent assertion. Both doorbell ports
+instantiate the unit, so every test of the list runs the checker on both.
 
 * ``bucket_bound``: over any run of cycles without a ``LIMIT_CFG`` write to
   the limiter or a fill of it, the doorbells that it passes number at most
@@ -3118,6 +3118,15 @@ test by ``bc_port_contract`` in ``dv/bind``:
    * - reset only in the first cycle
      - proof set-up; reset in mid-traffic is left to the tests
      - none needed
+
+The doorbell harness holds the port's rate limiter at 2 limiters
+(``NUM_LIMITERS`` of the port), with its table writes, ticks and fills and
+the device IDs free inputs, so limiters refuse doorbells in the proofs. The
+harness takes each refusal from the limiter as it comes and checks that it
+falls only on a doorbell that would set, that the doorbell is answered
+SLVERR in its place with no set, and that it retires with ``o_throttle`` and
+without ``o_error``. The power proofs also show that the limiters' fill
+comes in exactly the cycles whose ending edge raises ``o_qacceptn``.
 
 The harnesses of both ports (``bc_formal_doorbell`` and
 ``bc_formal_register``) take the AXI rule from one module,
@@ -3519,7 +3528,10 @@ average near 25, and every one was caught with a counterexample trace, in 15
 to 50 s. Rows F70 to F74 were run one after the other with
 ``dv/formal/bug.sh`` at a load average near 8, and again with
 ``make formal-bugs FORMAL_BUGS="F70 F71 F72 F73 F74" FORMAL_JOBS=2``, and
-every one was caught with a counterexample trace both times.
+every one was caught with a counterexample trace both times. Once the
+doorbell ports held their rate limiters, rows F20 to F23, F30 to F33 and
+F64 to F68 were run with ``make formal-bugs FORMAL_JOBS=3`` and every one
+was caught with a counterexample trace, in 1 to 135 s.
 
 .. list-table::
    :header-rows: 1
@@ -3679,6 +3691,26 @@ every one was caught with a counterexample trace both times.
      - ``gateway.path``
      - ``bc_steering``: the output stage takes a new message while it is stalled
      - caught, with a counterexample trace, in 219 s
+   * - F64
+     - ``doorbell.set``
+     - ``bc_doorbell_port``: a doorbell refused by its limiter still pushes its set and is answered OKAY
+     - caught, with a counterexample trace, in 20 s
+   * - F65
+     - ``doorbell.response``
+     - ``bc_doorbell_port``: a throttled doorbell is counted as an error, not as throttled
+     - caught, with a counterexample trace, in 31 s
+   * - F66
+     - ``doorbell.response``
+     - ``bc_doorbell_port``: the limiter can refuse a dropped or erroneous doorbell
+     - caught, with a counterexample trace, in 24 s
+   * - F67
+     - ``doorbell.remote_set``
+     - ``bc_doorbell_port``: a remote doorbell refused by its limiter still pushes its set
+     - caught, with a counterexample trace, in 16 s
+   * - F68
+     - ``power.answer``
+     - ``bc_power``: the rate limiters are filled in every stopped cycle
+     - caught, with a counterexample trace, in 1 s
    * - F70
      - ``rate_limit.bucket_bound``
      - ``bc_rate_limit``: a take in a tick cycle is not subtracted
