@@ -729,6 +729,69 @@ both ports with held write responses, error responses keeping their place, a
 Q-Channel request racing a remote address, reset and initialization gating,
 and the swap, in which the enable bit stays with the file.
 
+Findings of the rate limiting review
+------------------------------------
+
+Per-device doorbell rate limiting was reviewed as a change to the
+architecture before its RTL. The reviewer worked configuration writes that
+meet doorbells in the check, ticks that meet takes, a stopped clock, the
+moderated-file bounds with the new stage and the isolation target through the
+plan, and found four faults. The plan was changed for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 37 25
+
+   * - failing case
+     - severity
+     - fix
+     - test
+   * - A doorbell of device A matches limiter 0 (burst 16, 16 tokens) in the
+       cycle in which a write sets limiter 0 to enable 0 and burst 0. The
+       fill empties the bucket before the decision, and the doorbell is
+       throttled, although it had tokens under the old configuration and is
+       not limited under the new one. A set is lost.
+     - serious
+     - Match, mask and enable apply to doorbells paired after the write's
+       cycle, and the fill with the new rate and burst comes one cycle later,
+       so a doorbell paired in the write's cycle or earlier is decided on the
+       old tokens and its take is lost in the fill.
+     - ``limit_write_race``, the proof ``rate_limit.config_write``
+   * - Device A at 1 token per 64 cycles with a burst of 16 sends 16
+       doorbells, the block quiesces for 450,000 cycles, and A's next
+       doorbell is throttled although A is far below its rate.
+     - serious
+     - Every enabled bucket is filled to its burst when a quiescence ends. A
+       device that floods keeps the block from quiescing, so it never earns
+       the fill.
+     - ``limit_quiesce_fill``
+   * - With a decision stage of its own after the check stage, a doorbell
+       into a stopped bank for a file with a timer limit raises the line one
+       cycle past the timer release bound on both ports.
+     - serious
+     - The device is matched in the pairing cycle and decided in the one
+       check stage, so the doorbell port gains one cycle and the remote
+       doorbell port none.
+     - ``limit_stopped_release``, ``perf_limit_latency``
+   * - The prescaler's phase is not given, and a doorbell's check cycle moves
+       with router waits that the ports do not show, so the isolation count
+       cannot be derived.
+     - moderate
+     - The prescaler runs from reset and restarts on its write. A checker
+       allows either outcome for a doorbell whose possible check cycles hold
+       a tick, a fill or its bucket's last take, and the isolation target is
+       a range of two.
+     - ``perf_limit_isolation``, ``perf_limit_isolation_remote``,
+       ``limit_tick_phase``
+
+The review also named back-to-back doorbells of one device, both ports,
+refusals meeting the response order, ``REMOTE_EN`` and ``REMOTE_BUSY`` with
+the new stage, reset in mid-traffic, full entries behind the push register,
+the throughput target and the area budget. It reported faults only, so these
+cases are not recorded as worked through. Tests of them are
+``limit_back_to_back``, ``limit_refusal_order``, ``limit_remote_busy``,
+``limit_reset_traffic`` and ``perf_limit_throughput_dual``.
+
 Findings of the release review
 ------------------------------
 
