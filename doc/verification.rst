@@ -1092,7 +1092,9 @@ R channels of both ports are held off at random.
    * - ``idle_all_units``
      - traffic of every kind (doorbells, claims, edge, level and steered
        messages, a moderated file, a swap and sleeping cores), then the idle
-       measurement and a quiescence request that must be accepted
+       measurement and a quiescence request that must be accepted. Cores 40
+       and 41, the members of the steered set, never sleep, because the
+       test does not set the steering window (see Results)
    * - ``window_edges``
      - ``MODERATION`` and ``SLOT_FILE`` at the last file and at indices past
        it up to 1,023, which must answer ``PSLVERR``, read 0 and change no
@@ -4479,6 +4481,33 @@ in any of these runs. At mid size the ECC, error interrupt, random, power,
 Q-Channel, idle, wired mixed, swap and moderation random tests of the list
 (46 runs) passed as well. The rest of the list, the proofs, the mutant rows
 and coverage were not run again.
+
+``idle_all_units`` with seed 79 failed at full size once the local doorbell
+port had its check stage, with the line of slot 165 low from cycle 7,985 to
+the end while the scoreboard held identity 511 pending in file 165. The
+block was right and the test was wrong. The test let the members of the
+steered set (cores 40 and 41) fall asleep, but did not set the steering
+window of the scoreboard, so the wired model took every pick from the inputs
+at the trigger's edge alone. The message of source 11 raised at cycle 6,167
+found both cores awake, and the model picked core 40 after the pointer at
+core 41. Core 40 fell asleep at cycle 6,169. The block picked about 7 cycles
+after the edge, saw core 40 asleep and picked core 41, which the interface
+specification allows (section Steering). From then on the set's pointer in
+the block and in the model differed, and the last message (cycle 7,218)
+went to file 161, where core 40 claimed it, while the model expected it in
+file 165. The extra cycle of the local port only moved the random run onto
+this case. On the design before the change the test failed the same way
+with seeds 4 and 8 of seeds 1 to 10, and on the changed design with seeds 4,
+12, 30, 47, 50, 54 and 79 of seeds 1 to 60. With the steering window of 52
+cycles set instead, seeds 4, 12, 30, 47, 54 and 79 passed, but seeds 11,
+36, 50 and 52 took the scoreboard past its 65,536 orders to search in file
+161 or 165, because every later message of the set then had two targets. The members of the steered set now stay awake instead, and
+``steer_wake_race`` and ``everything_random`` keep covering a member that
+sleeps or wakes around the edge. The test then passed seeds 1 to 60 and 79
+at full size and seeds 1 to 10 and 79 at mid size, run with the harness
+alone, and seeds 1 to 10 at full size on the design before the change. At
+mid size the steered set is empty, because its cores are above the 16 cores
+of that size, so every steered message is dropped there.
 
 Known issues
 ------------

@@ -629,6 +629,9 @@ BC_TEST(idle_all_units, 600000) {
   wired.devices.edge_per_mille = 5;
   wired.wake.sleep_per_mille = 2;
   wired.wake.wake_latency = 25;
+  // The members of the steered set stay awake, because the block may take i_core_awake a few
+  // cycles after the trigger's edge and the wired model picks from the inputs at the edge.
+  wired.wake.may_sleep = [](unsigned core) { return core != 40 && core != 41; };
   bench.agents = {&wired.devices, &wired.wake, &wired.qchannel, &mesh, &cores};
   for (int n = 0; n < 6000; ++n) {
     if (n == 2000) bench.apb_post(true, BC_CFG_SWAP, slots[1] | slots[6] << 16);
