@@ -4667,10 +4667,15 @@ Testbench bounds
 * ``everything_random`` makes half of its Q-Channel requests after a quiet
   spell of 200 cycles, and those are accepted about half the time. The other
   half, made under load, are all denied.
-* The steering window of the wired model (48 cycles, used by
-  ``everything_random`` and ``steer_wake_race``) is an estimate from the
-  specification's queue wait figures, so it may be looser than the design's
-  limit.
+* The steering window of the wired model (52 cycles in
+  ``everything_random`` and 48 in ``steer_wake_race``) is an estimate from
+  the specification's queue wait figures, so it may be looser than the
+  design's limit. Without a window the model takes each steered pick from the
+  inputs at the trigger's edge, so a test without one must keep the members
+  of a steered set awake. With one, every later message of a set whose pick
+  was uncertain has two targets, which took ``idle_all_units`` past the
+  scoreboard's search limit on four seeds. ``idle_all_units`` therefore keeps
+  cores 40 and 41 awake and checks no sleep around a steered pick.
 * ``make coverage`` stops a test at 600 s of wall time. At load averages of
   17 to 53 ``perf_throughput`` and ``perf_storm`` ran past it in coverage
   runs outside CI.
