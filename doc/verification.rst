@@ -2381,7 +2381,7 @@ Layout runs
 (``syn/layout.sdc``) and places and routes it with the stock
 OpenROAD-flow-scripts flow on ASAP7 under one configuration
 (``syn/config.mk``), at 2,222 ps and at both corners. The full design has
-about 574,000 cells, far past the specification's limit of 40,000 cells for
+about 605,000 cells, far past the specification's limit of 40,000 cells for
 a layout in one piece, so the top is laid out at a reduced size, and every
 unit whose paths shorten at that size is laid out alone at full size as
 well.
@@ -2392,7 +2392,8 @@ NUM_IDS=1024 NUM_BANKS=1 NUM_WIRED=4 NUM_CORE_SETS=2``). It keeps every unit.
 Each file keeps its 16 words of 64 identities, so the selection tree and the
 bank pipeline have their full depth, and the bank's 64 rows of 144 bits
 still map to two SRAM macros (``fakeram_256x128`` and ``fakeram7_256x32``)
-through the RAM wrapper. The units at full size are the selection slice with
+through the RAM wrapper. Both doorbell ports keep their 32 rate limiters at
+every size. The units at full size are the selection slice with
 its 64-file pick, the slot map with its 512 slots, the route table with its
 256-way select, steering over 128 cores, the wired arbiter over 256 sources,
 moderation and delivery over the 64 files of a bank, the line router over
@@ -2414,10 +2415,10 @@ laid out whole within the reduced top.
    * - ``top``
      - ``bc_top``
      - reduced
-     - 52,906
-     - 8,442
-     - 524 / 912
-     - 66.2 / 8.2
+     - 80,746
+     - 11,892
+     - 249 / 779
+     - 61.8 / 3.0
    * - ``select``
      - ``bc_select``
      - full
@@ -2477,31 +2478,31 @@ laid out whole within the reduced top.
    * - ``power``
      - ``bc_power``
      - full
-     - 3,538
-     - 426
-     - 881 / 1,090
-     - 71.0 / 9.7
+     - 3,571
+     - 430
+     - 925 / 1,110
+     - 39.5 / 10.1
    * - ``config``
      - ``bc_apb_cfg``
      - full
-     - 4,750
-     - 524
-     - 603 / 957
-     - 34.5 / 8.0
+     - 6,115
+     - 663
+     - 555 / 929
+     - 37.6 / 9.2
    * - ``doorbell``
      - ``bc_doorbell_port``
      - full
-     - 4,069
-     - 467
-     - 1,071 / 1,219
-     - 35.5 / 9.0
+     - 17,819
+     - 2,215
+     - 768 / 1,027
+     - 27.8 / 9.1
    * - ``remote``
      - ``bc_doorbell_port``
      - full, ``REMOTE=1``
-     - 7,515
-     - 929
-     - 1,065 / 1,221
-     - 37.9 / 9.6
+     - 21,207
+     - 2,629
+     - 748 / 1,019
+     - 27.9 / 9.1
    * - ``register``
      - ``bc_reg_port``
      - full
@@ -2516,6 +2517,7 @@ laid out whole within the reduced top.
      - 306
      - 587 / 941
      - 71.7 / 10.1
+
 Cells exclude fill, decap and tap cells. Setup slack is worst at the slow
 corner and hold slack at the fast one in every run. The figures are printed
 by ``syn/layout_figures.py``, which fails on a missing report or section, a
@@ -2523,7 +2525,10 @@ line it cannot read, a negative slack, an unrouted net or a DRC violation.
 ``make pnr-RUN`` lays out one run alone. Each run leaves its routed
 netlist, its constraints and its parameters in ``build/pnr/RUN``
 (``TOP.v``, ``TOP.sdc`` and ``params.txt``), and the whole flow's folders
-below it. Every run was laid out with the current layout constraints.
+below it. Every run was laid out with the current layout constraints. The
+rows of ``top``, ``doorbell``, ``remote``, ``config``, ``power`` and
+``register`` come from runs of the design with per-device rate limiting, and
+the other nine from earlier runs of units whose RTL has not changed since.
 
 Run history
 -----------
@@ -2575,6 +2580,39 @@ flops alone. The design then meets the clock with 24.6 ps with ideal clocks
 (worst path within the configuration port's corrected error counter) and
 9 ps by the layout estimate (slot map to ``o_qactive``).
 
+With per-device rate limiting, ``make synth`` gives 605,138 cells, 110,537 of
+them registers, and an area of 136,866 um2, in 70 s on 4 threads. The design
+meets the clock with 48.5 ps with ideal clocks, on a path within the
+register port (``rd_txn_r`` to ``wr_txn_r``), and with 8 ps by the layout
+estimate, from the slot map (``second_file_r`` of ``bc_remap``) to
+``o_qactive``. A report of the same synthesis limited to the new registers
+of the doorbell ports, which the target does not write, gave these worst
+slacks with ideal clocks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - doorbell port (ps)
+     - remote doorbell port (ps)
+   * - device match in the pairing cycle, from the address queue count to
+       ``check_hit_r``
+     - 377.7
+     - 428.7
+   * - enable select in the pairing cycle, from the APB address through the
+       ``REMOTE_EN`` write to ``open_r``
+     - none
+     - 209.3
+   * - check stage, from ``check_valid_r`` through the limiter's take to its
+       token counts
+     - 737.0
+     - 746.1
+
+Every other path from the check stage (``check_r``, ``check_hit_r`` and
+``open_r``) has more slack than the one from ``check_valid_r``. The enable
+select is the tightest of these paths, because the write decode and the
+512-way select of the enables share its cycle.
+
 Layout
 ~~~~~~
 
@@ -2605,6 +2643,28 @@ after the last change to those units. ``make equiv`` proved the five routed
 netlists equal to the RTL. The other ten runs hold units whose RTL has not
 changed. The ``doorbell`` run grew from 3,593 to 4,069 cells, because the
 unused remote enable outputs of the local instance are tied off in it.
+
+With per-device rate limiting, the runs ``doorbell``, ``remote``,
+``config``, ``power`` and ``top`` were laid out again, one at a time in
+calls of ``make pnr-RUN`` on 4 cores, and so was ``register``, because a
+local parameter of the register port was renamed. From synthesis to GDS they
+took 57 s, 52 s, 37 s, 39 s, 112 s and 74 s. ``register`` came out with the
+same figures as before. ``make equiv`` then proved the six routed netlists
+equal to the RTL in one run of 49 s, of which the reduced top took 38 s. The
+other nine runs hold units whose RTL has not changed since they were last
+laid out, because the package only gained new constants and types.
+
+The limiters of each port took ``doorbell`` from 4,069 to 17,819 cells and
+``remote`` from 7,515 to 21,207. The reduced top grew from 52,906 to 80,746
+cells, 20,589 of them hold buffers. In ``doorbell``, ``remote``, ``power``
+and ``top`` the hold repair after the clock tree stopped at the flow's limit
+on added buffers, and the repair after global routing added the rest. The
+worst hold slack of the reduced top at the fast corner is 3.0 ps, on a path
+from a coalescer's head register to the bank's read-modify-write stage,
+which is below the 10 ps that the repair aims at. Its worst setup path
+(249 ps at the slow corner) runs from the APB address, through six hold
+buffers at the input and the configuration port's read select, to
+``o_apb_prdata``.
 
 Formal proofs
 -------------
@@ -4320,6 +4380,57 @@ Formal proofs), and ``.ci/run`` has not been run again since.
 Earlier runs of ``.ci/run`` with every coverage test at full size took
 2,165 s and 2,046 s, with 315 test runs.
 
+On the design with per-device rate limiting, ``make synth`` at full size
+gave 605,138 cells, 110,537 of them registers, with 48.5 ps of setup slack
+with ideal clocks and 8 ps by the layout estimate (see Synthesis under Run
+history). ``make pnr-doorbell``, ``pnr-remote``, ``pnr-config``,
+``pnr-power``, ``pnr-register`` and ``pnr-top`` routed every net with no DRC
+violation and no negative setup or hold slack at either corner, as
+``syn/layout_figures.py`` read them (see Layout runs). ``make equiv`` proved
+the six routed netlists equal to the RTL, and ``make gate`` on the new
+full-size netlist passed ``smoke`` (1,091 cycles, 3,225 scoreboard checks)
+and found all 32 control outputs known from reset. The harness build around
+the netlist took 93 s and the four-state run 2 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - top
+     - cells
+     - time of the check
+     - result
+   * - ``top``
+     - ``bc_top``, reduced
+     - 80,746
+     - 38 s
+     - proved
+   * - ``doorbell``
+     - ``bc_doorbell_port``
+     - 17,819
+     - 2 s
+     - proved
+   * - ``remote``
+     - ``bc_doorbell_port``, ``REMOTE=1``
+     - 21,207
+     - 2 s
+     - proved
+   * - ``config``
+     - ``bc_apb_cfg``
+     - 6,115
+     - 2 s
+     - proved
+   * - ``power``
+     - ``bc_power``
+     - 3,571
+     - 1 s
+     - proved
+   * - ``register``
+     - ``bc_reg_port``
+     - 27,343
+     - 4 s
+     - proved
+
 On the design with the remote doorbell port, ``make synth`` at full size gave
 584,801 cells, 106,147 of them registers, with 24.6 ps of setup slack with
 ideal clocks and 9 ps by the layout estimate (see Synthesis under Run
@@ -4557,8 +4668,8 @@ Build, synthesis and layout
 * The test step names the form of each harness and its build time in the
   CI log, but does not fail on a slow form (``tools/README.rst``, section
   Build margin).
-* The full-size design meets the clock by 45.8 ps with ideal
-  clocks before repair and by 31 ps in the layout estimate. Both are small
+* The full-size design meets the clock by 48.5 ps with ideal
+  clocks before repair and by 8 ps in the layout estimate. Both are small
   against the moves of about 200 ps seen between runs, and no layout covers
   the full-size paths between units.
 * The whole design is laid out only at the reduced size, with one
@@ -4566,9 +4677,10 @@ Build, synthesis and layout
   both corners. The hold repair aims at 10 ps above zero, because a repair
   to zero left the reduced top 0.26 ps short at the fast corner on a path
   of one gate in the bank's read-modify-write stage. With the margin its
-  worst hold slack is 7.3 ps. With the hold buffers the reduced top has
-  46,469 cells and ``route`` 42,976, past the 40,000 cells of a layout in
-  one piece, which neither reaches at synthesis.
+  worst hold slack is 3.0 ps. The reduced top keeps the 32 rate limiters of
+  each doorbell port, so it has 57,357 cells at synthesis and 80,746 with
+  its hold buffers, past the 40,000 cells of a layout in one piece.
+  ``route`` has 42,976 cells with its hold buffers, and fewer at synthesis.
 
 Mutant table
 ~~~~~~~~~~~~
