@@ -1764,9 +1764,66 @@ read from the data file of each run.
      - As ``cp_ecc_forward_read``, with the first operation in its write
        stage
      - ``ecc_forward_stage``
+   * - ``cp_limit_throttle_doorbell``
+     - The limiter of the doorbell port refuses a doorbell in its check
+       stage
+     - ``limit_back_to_back``, ``limit_burst_zero``, ``limit_clear_race``
+   * - ``cp_limit_throttle_remote``
+     - As ``cp_limit_throttle_doorbell``, on the remote doorbell port
+     - ``limit_back_to_back``, ``limit_remote_closed``, ``limit_remote_busy``
+   * - ``cp_limit_tick_meets_take``
+     - A doorbell takes a token in a tick cycle of its limiter, whose rate is
+       not 0, with no fill in that cycle
+     - ``limit_devices``, ``limit_stopped_release``, ``limit_random``
+   * - ``cp_limit_quiesce_fill``
+     - The fill at the end of a quiescence meets an enabled limiter that
+       holds fewer tokens than its burst
+     - ``limit_quiesce_fill``
+   * - ``cp_limit_check_in_cfg_fill``
+     - A doorbell paired in the cycle ``W`` of a ``LIMIT_CFG`` write to its
+       hit limiter is checked in ``W + 1``, while the write's fill is made
+     - ``limit_write_race``, ``limit_random``
+   * - ``cp_limit_take_lost_in_fill``
+     - As ``cp_limit_check_in_cfg_fill``, and the doorbell takes a token,
+       which the fill loses
+     - ``limit_write_race``, ``limit_random``
+   * - ``cp_limit_enable_at_pairing``
+     - A ``LIMIT_CFG`` write completes in the pairing cycle of a doorbell
+       that would set and changes the enable of the limiter that is, or
+       with the new enable would be, its hit limiter
+     - ``limit_write_race``, ``limit_random``
+   * - ``cp_limit_match_at_pairing``
+     - A ``LIMIT_MATCH`` write completes in the pairing cycle of a doorbell
+       that would set and changes whether the doorbell's device matches an
+       enabled limiter below which no enabled limiter matches it
+     - ``limit_write_race``, ``limit_random``
+   * - ``cp_limit_burst_at_pairing``
+     - A ``LIMIT_CFG`` write completes in the pairing cycle of a doorbell
+       that would set, keeps its hit limiter enabled and changes the burst
+     - ``limit_write_race``, ``limit_random``
+   * - ``cp_limit_throttled_clear_meets_refusal``
+     - A write that clears a ``THROTTLED`` bit completes in the cycle in
+       which that limiter refuses a doorbell
+     - ``limit_clear_race``, ``limit_random``
+   * - ``cp_limit_count_clear_meets_throttle``
+     - A write to ``THROTTLE_COUNT`` completes in the cycle in which the
+       counter takes a throttle of its port
+     - ``limit_clear_race``, ``limit_random``
 
 ``dv/cover_exclusions.tsv`` holds no row. Every point is hit in the
 ``make coverage`` runs of the list (see Coverage).
+
+The eleven points of the rate limiters read the nets of both doorbell ports'
+limiters, the pairing cycle of each port and the throttle counters of the
+configuration port. The two points of a throttle are kept apart for each
+port, and the others are hit on either port. A doorbell *would set* here
+when its write is legal and its identity in range, because the remote
+port's ``REMOTE_EN`` check comes only in the check stage. Run under the
+coverage build at mid size, each point was hit by the tests named in the
+table. ``limit_write_race`` hit each of the five points of a configuration
+write 18 to 30 times, ``limit_clear_race`` each clear point 20 times, and
+``limit_quiesce_fill`` the quiescence fill 3 times. Together, the three
+``limit_random`` runs hit every rate limiter point but the quiescence fill.
 
 The four points of the remote port read only the nets of ``bc_top`` and its
 ports, not the inside of ``bc_doorbell_port``. In the ``make coverage`` run of

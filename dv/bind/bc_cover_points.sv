@@ -309,6 +309,159 @@ module bc_cover_points #(
   // level source completion
   cp_level_complete_match :
   cover property (bc_top.u_gateway.complete_hit_r != '0);
+
+  // doorbell rate limiters, index 0 the doorbell port and 1 the remote port
+  localparam int PORTS = 2;
+
+  logic [PORTS-1:0]                                    limit_refuse;
+  logic [PORTS-1:0]                                    limit_paired;
+  logic [PORTS-1:0][ DEVICE_ID_W-1:0]                  limit_device;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0]                  limit_enable;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0]                  limit_match;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0]                  limit_hit;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0][DEVICE_ID_W-1:0] limit_value;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0][DEVICE_ID_W-1:0] limit_mask;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0][     RATE_W-1:0] limit_rate;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0][    BURST_W-1:0] limit_burst;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0][    BURST_W-1:0] limit_tokens;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0]                  limit_take;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0]                  limit_refused;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0]                  limit_cfg_fill;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0]                  limit_checked;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0]                  limit_selected;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0]                  limit_clear;
+  logic [PORTS-1:0]                                    limit_match_write;
+  logic [PORTS-1:0]                                    limit_cfg_write;
+  logic [PORTS-1:0][ DEVICE_ID_W-1:0]                  limit_write_value;
+  logic [PORTS-1:0][ DEVICE_ID_W-1:0]                  limit_write_mask;
+  logic [PORTS-1:0]                                    limit_write_enable;
+  logic [PORTS-1:0][     BURST_W-1:0]                  limit_write_burst;
+
+  assign limit_refuse[0]       = bc_top.u_doorbell_port.refuse;
+  assign limit_paired[0]       = bc_top.u_doorbell_port.complete
+      && bc_top.u_doorbell_port.txn_new.is_set;
+  assign limit_device[0]       = bc_top.u_doorbell_port.u_limit.i_device;
+  assign limit_enable[0]       = bc_top.u_doorbell_port.u_limit.enable_r;
+  assign limit_match[0]        = bc_top.u_doorbell_port.u_limit.match;
+  assign limit_hit[0]          = bc_top.u_doorbell_port.u_limit.o_hit;
+  assign limit_value[0]        = bc_top.u_doorbell_port.u_limit.value_r;
+  assign limit_mask[0]         = bc_top.u_doorbell_port.u_limit.mask_r;
+  assign limit_rate[0]         = bc_top.u_doorbell_port.u_limit.rate_r;
+  assign limit_burst[0]        = bc_top.u_doorbell_port.u_limit.burst_r;
+  assign limit_tokens[0]       = bc_top.u_doorbell_port.u_limit.tokens_r;
+  assign limit_take[0]         = bc_top.u_doorbell_port.u_limit.take;
+  assign limit_refused[0]      = bc_top.u_doorbell_port.u_limit.refused;
+  assign limit_cfg_fill[0]     = bc_top.u_doorbell_port.u_limit.cfg_fill;
+  assign limit_checked[0]      = bc_top.u_doorbell_port.u_limit.i_check_hit
+      & {NUM_LIMITERS{bc_top.u_doorbell_port.u_limit.i_check_valid}};
+  assign limit_selected[0]     = bc_top.u_doorbell_port.u_limit.write_sel;
+  assign limit_clear[0]        = bc_top.u_doorbell_port.u_limit.clear;
+  assign limit_match_write[0]  = bc_top.u_doorbell_port.u_limit.i_match_write;
+  assign limit_cfg_write[0]    = bc_top.u_doorbell_port.u_limit.i_cfg_write;
+  assign limit_write_value[0]  = bc_top.u_doorbell_port.u_limit.i_write_value;
+  assign limit_write_mask[0]   = bc_top.u_doorbell_port.u_limit.i_write_mask;
+  assign limit_write_enable[0] = bc_top.u_doorbell_port.u_limit.i_write_enable;
+  assign limit_write_burst[0]  = bc_top.u_doorbell_port.u_limit.i_write_burst;
+
+  assign limit_refuse[1]       = bc_top.u_remote_port.refuse;
+  assign limit_paired[1]       = bc_top.u_remote_port.complete
+      && bc_top.u_remote_port.txn_new.is_set;
+  assign limit_device[1]       = bc_top.u_remote_port.u_limit.i_device;
+  assign limit_enable[1]       = bc_top.u_remote_port.u_limit.enable_r;
+  assign limit_match[1]        = bc_top.u_remote_port.u_limit.match;
+  assign limit_hit[1]          = bc_top.u_remote_port.u_limit.o_hit;
+  assign limit_value[1]        = bc_top.u_remote_port.u_limit.value_r;
+  assign limit_mask[1]         = bc_top.u_remote_port.u_limit.mask_r;
+  assign limit_rate[1]         = bc_top.u_remote_port.u_limit.rate_r;
+  assign limit_burst[1]        = bc_top.u_remote_port.u_limit.burst_r;
+  assign limit_tokens[1]       = bc_top.u_remote_port.u_limit.tokens_r;
+  assign limit_take[1]         = bc_top.u_remote_port.u_limit.take;
+  assign limit_refused[1]      = bc_top.u_remote_port.u_limit.refused;
+  assign limit_cfg_fill[1]     = bc_top.u_remote_port.u_limit.cfg_fill;
+  assign limit_checked[1]      = bc_top.u_remote_port.u_limit.i_check_hit
+      & {NUM_LIMITERS{bc_top.u_remote_port.u_limit.i_check_valid}};
+  assign limit_selected[1]     = bc_top.u_remote_port.u_limit.write_sel;
+  assign limit_clear[1]        = bc_top.u_remote_port.u_limit.clear;
+  assign limit_match_write[1]  = bc_top.u_remote_port.u_limit.i_match_write;
+  assign limit_cfg_write[1]    = bc_top.u_remote_port.u_limit.i_cfg_write;
+  assign limit_write_value[1]  = bc_top.u_remote_port.u_limit.i_write_value;
+  assign limit_write_mask[1]   = bc_top.u_remote_port.u_limit.i_write_mask;
+  assign limit_write_enable[1] = bc_top.u_remote_port.u_limit.i_write_enable;
+  assign limit_write_burst[1]  = bc_top.u_remote_port.u_limit.i_write_burst;
+
+  // events of each limiter
+  // A configuration write counts when it completes in the pairing cycle of a
+  // doorbell that would set, and its change decides that doorbell's limiter.
+  logic [PORTS-1:0][NUM_LIMITERS-1:0] tick_take;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0] quiesce_fill;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0] check_in_fill;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0] take_in_fill;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0] enable_at_pairing;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0] match_at_pairing;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0] burst_at_pairing;
+  logic [PORTS-1:0][NUM_LIMITERS-1:0] clear_at_refusal;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_limit_port
+    for (genvar l = 0; l < NUM_LIMITERS; l++) begin : g_limiter
+      logic fits_old;
+      logic fits_new;
+      logic first;
+      logic cfg_written;
+      logic match_written;
+
+      assign fits_old = ((limit_device[p] ^ limit_value[p][l]) & limit_mask[p][l]) == '0;
+      assign fits_new = ((limit_device[p] ^ limit_write_value[p]) & limit_write_mask[p]) == '0;
+      if (l == 0) begin : g_first
+        assign first = 1'b1;
+      end else begin : g_later
+        assign first = limit_match[p][l-1:0] == '0;
+      end
+      assign cfg_written = limit_paired[p] && limit_cfg_write[p] && limit_selected[p][l];
+      assign match_written = limit_paired[p] && limit_match_write[p] && limit_selected[p][l];
+
+      assign tick_take[p][l] = bc_top.rate_tick && limit_take[p][l] && limit_rate[p][l] != '0
+          && !limit_cfg_fill[p][l] && !bc_top.limit_fill;
+      assign quiesce_fill[p][l] = bc_top.limit_fill && limit_enable[p][l]
+          && limit_tokens[p][l] < limit_burst[p][l];
+      assign check_in_fill[p][l] = limit_checked[p][l] && limit_cfg_fill[p][l];
+      assign take_in_fill[p][l] = limit_take[p][l] && limit_cfg_fill[p][l];
+      assign enable_at_pairing[p][l] = cfg_written && fits_old && first
+          && limit_write_enable[p] != limit_enable[p][l];
+      assign match_at_pairing[p][l] = match_written && limit_enable[p][l] && first
+          && fits_old != fits_new;
+      assign burst_at_pairing[p][l] = cfg_written && limit_hit[p][l] && limit_write_enable[p]
+          && limit_write_burst[p] != limit_burst[p][l];
+      assign clear_at_refusal[p][l] = limit_clear[p][l] && limit_refused[p][l];
+    end
+  end
+
+  cp_limit_throttle_doorbell :
+  cover property (limit_refuse[0]);
+  cp_limit_throttle_remote :
+  cover property (limit_refuse[1]);
+  cp_limit_tick_meets_take :
+  cover property (tick_take != '0);
+  cp_limit_quiesce_fill :
+  cover property (quiesce_fill != '0);
+  cp_limit_check_in_cfg_fill :
+  cover property (check_in_fill != '0);
+  cp_limit_take_lost_in_fill :
+  cover property (take_in_fill != '0);
+  cp_limit_enable_at_pairing :
+  cover property (enable_at_pairing != '0);
+  cp_limit_match_at_pairing :
+  cover property (match_at_pairing != '0);
+  cp_limit_burst_at_pairing :
+  cover property (burst_at_pairing != '0);
+  cp_limit_throttled_clear_meets_refusal :
+  cover property (clear_at_refusal != '0);
+
+  // The port's throttle reaches the counter one cycle later, so the clear
+  // meets the registered event.
+  cp_limit_count_clear_meets_throttle :
+  cover property ((bc_top.u_apb_cfg.wr_db_throttle_count && bc_top.u_apb_cfg.db_throttle_r)
+                  || (bc_top.u_apb_cfg.wr_remote_throttle_count
+                      && bc_top.u_apb_cfg.remote_throttle_r));
 `endif
 
 endmodule
