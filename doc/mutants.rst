@@ -672,13 +672,6 @@ that of the row at its size, and the evidence is the first failing check.
      - reduced
      - killed
      - ``REMOTE_ERR_COUNT`` read 4294967295, allowed 0
-   * - M54
-     - ``bc_doorbell_port``
-     - control
-     - ``random_1``
-     - reduced
-     - killed
-     - doorbell port B id 0xcb, expected 0xf8
    * - M55
      - ``bc_doorbell_port``
      - control
@@ -687,13 +680,6 @@ that of the row at its size, and the evidence is the first failing check.
      - killed
      - assertion in ``bc_doorbell_port``, a set held across a ``REMOTE_EN``
        write not shown as busy
-   * - M56
-     - ``bc_doorbell_port``
-     - data
-     - ``random_1``
-     - reduced
-     - killed
-     - assertion in ``bc_doorbell_port``, a skid entry without a main entry
    * - M57
      - ``bc_doorbell_port``
      - control
@@ -803,6 +789,12 @@ Removed rows
      - the mutant inverts the parameter check (``FILES_PER_CORE`` must be a
        power of two), and slang refuses to elaborate it, although Verilator
        ignored the elaboration-time ``$error`` and built it
+   * - M54, M56
+     - ``bc_doorbell_port``
+     - the branch of the port without the remote check lost its own skid
+       and spare assignments when the rate limiter's check stage was added
+       to both ports, so both lines are gone. Both rows had been killed by
+       ``random_1`` at reduced size
 
 Waivers
 -------
@@ -1008,3 +1000,12 @@ in both fields, after its random rounds and while no swap is in progress.
 ``swap_random_1`` kills M32 there at reduced size (slots 0 and 3), and so do
 seeds 100 to 119, so the row names it again. At mid and full size its random
 rounds already kill it.
+
+When the rate limiter's check stage was added to both doorbell ports, the
+lines of M54 and M56 left the RTL, and so did those rows (see Removed rows).
+The line numbers of every row were brought up to date with the RTL. The
+texts of M55 and M58 occur more than once in ``bc_doorbell_port``, so their
+rows now name the lines where their reset and ``main_free`` branches of the
+busy marks moved. The context of M59 now also connects the port's device
+ID, throttle and limiter ports, which the top connects to the configuration
+port.
