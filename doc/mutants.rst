@@ -1009,3 +1009,32 @@ rows now name the lines where their reset and ``main_free`` branches of the
 busy marks moved. The context of M59 now also connects the port's device
 ID, throttle and limiter ports, which the top connects to the configuration
 port.
+
+When per-device rate limiting was added, with the rate limiter in both
+doorbell ports, its registers and prescaler in ``bc_apb_cfg``, the fill at
+the end of a quiescence in ``bc_power`` and the wiring in ``bc_top``, ten
+rows (M62 to M71) were drawn on the changed lines with
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --since 36230fe --rows 10 --size reduced \
+     --test bc_rate_limit=limit_back_to_back --test bc_doorbell_port=limit_refusal_order \
+     --test bc_apb_cfg=limit_back_to_back rtl/bc_rate_limit.sv rtl/bc_doorbell_port.sv \
+     rtl/bc_apb_cfg.sv rtl/bc_power.sv rtl/bc_top.sv
+
+Commit ``36230fe`` is the last one before the rate limiter. The new unit
+``bc_rate_limit`` has 51 lines of logic, and the changed lines of
+``bc_doorbell_port`` and ``bc_apb_cfg`` hold 30 and 79, so the 160 lines got
+three, two and five rows, one row for 16 lines, twice the density of the
+first draw, because the change carries the block's isolation between
+devices. The changes of ``bc_top`` are port connections only. The one new
+line of ``bc_power`` (``o_fill``) is not seen by the draw, because the
+script takes the ``unique case`` line above it for the start of an instance
+and skips to the end of the module. The script is kept as it is, so that
+the earlier draws stay reproducible. Each row's test was then chosen from
+the rate limiter tests, by reading them, as one that should catch its
+fault: ``limit_tick_phase`` for the prescaler count, ``limit_devices`` for
+a remote ``LIMIT_MATCH`` written by every transfer and for the ``LIMIT_MATCH``
+read mux, and ``limit_clear_race`` for the remote ``THROTTLED`` clear. The
+table with these rows, and ``bc_rate_limit`` in the units of
+``make mutants``, was committed before any of them was run.
