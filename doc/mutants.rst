@@ -702,7 +702,7 @@ that of the row at its size, and the evidence is the first failing check.
      - equivalence
      - full
      - equivalent
-     - none (proved in its context in 120 s)
+     - none (proved in its context in 470 s)
    * - M60
      - ``bc_apb_cfg``
      - control
@@ -718,6 +718,79 @@ that of the row at its size, and the evidence is the first failing check.
      - killed
      - a Q-Channel request accepted with write data of the register port
        held back
+   * - M62
+     - ``bc_apb_cfg``
+     - data
+     - ``limit_back_to_back``
+     - reduced
+     - killed
+     - APB write of a ``LIMIT_MATCH`` answered ``PSLVERR``
+   * - M63
+     - ``bc_apb_cfg``
+     - data
+     - ``limit_back_to_back``
+     - reduced
+     - killed
+     - APB write of a ``LIMIT_MATCH`` answered ``PSLVERR``
+   * - M64
+     - ``bc_apb_cfg``
+     - control
+     - ``limit_tick_phase``
+     - reduced
+     - killed
+     - ``LIMIT_TOKENS[5]`` of the doorbell port read 0, allowed 2
+   * - M65
+     - ``bc_doorbell_port``
+     - control
+     - ``limit_reset_traffic``
+     - reduced
+     - killed
+     - doorbell port B id 0xe6, expected 0x19
+   * - M66
+     - ``bc_apb_cfg``
+     - data
+     - ``limit_devices``
+     - reduced
+     - killed
+     - assertion in ``bc_apb_cfg``, two limiter writes from one transfer
+   * - M67
+     - ``bc_rate_limit``
+     - data
+     - ``limit_devices``
+     - reduced
+     - killed
+     - assertion in ``bc_rate_limit_checker``, the read back of a limiter
+       differs from its shadow
+   * - M68
+     - ``bc_apb_cfg``
+     - control
+     - ``limit_clear_race``
+     - reduced
+     - killed
+     - ``THROTTLED`` bit 0 of the remote doorbell port read 1 after its
+       clear
+   * - M69
+     - ``bc_rate_limit``
+     - control
+     - ``limit_back_to_back``
+     - reduced
+     - killed
+     - ``LIMIT_TOKENS[0]`` of the doorbell port read 4, allowed 2 to 3
+   * - M70
+     - ``bc_doorbell_port``
+     - data
+     - ``limit_refusal_order``
+     - reduced
+     - killed
+     - ``DB_DROP_COUNT`` read 9, allowed 4
+   * - M71
+     - ``bc_rate_limit``
+     - control
+     - ``limit_back_to_back``
+     - reduced
+     - killed
+     - assertion in ``bc_rate_limit_checker``, device 0 hit limiter 0, which
+       is not enabled
 
 The rows of ``random_1`` were run at reduced size first, and all but M01
 were killed there. M01 survived at reduced size and was killed at mid size.
@@ -1026,8 +1099,7 @@ Commit ``36230fe`` is the last one before the rate limiter. The new unit
 ``bc_rate_limit`` has 51 lines of logic, and the changed lines of
 ``bc_doorbell_port`` and ``bc_apb_cfg`` hold 30 and 79, so the 160 lines got
 three, two and five rows, one row for 16 lines, twice the density of the
-first draw, because the change carries the block's isolation between
-devices. The changes of ``bc_top`` are port connections only. The one new
+first draw. The changes of ``bc_top`` are port connections only. The one new
 line of ``bc_power`` (``o_fill``) is not seen by the draw, because the
 script takes the ``unique case`` line above it for the start of an instance
 and skips to the end of the module. The script is kept as it is, so that
@@ -1038,3 +1110,24 @@ a remote ``LIMIT_MATCH`` written by every transfer and for the ``LIMIT_MATCH``
 read mux, and ``limit_clear_race`` for the remote ``THROTTLED`` clear. The
 table with these rows, and ``bc_rate_limit`` in the units of
 ``make mutants``, was committed before any of them was run.
+
+Each of the ten rows was run with ``dv/mutants/run.sh`` at reduced size,
+where each of their tests passes on the unchanged copy, and nine were
+killed with the tests that they were drawn with. M65 survived
+``limit_refusal_order``. It loads the spare entry behind the skid entry in
+every cycle but the one in which a checked doorbell moves into it, so the
+spare holds an older doorbell's entry. In the coverage data of
+``limit_refusal_order`` at mid size no doorbell of either port enters the
+spare entry. ``limit_random_1``
+and ``limit_reset_traffic`` fill the spare entry on both ports, and both
+kill M65 at reduced size. ``random_1`` and ``limit_remote_closed`` do not.
+The row now names ``limit_reset_traffic``, which kills it at cycle 264
+with a response ID out of order. M66 and M67
+are killed by assertions, the first by the configuration port's own check
+that a transfer makes one limiter write, the second by the shadow model of
+the bound rate limiter checker.
+
+The context of M59, with the limiter ports added, was proved equivalent
+again by eqy at full size. The proof took 470 s, against 120 s before,
+because the 32 limiters add their own partitions, and it is now close to
+the proof's budget of 600 s (``EQY_TIMEOUT``).
