@@ -1818,9 +1818,10 @@ limiters, the pairing cycle of each port and the throttle counters of the
 configuration port. The two points of a throttle are kept apart for each
 port, and the others are hit on either port. A doorbell *would set* here
 when its write is legal and its identity in range, because the remote
-port's ``REMOTE_EN`` check comes only in the check stage. Run under the
-coverage build at mid size, each point was hit by the tests named in the
-table. ``limit_write_race`` hit each of the five points of a configuration
+port's ``REMOTE_EN`` check comes only in the check stage. In the
+``make coverage`` run with the rate limiters (see Coverage), all 53 points
+were hit, and each of the new ones by the tests named in the table.
+``limit_write_race`` hit each of the five points of a configuration
 write 18 to 30 times, ``limit_clear_race`` each clear point 20 times, and
 ``limit_quiesce_fill`` the quiescence fill 3 times. Together, the three
 ``limit_random`` runs hit every rate limiter point but the quiescence fill.
@@ -2176,7 +2177,7 @@ at two sizes, full and mid, and runs every test of the list that uses the
 harness, up to ``COVERAGE_JOBS`` at a time. A test runs at mid size when
 ``dv/tests/tests.list`` names mid among its sizes, and at full size
 otherwise. ``model_selftest`` and ``unit_bank`` do not run the harness and
-are left out. With the list as it is, 166 tests run at mid size and 15 at
+are left out. With the list as it is, 188 tests run at mid size and 22 at
 full size. The two builds start together, with half of ``JOBS`` compiler
 jobs each (``COVERAGE_BUILD_JOBS``) to bound their memory beside the other
 CI steps, and the tests of a size start as soon as its build ends, longest
@@ -2213,10 +2214,10 @@ with ``N passed, N failed``. The tables are kept in
 sources with every uncovered point marked are written to
 ``$(BUILD)/coverage/annotated``.
 
-The table below was measured by ``make coverage`` in the CI run with the
-remote doorbell port (see Run history), with 165 tests at mid size and 15 at
-full size. It printed ``183 passed, 0 failed``. Files without a branch point
-have a dash.
+The table below was measured by ``make coverage JOBS=3`` with the doorbell
+rate limiters and their tests, with 188 tests at mid size and 22 at full
+size, outside CI. It printed ``213 passed, 0 failed``. Files without a
+branch point have a dash.
 
 .. list-table::
    :header-rows: 1
@@ -2225,8 +2226,8 @@ have a dash.
      - lines
      - branches
    * - ``bc_apb_cfg.sv``
-     - 41 of 41
-     - 73 of 74
+     - 51 of 51
+     - 95 of 96
    * - ``bc_bank_issue.sv``
      - 168 of 168
      - 192 of 192
@@ -2249,8 +2250,8 @@ have a dash.
      - 64 of 64
      - 144 of 144
    * - ``bc_doorbell_port.sv``
-     - 60 of 60
-     - 112 of 112
+     - 68 of 68
+     - 128 of 128
    * - ``bc_ecc_dec.sv``
      - 6 of 6
      - \-
@@ -2275,6 +2276,9 @@ have a dash.
    * - ``bc_power.sv``
      - 8 of 8
      - 12 of 12
+   * - ``bc_rate_limit.sv``
+     - 17 of 17
+     - 6 of 6
    * - ``bc_reg_fifo.sv``
      - 35 of 35
      - 70 of 70
@@ -2309,8 +2313,8 @@ have a dash.
      - 5 of 5
      - 8 of 8
    * - total
-     - 802 of 802 (100 %)
-     - 1,206 of 1,208 (99.8 %)
+     - 837 of 837 (100 %)
+     - 1,250 of 1,252 (99.8 %)
 
 The figures before the remote doorbell port, in the last CI run in which every
 test ran at full size, were 748 of 748 lines, 1,122 of 1,124 branches and all
@@ -2391,6 +2395,19 @@ check stage and the busy marks (33 lines and 56 branches, all reached).
 ``bc_apb_cfg.sv`` went from 39 lines and 68 branches to 41 and 74, and every
 new point of its remote registers was reached. The waivers dropped 587
 points.
+
+With the doorbell rate limiters and their tests, ``make coverage JOBS=3``
+ran 188 tests at mid size and 22 at full size on 8 cores shared with other
+work, and passed all 213 checks in 485 s (1,320 s of CPU time). The mid
+build was in place from an earlier run of the limit tests, and the
+full-size build took 283 s. It gave 837 of 837 lines and 1,250 of 1,252
+branches, the same two branches missed, and all 53 cover points hit.
+Before that change the figures were 802 of 802 lines and 1,206 of 1,208
+branches. ``bc_rate_limit.sv`` is new, with 17 lines and 6 branches, all
+reached. ``bc_doorbell_port.sv`` went from 60
+lines and 112 branches to 68 and 128, and ``bc_apb_cfg.sv`` from 41 and 74
+to 51 and 96, and every new point of the two was reached, so no waiver or
+exclusion was added. The waivers dropped 735 points.
 
 Gate level
 ----------
