@@ -337,57 +337,55 @@ module bc_cover_points #(
   logic [PORTS-1:0]                                    limit_write_enable;
   logic [PORTS-1:0][     BURST_W-1:0]                  limit_write_burst;
 
-  assign limit_refuse[0]       = bc_top.u_doorbell_port.refuse;
-  assign limit_paired[0]       = bc_top.u_doorbell_port.complete
-      && bc_top.u_doorbell_port.txn_new.is_set;
-  assign limit_device[0]       = bc_top.u_doorbell_port.u_limit.i_device;
-  assign limit_enable[0]       = bc_top.u_doorbell_port.u_limit.enable_r;
-  assign limit_match[0]        = bc_top.u_doorbell_port.u_limit.match;
-  assign limit_hit[0]          = bc_top.u_doorbell_port.u_limit.o_hit;
-  assign limit_value[0]        = bc_top.u_doorbell_port.u_limit.value_r;
-  assign limit_mask[0]         = bc_top.u_doorbell_port.u_limit.mask_r;
-  assign limit_rate[0]         = bc_top.u_doorbell_port.u_limit.rate_r;
-  assign limit_burst[0]        = bc_top.u_doorbell_port.u_limit.burst_r;
-  assign limit_tokens[0]       = bc_top.u_doorbell_port.u_limit.tokens_r;
-  assign limit_take[0]         = bc_top.u_doorbell_port.u_limit.take;
-  assign limit_refused[0]      = bc_top.u_doorbell_port.u_limit.refused;
-  assign limit_cfg_fill[0]     = bc_top.u_doorbell_port.u_limit.cfg_fill;
+  assign limit_refuse[0] = bc_top.u_doorbell_port.refuse;
+  assign limit_paired[0] = bc_top.u_doorbell_port.complete && bc_top.u_doorbell_port.txn_new.is_set;
+  assign limit_device[0] = bc_top.u_doorbell_port.u_limit.i_device;
+  assign limit_enable[0] = bc_top.u_doorbell_port.u_limit.enable_r;
+  assign limit_match[0] = bc_top.u_doorbell_port.u_limit.match;
+  assign limit_hit[0] = bc_top.u_doorbell_port.u_limit.o_hit;
+  assign limit_value[0] = bc_top.u_doorbell_port.u_limit.value_r;
+  assign limit_mask[0] = bc_top.u_doorbell_port.u_limit.mask_r;
+  assign limit_rate[0] = bc_top.u_doorbell_port.u_limit.rate_r;
+  assign limit_burst[0] = bc_top.u_doorbell_port.u_limit.burst_r;
+  assign limit_tokens[0] = bc_top.u_doorbell_port.u_limit.tokens_r;
+  assign limit_take[0] = bc_top.u_doorbell_port.u_limit.take;
+  assign limit_refused[0] = bc_top.u_doorbell_port.u_limit.refused;
+  assign limit_cfg_fill[0] = bc_top.u_doorbell_port.u_limit.cfg_fill;
   assign limit_checked[0]      = bc_top.u_doorbell_port.u_limit.i_check_hit
       & {NUM_LIMITERS{bc_top.u_doorbell_port.u_limit.i_check_valid}};
-  assign limit_selected[0]     = bc_top.u_doorbell_port.u_limit.write_sel;
-  assign limit_clear[0]        = bc_top.u_doorbell_port.u_limit.clear;
-  assign limit_match_write[0]  = bc_top.u_doorbell_port.u_limit.i_match_write;
-  assign limit_cfg_write[0]    = bc_top.u_doorbell_port.u_limit.i_cfg_write;
-  assign limit_write_value[0]  = bc_top.u_doorbell_port.u_limit.i_write_value;
-  assign limit_write_mask[0]   = bc_top.u_doorbell_port.u_limit.i_write_mask;
+  assign limit_selected[0] = bc_top.u_doorbell_port.u_limit.write_sel;
+  assign limit_clear[0] = bc_top.u_doorbell_port.u_limit.clear;
+  assign limit_match_write[0] = bc_top.u_doorbell_port.u_limit.i_match_write;
+  assign limit_cfg_write[0] = bc_top.u_doorbell_port.u_limit.i_cfg_write;
+  assign limit_write_value[0] = bc_top.u_doorbell_port.u_limit.i_write_value;
+  assign limit_write_mask[0] = bc_top.u_doorbell_port.u_limit.i_write_mask;
   assign limit_write_enable[0] = bc_top.u_doorbell_port.u_limit.i_write_enable;
-  assign limit_write_burst[0]  = bc_top.u_doorbell_port.u_limit.i_write_burst;
+  assign limit_write_burst[0] = bc_top.u_doorbell_port.u_limit.i_write_burst;
 
-  assign limit_refuse[1]       = bc_top.u_remote_port.refuse;
-  assign limit_paired[1]       = bc_top.u_remote_port.complete
-      && bc_top.u_remote_port.txn_new.is_set;
-  assign limit_device[1]       = bc_top.u_remote_port.u_limit.i_device;
-  assign limit_enable[1]       = bc_top.u_remote_port.u_limit.enable_r;
-  assign limit_match[1]        = bc_top.u_remote_port.u_limit.match;
-  assign limit_hit[1]          = bc_top.u_remote_port.u_limit.o_hit;
-  assign limit_value[1]        = bc_top.u_remote_port.u_limit.value_r;
-  assign limit_mask[1]         = bc_top.u_remote_port.u_limit.mask_r;
-  assign limit_rate[1]         = bc_top.u_remote_port.u_limit.rate_r;
-  assign limit_burst[1]        = bc_top.u_remote_port.u_limit.burst_r;
-  assign limit_tokens[1]       = bc_top.u_remote_port.u_limit.tokens_r;
-  assign limit_take[1]         = bc_top.u_remote_port.u_limit.take;
-  assign limit_refused[1]      = bc_top.u_remote_port.u_limit.refused;
-  assign limit_cfg_fill[1]     = bc_top.u_remote_port.u_limit.cfg_fill;
+  assign limit_refuse[1] = bc_top.u_remote_port.refuse;
+  assign limit_paired[1] = bc_top.u_remote_port.complete && bc_top.u_remote_port.txn_new.is_set;
+  assign limit_device[1] = bc_top.u_remote_port.u_limit.i_device;
+  assign limit_enable[1] = bc_top.u_remote_port.u_limit.enable_r;
+  assign limit_match[1] = bc_top.u_remote_port.u_limit.match;
+  assign limit_hit[1] = bc_top.u_remote_port.u_limit.o_hit;
+  assign limit_value[1] = bc_top.u_remote_port.u_limit.value_r;
+  assign limit_mask[1] = bc_top.u_remote_port.u_limit.mask_r;
+  assign limit_rate[1] = bc_top.u_remote_port.u_limit.rate_r;
+  assign limit_burst[1] = bc_top.u_remote_port.u_limit.burst_r;
+  assign limit_tokens[1] = bc_top.u_remote_port.u_limit.tokens_r;
+  assign limit_take[1] = bc_top.u_remote_port.u_limit.take;
+  assign limit_refused[1] = bc_top.u_remote_port.u_limit.refused;
+  assign limit_cfg_fill[1] = bc_top.u_remote_port.u_limit.cfg_fill;
   assign limit_checked[1]      = bc_top.u_remote_port.u_limit.i_check_hit
       & {NUM_LIMITERS{bc_top.u_remote_port.u_limit.i_check_valid}};
-  assign limit_selected[1]     = bc_top.u_remote_port.u_limit.write_sel;
-  assign limit_clear[1]        = bc_top.u_remote_port.u_limit.clear;
-  assign limit_match_write[1]  = bc_top.u_remote_port.u_limit.i_match_write;
-  assign limit_cfg_write[1]    = bc_top.u_remote_port.u_limit.i_cfg_write;
-  assign limit_write_value[1]  = bc_top.u_remote_port.u_limit.i_write_value;
-  assign limit_write_mask[1]   = bc_top.u_remote_port.u_limit.i_write_mask;
+  assign limit_selected[1] = bc_top.u_remote_port.u_limit.write_sel;
+  assign limit_clear[1] = bc_top.u_remote_port.u_limit.clear;
+  assign limit_match_write[1] = bc_top.u_remote_port.u_limit.i_match_write;
+  assign limit_cfg_write[1] = bc_top.u_remote_port.u_limit.i_cfg_write;
+  assign limit_write_value[1] = bc_top.u_remote_port.u_limit.i_write_value;
+  assign limit_write_mask[1] = bc_top.u_remote_port.u_limit.i_write_mask;
   assign limit_write_enable[1] = bc_top.u_remote_port.u_limit.i_write_enable;
-  assign limit_write_burst[1]  = bc_top.u_remote_port.u_limit.i_write_burst;
+  assign limit_write_burst[1] = bc_top.u_remote_port.u_limit.i_write_burst;
 
   // events of each limiter
   // A configuration write counts when it completes in the pairing cycle of a
