@@ -255,8 +255,10 @@ that instantiates the unit with the parameters and tied inputs that its
 parent gives it and leaves open the outputs that the parent leaves open. The
 proof is then made at the ports of the context, so a change that reaches only
 an open output can be proved. Such a proof is made by eqy on the two
-flattened contexts, with the registers of the two matched by name and the
-strategy ``sby`` at depth 4, in up to 600 s. The equivalence checker is not
+flattened contexts, with the registers of the two matched by name, in up
+to 600 s. Each partition is first tried by the strategy ``sat`` (Yosys's
+temporal induction) at depth 4, and one that it leaves open by ``sby`` at
+depth 4. The equivalence checker is not
 used there, because it reported ``o_req`` of ``bc_doorbell_port`` different
 even between two unchanged copies of the context. The port's push register
 has no reset and drives ``o_req`` also while ``o_req_valid`` is low.
@@ -675,7 +677,7 @@ that of the row at its size, and the evidence is the first failing check.
    * - M55
      - ``bc_doorbell_port``
      - control
-     - ``random_1``
+     - ``remote_close_take``
      - reduced
      - killed
      - assertion in ``bc_doorbell_port``, a set held across a ``REMOTE_EN``
@@ -1128,6 +1130,21 @@ that a transfer makes one limiter write, the second by the shadow model of
 the bound rate limiter checker.
 
 The context of M59, with the limiter ports added, was proved equivalent
-again by eqy at full size. The proof took 470 s, against 120 s before,
-because the 32 limiters add their own partitions, and it is now close to
-the proof's budget of 600 s (``EQY_TIMEOUT``).
+again by eqy at full size. The proof took 470 s alone, against 120 s before,
+because the 32 limiters add their own partitions, each run through the
+formal flow, and in a run of ``make mutants`` with three jobs beside it the
+proof ran past its budget of 600 s (``EQY_TIMEOUT``) and the row was
+``unproved``. ``run.sh`` now tries each partition with Yosys's temporal
+induction (the strategy ``sat``) first, which proved all 969 partitions of
+M59 in 143 s. As a check of the strategy, the change of M70 applied to the
+same context was reported as different, in the partition of
+``txn_arriving``.
+
+In that run of ``make mutants`` M55 survived ``random_1`` at reduced size,
+although the doorbell port's own assertion had killed it there before. M55
+clears the busy marks of the remote port in every cycle out of reset, so
+``STATUS.REMOTE_BUSY`` never rises. ``random_1`` at mid size still kills it,
+and so do ``remote_close_take`` and ``remote_busy_other_files`` at reduced
+size, each by that assertion. ``limit_remote_busy`` does not, because its
+closing writes meet throttled doorbells, which hold no set. The row now
+names ``remote_close_take``, the test of the rule that the marks serve.

@@ -111,7 +111,9 @@ prove_unit() {
 # parent leaves open drop out of the claim. The unit's unreset data registers
 # reach its outputs, and the netlist checker then finds differences even
 # between two unchanged copies, so eqy compares the flattened designs with
-# their registers matched by name.
+# their registers matched by name. Yosys's own induction tries each partition
+# first, because starting the formal flow for each of the rate limiter's
+# hundreds of partitions took most of the budget.
 prove_context() {
   local side file
   mkdir -p "$dir/equiv"
@@ -121,6 +123,7 @@ prove_context() {
       printf '[%s]\nread_slang %s %s %s --top %s\nprep -flatten -top %s\nopt_clean -purge\n\n' \
         $side "${sources[*]}" "$file" "$context" "$top" "$top"
     done
+    printf '[strategy sat]\nuse sat\ndepth 4\n\n'
     printf '[strategy sby]\nuse sby\ndepth 4\nengine smtbmc bitwuzla\n'
   } > "$dir/equiv/proof.eqy"
   (cd "$dir/equiv" && timeout "${EQY_TIMEOUT:-600}" eqy -f proof.eqy > "$dir/equiv.log" 2>&1)
