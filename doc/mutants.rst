@@ -813,7 +813,15 @@ also survived ``power_traffic``, ``wake_handshake``, ``random_1`` and
 The bank rows were killed in the small configuration of the bank bench, and
 M12 survives in both of its configurations.
 
-``make mutants`` ran on the 56 rows of the table with ``MUTANT_JOBS=4``,
+With the rate limiter's rows, ``make mutants MUTANT_JOBS=3`` ran on the 64
+rows of the table, on 8 cores shared with other work, and printed
+``64 passed, 0 failed`` in 817 s of the step (823 s in all, 4,378 s of CPU
+time), with M12 waived. No build had to be made again. 60 rows were killed,
+M37, M45 and M59 were proved equivalent, and the proof of M59 took 136 s.
+Every row of the rate limiting change was run there with the outcome given
+above.
+
+Before the rate limiter, ``make mutants`` ran on the 56 rows of the table with ``MUTANT_JOBS=4``,
 on 8 cores shared with other work and without a compiler cache, and printed
 ``56 passed, 0 failed`` in 465 s, with M12 waived. No build had to be made
 again, and the proof of M59 took 120 s of the step. Every row of the
