@@ -821,8 +821,9 @@ M37, M45 and M59 were proved equivalent, and the proof of M59 took 136 s.
 Every row of the rate limiting change was run there with the outcome given
 above.
 
-Before the rate limiter, ``make mutants`` ran on the 56 rows of the table with ``MUTANT_JOBS=4``,
-on 8 cores shared with other work and without a compiler cache, and printed
+Before the rate limiter, ``make mutants`` ran on the 56 rows of the table
+with ``MUTANT_JOBS=4``, on 8 cores shared with other work and without a
+compiler cache, and printed
 ``56 passed, 0 failed`` in 465 s, with M12 waived. No build had to be made
 again, and the proof of M59 took 120 s of the step. Every row of the
 remote port change was run there with the outcome given above. The full-size
