@@ -255,8 +255,10 @@ that instantiates the unit with the parameters and tied inputs that its
 parent gives it and leaves open the outputs that the parent leaves open. The
 proof is then made at the ports of the context, so a change that reaches only
 an open output can be proved. Such a proof is made by eqy on the two
-flattened contexts, with the registers of the two matched by name and the
-strategy ``sby`` at depth 4, in up to 600 s. The equivalence checker is not
+flattened contexts, with the registers of the two matched by name, in up
+to 600 s. Each partition is first tried by the strategy ``sat`` (Yosys's
+temporal induction) at depth 4, and one that it leaves open by ``sby`` at
+depth 4. The equivalence checker is not
 used there, because it reported ``o_req`` of ``bc_doorbell_port`` different
 even between two unchanged copies of the context. The port's push register
 has no reset and drives ``o_req`` also while ``o_req_valid`` is low.
@@ -672,28 +674,14 @@ that of the row at its size, and the evidence is the first failing check.
      - reduced
      - killed
      - ``REMOTE_ERR_COUNT`` read 4294967295, allowed 0
-   * - M54
-     - ``bc_doorbell_port``
-     - control
-     - ``random_1``
-     - reduced
-     - killed
-     - doorbell port B id 0xcb, expected 0xf8
    * - M55
      - ``bc_doorbell_port``
      - control
-     - ``random_1``
+     - ``remote_close_take``
      - reduced
      - killed
      - assertion in ``bc_doorbell_port``, a set held across a ``REMOTE_EN``
        write not shown as busy
-   * - M56
-     - ``bc_doorbell_port``
-     - data
-     - ``random_1``
-     - reduced
-     - killed
-     - assertion in ``bc_doorbell_port``, a skid entry without a main entry
    * - M57
      - ``bc_doorbell_port``
      - control
@@ -716,7 +704,7 @@ that of the row at its size, and the evidence is the first failing check.
      - equivalence
      - full
      - equivalent
-     - none (proved in its context in 120 s)
+     - none (proved in its context in 470 s)
    * - M60
      - ``bc_apb_cfg``
      - control
@@ -732,6 +720,79 @@ that of the row at its size, and the evidence is the first failing check.
      - killed
      - a Q-Channel request accepted with write data of the register port
        held back
+   * - M62
+     - ``bc_apb_cfg``
+     - data
+     - ``limit_back_to_back``
+     - reduced
+     - killed
+     - APB write of a ``LIMIT_MATCH`` answered ``PSLVERR``
+   * - M63
+     - ``bc_apb_cfg``
+     - data
+     - ``limit_back_to_back``
+     - reduced
+     - killed
+     - APB write of a ``LIMIT_MATCH`` answered ``PSLVERR``
+   * - M64
+     - ``bc_apb_cfg``
+     - control
+     - ``limit_tick_phase``
+     - reduced
+     - killed
+     - ``LIMIT_TOKENS[5]`` of the doorbell port read 0, allowed 2
+   * - M65
+     - ``bc_doorbell_port``
+     - control
+     - ``limit_reset_traffic``
+     - reduced
+     - killed
+     - doorbell port B id 0xe6, expected 0x19
+   * - M66
+     - ``bc_apb_cfg``
+     - data
+     - ``limit_devices``
+     - reduced
+     - killed
+     - assertion in ``bc_apb_cfg``, two limiter writes from one transfer
+   * - M67
+     - ``bc_rate_limit``
+     - data
+     - ``limit_devices``
+     - reduced
+     - killed
+     - assertion in ``bc_rate_limit_checker``, the read back of a limiter
+       differs from its shadow
+   * - M68
+     - ``bc_apb_cfg``
+     - control
+     - ``limit_clear_race``
+     - reduced
+     - killed
+     - ``THROTTLED`` bit 0 of the remote doorbell port read 1 after its
+       clear
+   * - M69
+     - ``bc_rate_limit``
+     - control
+     - ``limit_back_to_back``
+     - reduced
+     - killed
+     - ``LIMIT_TOKENS[0]`` of the doorbell port read 4, allowed 2 to 3
+   * - M70
+     - ``bc_doorbell_port``
+     - data
+     - ``limit_refusal_order``
+     - reduced
+     - killed
+     - ``DB_DROP_COUNT`` read 9, allowed 4
+   * - M71
+     - ``bc_rate_limit``
+     - control
+     - ``limit_back_to_back``
+     - reduced
+     - killed
+     - assertion in ``bc_rate_limit_checker``, device 0 hit limiter 0, which
+       is not enabled
 
 The rows of ``random_1`` were run at reduced size first, and all but M01
 were killed there. M01 survived at reduced size and was killed at mid size.
@@ -752,8 +813,17 @@ also survived ``power_traffic``, ``wake_handshake``, ``random_1`` and
 The bank rows were killed in the small configuration of the bank bench, and
 M12 survives in both of its configurations.
 
-``make mutants`` ran on the 56 rows of the table with ``MUTANT_JOBS=4``,
-on 8 cores shared with other work and without a compiler cache, and printed
+With the rate limiter's rows, ``make mutants MUTANT_JOBS=3`` ran on the 64
+rows of the table, on 8 cores shared with other work, and printed
+``64 passed, 0 failed`` in 817 s of the step (823 s in all, 4,378 s of CPU
+time), with M12 waived. No build had to be made again. 60 rows were killed,
+M37, M45 and M59 were proved equivalent, and the proof of M59 took 136 s.
+Every row of the rate limiting change was run there with the outcome given
+above.
+
+Before the rate limiter, ``make mutants`` ran on the 56 rows of the table
+with ``MUTANT_JOBS=4``, on 8 cores shared with other work and without a
+compiler cache, and printed
 ``56 passed, 0 failed`` in 465 s, with M12 waived. No build had to be made
 again, and the proof of M59 took 120 s of the step. Every row of the
 remote port change was run there with the outcome given above. The full-size
@@ -803,6 +873,12 @@ Removed rows
      - the mutant inverts the parameter check (``FILES_PER_CORE`` must be a
        power of two), and slang refuses to elaborate it, although Verilator
        ignored the elaboration-time ``$error`` and built it
+   * - M54, M56
+     - ``bc_doorbell_port``
+     - the branch of the port without the remote check lost its own skid
+       and spare assignments when the rate limiter's check stage was added
+       to both ports, so both lines are gone. Both rows had been killed by
+       ``random_1`` at reduced size
 
 Waivers
 -------
@@ -1008,3 +1084,76 @@ in both fields, after its random rounds and while no swap is in progress.
 ``swap_random_1`` kills M32 there at reduced size (slots 0 and 3), and so do
 seeds 100 to 119, so the row names it again. At mid and full size its random
 rounds already kill it.
+
+When the rate limiter's check stage was added to both doorbell ports, the
+lines of M54 and M56 left the RTL, and so did those rows (see Removed rows).
+The line numbers of every row were brought up to date with the RTL. The
+texts of M55 and M58 occur more than once in ``bc_doorbell_port``, so their
+rows now name the lines where their reset and ``main_free`` branches of the
+busy marks moved. The context of M59 now also connects the port's device
+ID, throttle and limiter ports, which the top connects to the configuration
+port.
+
+When per-device rate limiting was added, with the rate limiter in both
+doorbell ports, its registers and prescaler in ``bc_apb_cfg``, the fill at
+the end of a quiescence in ``bc_power`` and the wiring in ``bc_top``, ten
+rows (M62 to M71) were drawn on the changed lines with
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --since 36230fe --rows 10 --size reduced \
+     --test bc_rate_limit=limit_back_to_back --test bc_doorbell_port=limit_refusal_order \
+     --test bc_apb_cfg=limit_back_to_back rtl/bc_rate_limit.sv rtl/bc_doorbell_port.sv \
+     rtl/bc_apb_cfg.sv rtl/bc_power.sv rtl/bc_top.sv
+
+Commit ``36230fe`` is the last one before the rate limiter. The new unit
+``bc_rate_limit`` has 51 lines of logic, and the changed lines of
+``bc_doorbell_port`` and ``bc_apb_cfg`` hold 30 and 79, so the 160 lines got
+three, two and five rows, one row for 16 lines, twice the density of the
+first draw. The changes of ``bc_top`` are port connections only. The one new
+line of ``bc_power`` (``o_fill``) is not seen by the draw, because the
+script takes the ``unique case`` line above it for the start of an instance
+and skips to the end of the module. The script is kept as it is, so that
+the earlier draws stay reproducible. Each row's test was then chosen from
+the rate limiter tests, by reading them, as one that should catch its
+fault: ``limit_tick_phase`` for the prescaler count, ``limit_devices`` for
+a remote ``LIMIT_MATCH`` written by every transfer and for the ``LIMIT_MATCH``
+read mux, and ``limit_clear_race`` for the remote ``THROTTLED`` clear. The
+table with these rows, and ``bc_rate_limit`` in the units of
+``make mutants``, was committed before any of them was run.
+
+Each of the ten rows was run with ``dv/mutants/run.sh`` at reduced size,
+where each of their tests passes on the unchanged copy, and nine were
+killed with the tests that they were drawn with. M65 survived
+``limit_refusal_order``. It loads the spare entry behind the skid entry in
+every cycle but the one in which a checked doorbell moves into it, so the
+spare holds an older doorbell's entry. In the coverage data of
+``limit_refusal_order`` at mid size no doorbell of either port enters the
+spare entry. ``limit_random_1``
+and ``limit_reset_traffic`` fill the spare entry on both ports, and both
+kill M65 at reduced size. ``random_1`` and ``limit_remote_closed`` do not.
+The row now names ``limit_reset_traffic``, which kills it at cycle 264
+with a response ID out of order. M66 and M67
+are killed by assertions, the first by the configuration port's own check
+that a transfer makes one limiter write, the second by the shadow model of
+the bound rate limiter checker.
+
+The context of M59, with the limiter ports added, was proved equivalent
+again by eqy at full size. The proof took 470 s alone, against 120 s before,
+because the 32 limiters add their own partitions, each run through the
+formal flow, and in a run of ``make mutants`` with three jobs beside it the
+proof ran past its budget of 600 s (``EQY_TIMEOUT``) and the row was
+``unproved``. ``run.sh`` now tries each partition with Yosys's temporal
+induction (the strategy ``sat``) first, which proved all 969 partitions of
+M59 in 143 s. As a check of the strategy, the change of M70 applied to the
+same context was reported as different, in the partition of
+``txn_arriving``.
+
+In that run of ``make mutants`` M55 survived ``random_1`` at reduced size,
+although the doorbell port's own assertion had killed it there before. M55
+clears the busy marks of the remote port in every cycle out of reset, so
+``STATUS.REMOTE_BUSY`` never rises. ``random_1`` at mid size still kills it,
+and so do ``remote_close_take`` and ``remote_busy_other_files`` at reduced
+size, each by that assertion. ``limit_remote_busy`` does not, because its
+closing writes meet throttled doorbells, which hold no set. The row now
+names ``remote_close_take``, the test of the rule that the marks serve.

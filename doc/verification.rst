@@ -1766,9 +1766,67 @@ read from the data file of each run.
      - As ``cp_ecc_forward_read``, with the first operation in its write
        stage
      - ``ecc_forward_stage``
+   * - ``cp_limit_throttle_doorbell``
+     - The limiter of the doorbell port refuses a doorbell in its check
+       stage
+     - ``limit_back_to_back``, ``limit_burst_zero``, ``limit_clear_race``
+   * - ``cp_limit_throttle_remote``
+     - As ``cp_limit_throttle_doorbell``, on the remote doorbell port
+     - ``limit_back_to_back``, ``limit_remote_closed``, ``limit_remote_busy``
+   * - ``cp_limit_tick_meets_take``
+     - A doorbell takes a token in a tick cycle of its limiter, whose rate is
+       not 0, with no fill in that cycle
+     - ``limit_devices``, ``limit_stopped_release``, ``limit_random``
+   * - ``cp_limit_quiesce_fill``
+     - The fill at the end of a quiescence meets an enabled limiter that
+       holds fewer tokens than its burst
+     - ``limit_quiesce_fill``
+   * - ``cp_limit_check_in_cfg_fill``
+     - A doorbell paired in the cycle ``W`` of a ``LIMIT_CFG`` write to its
+       hit limiter is checked in ``W + 1``, while the write's fill is made
+     - ``limit_write_race``, ``limit_random``
+   * - ``cp_limit_take_lost_in_fill``
+     - As ``cp_limit_check_in_cfg_fill``, and the doorbell takes a token,
+       which the fill loses
+     - ``limit_write_race``, ``limit_random``
+   * - ``cp_limit_enable_at_pairing``
+     - A ``LIMIT_CFG`` write completes in the pairing cycle of a doorbell
+       that would set and changes the enable of the limiter that is, or
+       with the new enable would be, its hit limiter
+     - ``limit_write_race``, ``limit_random``
+   * - ``cp_limit_match_at_pairing``
+     - A ``LIMIT_MATCH`` write completes in the pairing cycle of a doorbell
+       that would set and changes whether the doorbell's device matches an
+       enabled limiter below which no enabled limiter matches it
+     - ``limit_write_race``, ``limit_random``
+   * - ``cp_limit_burst_at_pairing``
+     - A ``LIMIT_CFG`` write completes in the pairing cycle of a doorbell
+       that would set, keeps its hit limiter enabled and changes the burst
+     - ``limit_write_race``, ``limit_random``
+   * - ``cp_limit_throttled_clear_meets_refusal``
+     - A write that clears a ``THROTTLED`` bit completes in the cycle in
+       which that limiter refuses a doorbell
+     - ``limit_clear_race``, ``limit_random``
+   * - ``cp_limit_count_clear_meets_throttle``
+     - A write to ``THROTTLE_COUNT`` completes in the cycle in which the
+       counter takes a throttle of its port
+     - ``limit_clear_race``, ``limit_random``
 
 ``dv/cover_exclusions.tsv`` holds no row. Every point is hit in the
 ``make coverage`` runs of the list (see Coverage).
+
+The eleven points of the rate limiters read the nets of both doorbell ports'
+limiters, the pairing cycle of each port and the throttle counters of the
+configuration port. The two points of a throttle are kept apart for each
+port, and the others are hit on either port. A doorbell *would set* here
+when its write is legal and its identity in range, because the remote
+port's ``REMOTE_EN`` check comes only in the check stage. In the
+``make coverage`` run with the rate limiters (see Coverage), all 53 points
+were hit, and each of the new ones by the tests named in the table.
+``limit_write_race`` hit each of the five points of a configuration
+write 18 to 30 times, ``limit_clear_race`` each clear point 20 times, and
+``limit_quiesce_fill`` the quiescence fill 3 times. Together, the three
+``limit_random`` runs hit every rate limiter point but the quiescence fill.
 
 The four points of the remote port read only the nets of ``bc_top`` and its
 ports, not the inside of ``bc_doorbell_port``. In the ``make coverage`` run of
@@ -2121,7 +2179,7 @@ at two sizes, full and mid, and runs every test of the list that uses the
 harness, up to ``COVERAGE_JOBS`` at a time. A test runs at mid size when
 ``dv/tests/tests.list`` names mid among its sizes, and at full size
 otherwise. ``model_selftest`` and ``unit_bank`` do not run the harness and
-are left out. With the list as it is, 166 tests run at mid size and 15 at
+are left out. With the list as it is, 188 tests run at mid size and 22 at
 full size. The two builds start together, with half of ``JOBS`` compiler
 jobs each (``COVERAGE_BUILD_JOBS``) to bound their memory beside the other
 CI steps, and the tests of a size start as soon as its build ends, longest
@@ -2158,10 +2216,10 @@ with ``N passed, N failed``. The tables are kept in
 sources with every uncovered point marked are written to
 ``$(BUILD)/coverage/annotated``.
 
-The table below was measured by ``make coverage`` in the CI run with the
-remote doorbell port (see Run history), with 165 tests at mid size and 15 at
-full size. It printed ``183 passed, 0 failed``. Files without a branch point
-have a dash.
+The table below was measured by ``make coverage JOBS=3`` with the doorbell
+rate limiters and their tests, with 188 tests at mid size and 22 at full
+size, outside CI. It printed ``213 passed, 0 failed``. Files without a
+branch point have a dash.
 
 .. list-table::
    :header-rows: 1
@@ -2170,8 +2228,8 @@ have a dash.
      - lines
      - branches
    * - ``bc_apb_cfg.sv``
-     - 41 of 41
-     - 73 of 74
+     - 51 of 51
+     - 95 of 96
    * - ``bc_bank_issue.sv``
      - 168 of 168
      - 192 of 192
@@ -2194,8 +2252,8 @@ have a dash.
      - 64 of 64
      - 144 of 144
    * - ``bc_doorbell_port.sv``
-     - 60 of 60
-     - 112 of 112
+     - 68 of 68
+     - 128 of 128
    * - ``bc_ecc_dec.sv``
      - 6 of 6
      - \-
@@ -2220,6 +2278,9 @@ have a dash.
    * - ``bc_power.sv``
      - 8 of 8
      - 12 of 12
+   * - ``bc_rate_limit.sv``
+     - 17 of 17
+     - 6 of 6
    * - ``bc_reg_fifo.sv``
      - 35 of 35
      - 70 of 70
@@ -2254,8 +2315,8 @@ have a dash.
      - 5 of 5
      - 8 of 8
    * - total
-     - 802 of 802 (100 %)
-     - 1,206 of 1,208 (99.8 %)
+     - 837 of 837 (100 %)
+     - 1,250 of 1,252 (99.8 %)
 
 The figures before the remote doorbell port, in the last CI run in which every
 test ran at full size, were 748 of 748 lines, 1,122 of 1,124 branches and all
@@ -2336,6 +2397,19 @@ check stage and the busy marks (33 lines and 56 branches, all reached).
 ``bc_apb_cfg.sv`` went from 39 lines and 68 branches to 41 and 74, and every
 new point of its remote registers was reached. The waivers dropped 587
 points.
+
+With the doorbell rate limiters and their tests, ``make coverage JOBS=3``
+ran 188 tests at mid size and 22 at full size on 8 cores shared with other
+work, and passed all 213 checks in 485 s (1,320 s of CPU time). The mid
+build was in place from an earlier run of the limit tests, and the
+full-size build took 283 s. It gave 837 of 837 lines and 1,250 of 1,252
+branches, the same two branches missed, and all 53 cover points hit.
+Before that change the figures were 802 of 802 lines and 1,206 of 1,208
+branches. ``bc_rate_limit.sv`` is new, with 17 lines and 6 branches, all
+reached. ``bc_doorbell_port.sv`` went from 60
+lines and 112 branches to 68 and 128, and ``bc_apb_cfg.sv`` from 41 and 74
+to 51 and 96, and every new point of the two was reached, so no waiver or
+exclusion was added. The waivers dropped 735 points.
 
 Gate level
 ----------
