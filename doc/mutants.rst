@@ -1092,7 +1092,9 @@ texts of M55 and M58 occur more than once in ``bc_doorbell_port``, so their
 rows now name the lines where their reset and ``main_free`` branches of the
 busy marks moved. The context of M59 now also connects the port's device
 ID, throttle and limiter ports, which the top connects to the configuration
-port.
+port. The lines of M03, M27, M55, M58 and M59 moved again when the remote
+enable select was taken into the pairing cycle, and their rows name the new
+lines.
 
 When per-device rate limiting was added, with the rate limiter in both
 doorbell ports, its registers and prescaler in ``bc_apb_cfg``, the fill at
