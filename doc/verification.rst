@@ -2409,7 +2409,10 @@ branches. ``bc_rate_limit.sv`` is new, with 17 lines and 6 branches, all
 reached. ``bc_doorbell_port.sv`` went from 60
 lines and 112 branches to 68 and 128, and ``bc_apb_cfg.sv`` from 41 and 74
 to 51 and 96, and every new point of the two was reached, so no waiver or
-exclusion was added. The waivers dropped 735 points.
+exclusion was added. The waivers dropped 735 points. The remote enable
+select then moved into the pairing cycle, and in the CI run on that design
+``make coverage`` gave 839 of 839 lines, 1,252 of 1,254 branches (the same
+two missed) and all 53 cover points.
 
 Gate level
 ----------
@@ -2629,6 +2632,17 @@ all 56 mutant rows passed. 36 of the 37 proofs passed, and
 signal correspondence, so the run failed with 530 passed and 1 failed. The
 two ``row_source`` tasks were then given plain PDR beside it (see Formal
 proofs) and passed alone in 51 s and 55 s. ``.ci/run`` was not run again.
+
+With per-device rate limiting and its tests, one run of ``.ci/run`` on a
+fresh clone of commit ``ab8916a`` on 8 cores passed all 611 checks in
+1,000 s: lint and elaboration (5), the 562 test runs, coverage (213 checks),
+the 42 proofs and the 64 mutant rows. The full-size harness build took 30 s
+(a build step of 30.4 s of CPU time), the tests 410 s, coverage 493 s from
+its start beside the tests, ``make formal`` 727 s from its start, and the
+mutants 237 s after the proofs. The longest proofs, the three of the
+register port and the bank invariants by induction, took 573 s to 727 s of
+wall time beside the other steps, each within its 600 s of CPU time. The
+five proofs of the rate limiter took 1 s to 26 s.
 
 Synthesis
 ~~~~~~~~~
