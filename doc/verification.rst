@@ -4855,8 +4855,8 @@ Testbench bounds
   answered claims and checks its lines against a bound without them, which
   is stricter than the specification's. No test drives that case to its
   worst.
-* The testbench runs 183 tests at full size, 170 at the mid size and 136 at
-  the reduced size. Seventeen run at full size only (see Sizes).
+* The testbench runs 212 tests at full size, 192 at the mid size and 158 at
+  the reduced size. Twenty-four run at full size only (see Sizes).
 * The scoreboard keeps at most 4,096 allowed states of a file. It merges
   states that differ only in which of several wired sets of one identity
   have executed, which holds while such sets settle in the order in which
