@@ -187,6 +187,37 @@ inline void check_claim_load(Bench &bench, uint64_t claims, uint64_t doorbells) 
               CLAIM_LOAD_LOW, CLAIM_LOAD_HIGH);
 }
 
+// The idle window of the power targets: 128 idle cycles, the SRAM and bank
+// counters, 500 more cycles and the counters again. o_qactive follows
+// i_apb_psel, so only the cycles between configuration reads count as active.
+struct IdleWindow {
+  uint32_t reads = 0;
+  uint32_t writes = 0;
+  uint32_t stopped = 0;
+  uint32_t reads_later = 0;
+  uint32_t writes_later = 0;
+  uint32_t stopped_later = 0;
+  uint64_t active = 0;
+
+  double accesses() const { return double(reads_later - reads + writes_later - writes); }
+};
+
+inline IdleWindow idle_window(Bench &bench) {
+  IdleWindow window;
+  bench.step(128);
+  window.reads = bench.apb_read(BC_CFG_SRAM_READS);
+  window.writes = bench.apb_read(BC_CFG_SRAM_WRITES);
+  window.stopped = bench.apb_read(BC_CFG_BANK_STATUS);
+  bench.monitors.push_back(
+      [&](uint64_t) { window.active += bench.top->o_qactive && !bench.top->i_apb_psel; });
+  bench.step(500);
+  bench.monitors.pop_back();
+  window.reads_later = bench.apb_read(BC_CFG_SRAM_READS);
+  window.writes_later = bench.apb_read(BC_CFG_SRAM_WRITES);
+  window.stopped_later = bench.apb_read(BC_CFG_BANK_STATUS);
+  return window;
+}
+
 inline std::vector<unsigned> all_slots() {
   std::vector<unsigned> slots(NUM_FILES);
   for (unsigned slot = 0; slot < NUM_FILES; ++slot) slots[slot] = slot;

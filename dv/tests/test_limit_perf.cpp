@@ -354,21 +354,8 @@ BC_TEST(perf_limit_idle, 400000) {
   bench.agents.clear();
   bench.drain();
 
-  bench.step(128);
   const uint32_t all_banks = (1u << NUM_BANKS) - 1;
-  const uint32_t reads = bench.apb_read(BC_CFG_SRAM_READS);
-  const uint32_t writes = bench.apb_read(BC_CFG_SRAM_WRITES);
-  const uint32_t stopped = bench.apb_read(BC_CFG_BANK_STATUS);
-
-  // o_qactive follows i_apb_psel, so only the cycles between configuration reads count
-  uint64_t active = 0;
-  bench.monitors.push_back(
-      [&](uint64_t) { active += bench.top->o_qactive && !bench.top->i_apb_psel; });
-  bench.step(500);
-  bench.monitors.pop_back();
-  const uint32_t reads_later = bench.apb_read(BC_CFG_SRAM_READS);
-  const uint32_t writes_later = bench.apb_read(BC_CFG_SRAM_WRITES);
-  const uint32_t stopped_later = bench.apb_read(BC_CFG_BANK_STATUS);
+  const IdleWindow idle = idle_window(bench);
 
   // the buckets drained by the traffic are full again, so the prescaler ran
   uint64_t throttled = 0;
@@ -382,18 +369,17 @@ BC_TEST(perf_limit_idle, 400000) {
   for (DeviceStream *stream : {&local, &remote})
     for (const auto &entry : stream->tallies) throttled += entry.second.throttled;
   bench.check(throttled > 0, "no doorbell was throttled before the idle time");
-  bench.check(stopped_later == all_banks, "BANK_STATUS 0x%02x after 628 idle cycles",
-              stopped_later);
+  bench.check(idle.stopped_later == all_banks, "BANK_STATUS 0x%02x after 628 idle cycles",
+              idle.stopped_later);
 
   bench.note("%llu local and %llu remote doorbells, %llu of them throttled, before the idle time",
              (unsigned long long)local.offered(), (unsigned long long)remote.offered(),
              (unsigned long long)throttled);
-  bench.measure("o_qactive cycles in 500 idle cycles, limiters refilling", double(active), 0,
+  bench.measure("o_qactive cycles in 500 idle cycles, limiters refilling", double(idle.active), 0,
                 true);
-  bench.measure("SRAM accesses in 500 idle cycles, limiters refilling",
-                double(reads_later - reads + writes_later - writes), 0, true);
+  bench.measure("SRAM accesses in 500 idle cycles, limiters refilling", idle.accesses(), 0, true);
   bench.measure("banks running after 128 idle cycles, limiters refilling",
-                double(__builtin_popcount(~stopped & all_banks)), 0, true);
+                double(__builtin_popcount(~idle.stopped & all_banks)), 0, true);
 
   // the idle block accepts a quiescence
   QChannelController qchannel(bench);

@@ -168,19 +168,12 @@ BC_TEST(perf_idle, 400000) {
   bench.drain();
 
   // 128 idle cycles, then nothing may touch the SRAM
-  bench.step(128);
-  uint32_t reads = bench.apb_read(BC_CFG_SRAM_READS);
-  uint32_t writes = bench.apb_read(BC_CFG_SRAM_WRITES);
-  uint32_t stopped = bench.apb_read(BC_CFG_BANK_STATUS);
-  bench.step(500);
-  uint32_t reads_later = bench.apb_read(BC_CFG_SRAM_READS);
-  uint32_t writes_later = bench.apb_read(BC_CFG_SRAM_WRITES);
-  uint32_t stopped_later = bench.apb_read(BC_CFG_BANK_STATUS);
-  bench.measure("SRAM accesses in 500 idle cycles", double(reads_later - reads + writes_later - writes),
-                0, true);
-  bench.measure("banks running after 128 idle cycles", double(__builtin_popcount(~stopped & 0xFF)), 0,
-                true);
-  bench.check(stopped_later == 0xFF, "BANK_STATUS 0x%02x after 600 idle cycles", stopped_later);
+  const IdleWindow idle = idle_window(bench);
+  bench.measure("SRAM accesses in 500 idle cycles", idle.accesses(), 0, true);
+  bench.measure("banks running after 128 idle cycles",
+                double(__builtin_popcount(~idle.stopped & 0xFF)), 0, true);
+  bench.check(idle.stopped_later == 0xFF, "BANK_STATUS 0x%02x after 600 idle cycles",
+              idle.stopped_later);
 
   // the bank restarts for the next operation and the claim bound still holds
   bench.wait(bench.doorbell(77, 12));

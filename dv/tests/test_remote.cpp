@@ -1216,27 +1216,16 @@ BC_TEST(perf_idle_remote, 400000) {
   bench.agents.clear();
   bench.drain();
 
-  bench.step(128);
   const uint32_t all_banks = (1u << NUM_BANKS) - 1;
-  const uint32_t reads = bench.apb_read(BC_CFG_SRAM_READS);
-  const uint32_t writes = bench.apb_read(BC_CFG_SRAM_WRITES);
-  const uint32_t stopped = bench.apb_read(BC_CFG_BANK_STATUS);
-
-  // o_qactive follows i_apb_psel, so only the cycles between configuration reads count
-  uint64_t active = 0;
-  bench.monitors.push_back([&](uint64_t) { active += bench.top->o_qactive && !bench.top->i_apb_psel; });
-  bench.step(500);
-  bench.monitors.pop_back();
-  const uint32_t reads_later = bench.apb_read(BC_CFG_SRAM_READS);
-  const uint32_t writes_later = bench.apb_read(BC_CFG_SRAM_WRITES);
+  const IdleWindow idle = idle_window(bench);
   bench.note("%llu remote and %llu local doorbells before the idle time",
              (unsigned long long)stream.doorbells, (unsigned long long)mesh.doorbells);
   bench.check(stream.doorbells > 0, "no remote traffic before the idle time");
-  bench.check(active == 0, "o_qactive high in %llu of the 500 idle cycles", (unsigned long long)active);
-  bench.measure("SRAM accesses in 500 idle cycles after remote traffic",
-                double(reads_later - reads + writes_later - writes), 0, true);
+  bench.check(idle.active == 0, "o_qactive high in %llu of the 500 idle cycles",
+              (unsigned long long)idle.active);
+  bench.measure("SRAM accesses in 500 idle cycles after remote traffic", idle.accesses(), 0, true);
   bench.measure("banks running after 128 idle cycles, remote port present",
-                double(__builtin_popcount(~stopped & all_banks)), 0, true);
+                double(__builtin_popcount(~idle.stopped & all_banks)), 0, true);
 }
 
 }  // namespace bc
