@@ -88,7 +88,9 @@ There is one clock, ``i_clk``, and one synchronous active-low reset,
 edge of ``i_clk``, with three exceptions. ``o_qactive`` follows its inputs
 combinationally, a wired source catches an edge without the clock (see
 Wired sources and Q-Channel), and the wired sources and the power inputs are
-asynchronous to ``i_clk`` (see Asynchronous inputs).
+asynchronous to ``i_clk`` (see Asynchronous inputs). A bound of ``n`` cycles
+after a handshake is met when the first edge that samples the output's new
+value comes at most ``n`` edges after the edge that completes the handshake.
 
 .. list-table::
    :header-rows: 1
@@ -472,15 +474,15 @@ that sits in the slot when the access is decoded.
    * - ``0x028``
      - ``CLEAR_PEND``
      - write, 32 bits
-     - clear the pending bit of the identity
+     - clear the pending bit of the identity in ``wdata[31:0]``
    * - ``0x030``
      - ``SET_EN``
      - write, 32 bits
-     - set the enable bit of the identity
+     - set the enable bit of the identity in ``wdata[31:0]``
    * - ``0x038``
      - ``CLEAR_EN``
      - write, 32 bits
-     - clear the enable bit of the identity
+     - clear the enable bit of the identity in ``wdata[31:0]``
    * - ``0x040``
      - ``COMPLETE``
      - write, 32 bits
@@ -542,9 +544,9 @@ length or burst type, a burst that leaves its array, a read of a write-only
 register and a write of a read-only register give SLVERR. An erroneous write
 has no effect, every beat is accepted, and it gets one error response. An
 erroneous read returns ``arlen + 1`` beats of data 0 with the error. A legal
-write burst with a beat whose strobe is not ``0xFF`` executes every other
-beat and is answered SLVERR. Each error response (one per transaction) counts
-in ``REG_ERR_COUNT``.
+write burst with a beat whose strobe is not ``0xFF`` executes each beat whose
+strobe is ``0xFF`` and is answered SLVERR. Each error response (one per
+transaction) counts in ``REG_ERR_COUNT``.
 
 Each beat of a legal array burst is one operation on one word, in address
 order. The port keeps up to 8 reads and 8 writes outstanding. A write is
@@ -752,7 +754,8 @@ While the window is open the file counts sets and ticks:
   which ``TIMER`` ticks have occurred.
 
 With ``COUNT`` and ``TIMER`` both 0 a window is released in the cycle it
-opens, which is the behavior after reset. A released file stays released
+opens, which is the behavior after reset. A write that makes ``COUNT`` and
+``TIMER`` both 0 releases an open window. A released file stays released
 until its window closes, whatever is written to ``MODERATION`` meanwhile.
 
 The bounds below hold for a file whose window is opened by a doorbell to an
@@ -912,13 +915,17 @@ Configuration port
 
 The configuration port is an APB4 slave with 32-bit data. The registers
 below offset ``0x1000`` answer without wait states. The unit windows
-(``MODERATION``, ``SLOT_FILE``, ``SWAP``, ``CORE_SET`` and ``ROUTE``) are
-served by the unit that owns them, and ``o_apb_pready`` may stay low for up
-to 8 cycles of their access phase. A window address whose index is out of
-range, or that is not a multiple of 4, is answered in the first cycle of the
-access phase with ``PSLVERR`` and reads 0. ``PSTRB`` and ``PPROT`` are ignored, so every write replaces the whole
-register. A write to a read-only register is ignored. An access to an
-unmapped address is answered with ``PSLVERR`` and reads 0.
+(``MODERATION`` from ``0x1000`` to ``0x1FFF``, ``SLOT_FILE`` from ``0x2000``
+to ``0x27FF``, ``SWAP`` at ``0x2800`` alone, ``CORE_SET`` from ``0x3000`` to
+``0x3FFF`` and ``ROUTE`` from ``0x4000`` to ``0x4FFF``) are served by the
+unit that owns them, and ``o_apb_pready`` may stay low for up to 8 cycles of
+their access phase. A window address whose index is out of range, or that is
+not a multiple of 4, is answered in the first cycle of the access phase with
+``PSLVERR`` and reads 0. ``PSTRB`` and ``PPROT`` are ignored, so every write
+replaces the whole register. A write to a read-only register is ignored and
+answered without ``PSLVERR``. An access to an unmapped address is answered
+with ``PSLVERR`` and reads 0. An unmapped address is answered in the first
+cycle of the access phase.
 
 .. list-table::
    :header-rows: 1
@@ -1459,16 +1466,16 @@ of its message counted from the first clock edge after the clock restarts.
   progress, or a line change is unsent.
 
 It follows these conditions without a clock, is low otherwise, and is low
-during reset. A wired change therefore keeps ``o_qactive`` high from the
-input until its message has reached its line, and the clock controller ends
-the quiescence when it sees ``o_qactive`` high. A wired input that changes in
-the last cycles before the answer need not deny the request. It is then seen
-after the acceptance, through ``o_qactive``. The same holds for a core that
-falls asleep with an asserted line: ``o_qactive`` rises at once from
-``i_core_awake``, while the acceptance sees it only through the view. Its
-wake request then keeps ``o_qactive`` high until the acknowledge has been
-taken, also when the core wakes again first. An ``i_qreqn`` that is low when
-reset ends is a new request, taken two edges after the first edge that
+while ``i_rst_n`` is low. A wired change therefore keeps ``o_qactive`` high
+from the input until its message has reached its line, and the clock
+controller ends the quiescence when it sees ``o_qactive`` high. A wired input
+that changes in the last cycles before the answer need not deny the request.
+It is then seen after the acceptance, through ``o_qactive``. The same holds
+for a core that falls asleep with an asserted line: ``o_qactive`` rises at
+once from ``i_core_awake``, while the acceptance sees it only through the
+view. Its wake request then keeps ``o_qactive`` high until the acknowledge has
+been taken, also when the core wakes again first. An ``i_qreqn`` that is low
+when reset ends is a new request, taken two edges after the first edge that
 samples ``i_rst_n`` high.
 
 Idle
