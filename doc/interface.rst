@@ -602,8 +602,10 @@ last data handshake of a write, that leaves the file with nothing deliverable.
 Each other file of the bank that is taken ahead of the file's own line change
 adds one cycle to these bounds. At most ``FILES_PER_BANK - 1`` are (see
 below), so without a backlog the bounds never exceed ``15 + FILES_PER_BANK``
-cycles (79 at full size). Every line equals its file's deliverable state once
-no operation has been accepted for 64 cycles.
+cycles (79 at full size). Every line equals its file's deliverable state once,
+for ``64 + FILES_PER_BANK`` cycles (128 at full size), no operation has been
+accepted, no write response or read data has been given and none has waited
+for the master.
 
 Each bank sends at most one line change a cycle to the lines. A file has a
 line change waiting from the cycle its line level changes, or it moves to
@@ -799,9 +801,8 @@ taken ahead, up to ``FILES_PER_BANK - 1``. When ``MOD_PRESCALE`` is written,
 the tick period that is running ends at its old length, and the periods after
 it have the new length.
 
-The rule of Interrupt lines that every line equals its file's state once no
-operation has been accepted for 64 cycles compares with the level that
-moderation gives, so the line of a held file stays low. For a file with a
+The rule of Interrupt lines for quiet ports compares each line with the level
+that moderation gives, so the line of a held file stays low. For a file with a
 running timer the rule applies from the latest cycle at which the timer can
 release it.
 
