@@ -249,7 +249,11 @@ Injections since reset have no limit.
 
 A line may rise only within 64 cycles of an allowed state in which its file
 was deliverable, and fall likewise. Each line must equal its file's state 64
-cycles after the last accepted operation. The 16-cycle bounds are checked on
+cycles after the last accepted operation, from the cycle in which its file has
+no open operation. That is stricter than the rule of the interface
+specification (section Interrupt lines), which counts ``64 +
+FILES_PER_BANK`` cycles from the last response, so the check can flag a
+design that keeps the rule. The 16-cycle bounds are checked on
 single-beat operations that meet no other operation of their bank within 64
 cycles and no earlier open transaction of their port. They allow
 ``FILES_PER_BANK - 1`` more cycles when a file of the bank was moderated or
