@@ -320,6 +320,7 @@ module bc_apb_cfg
   logic is_remote_limit;
   logic [LIMIT_WINDOW_W-1:0] limit_offset;
   logic [LIMIT_WINDOW_W-LIMIT_TABLE_LSB-1:0] limit_table;
+  logic limit_window;
   logic limit_aligned;
   logic limit_match;
   logic limit_cfg;
@@ -335,17 +336,20 @@ module bc_apb_cfg
       == CFG_DB_LIMIT_BASE[APB_ADDR_W-1:LIMIT_WINDOW_W];
   assign is_remote_limit = i_paddr[APB_ADDR_W-1:LIMIT_WINDOW_W]
       == CFG_RD_LIMIT_BASE[APB_ADDR_W-1:LIMIT_WINDOW_W];
+  assign limit_window = is_db_limit || is_remote_limit;
   assign limit_offset = i_paddr[LIMIT_WINDOW_W-1:0];
   assign limit_table = limit_offset[LIMIT_WINDOW_W-1:LIMIT_TABLE_LSB];
   assign limit_aligned = limit_offset[LIMIT_INDEX_LSB-1:0] == '0;
-  assign limit_match = limit_aligned
+
+  // register decodes, qualified by the window so that other addresses read 0
+  assign limit_match = limit_window && limit_aligned
       && limit_table == LIMIT_MATCH_OFFSET[LIMIT_WINDOW_W-1:LIMIT_TABLE_LSB];
-  assign limit_cfg = limit_aligned
+  assign limit_cfg = limit_window && limit_aligned
       && limit_table == LIMIT_CFG_OFFSET[LIMIT_WINDOW_W-1:LIMIT_TABLE_LSB];
-  assign limit_tokens = limit_aligned
+  assign limit_tokens = limit_window && limit_aligned
       && limit_table == LIMIT_TOKENS_OFFSET[LIMIT_WINDOW_W-1:LIMIT_TABLE_LSB];
-  assign limit_throttled = limit_offset == LIMIT_THROTTLED_OFFSET;
-  assign limit_count = limit_offset == LIMIT_THROTTLE_COUNT_OFFSET;
+  assign limit_throttled = limit_window && limit_offset == LIMIT_THROTTLED_OFFSET;
+  assign limit_count = limit_window && limit_offset == LIMIT_THROTTLE_COUNT_OFFSET;
   assign o_limit_read_index = limit_offset[LIMIT_INDEX_LSB+:LIMITER_W];
 
   always_comb begin
@@ -738,6 +742,10 @@ module bc_apb_cfg
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) any_done |-> window_wait_r)
   else $error("unit answered with no request open");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_psel && i_penable && o_pready && o_pslverr |-> o_prdata == '0)
+  else $error("error response with read data");
 `endif
 
 endmodule
