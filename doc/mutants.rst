@@ -315,8 +315,9 @@ it after the formal step.
 Results
 -------
 
-Every row of the table was run on the design of this change. The outcome is
-that of the row at its size, and the evidence is the first failing check.
+Every row of the table up to M71 was run on the design of this change. The
+outcome is that of the row at its size, and the evidence is the first failing
+check.
 
 .. list-table::
    :header-rows: 1
@@ -1159,3 +1160,18 @@ and so do ``remote_close_take`` and ``remote_busy_other_files`` at reduced
 size, each by that assertion. ``limit_remote_busy`` does not, because its
 closing writes meet throttled doorbells, which hold no set. The row now
 names ``remote_close_take``, the test of the rule that the marks serve.
+
+When the limiter register decodes of ``bc_apb_cfg`` were qualified by their
+windows, the lines of M05, M15, M24, M53, M62, M63, M64, M66 and M68 moved,
+and their rows name the new lines. Two rows, M72 and M73, were then drawn on
+the six changed lines of logic with
+
+.. code-block:: sh
+
+   dv/mutants/draw.py --since 3c807ac --rows 2 --test bc_apb_cfg=apb_unmapped \
+     --size reduced rtl/bc_apb_cfg.sv
+
+Commit ``3c807ac`` is the last one before the change. Both rows name
+``apb_unmapped``, which writes every limiter register of both ports and then
+reads unmapped addresses of each kind. The table with them was committed
+before either was run, and they have no results above yet.
