@@ -594,6 +594,22 @@ R channels of both ports are held off at random.
        doorbell ports, every register's reset value, the fields of four
        limiters, writes to the read-only ``LIMIT_TOKENS``, ``THROTTLED``
        written 1 to clear, and the unmapped offsets of each window
+   * - ``apb_unmapped``
+     - unmapped addresses read while every limiter register of both doorbell
+       ports holds a value other than 0. Each port has 32 limiters set with
+       their buckets filled and three doorbells throttled, and ``REMOTE_EN``,
+       ``MODERATION``, ``SWAP``, ``CORE_SET``, ``ROUTE`` and several plain
+       registers are written as well. The test reads every unmapped byte
+       address below ``0x1000`` and in both limiter windows, every unmapped
+       word of the unit window pages with the unaligned bytes of the mapped
+       words, and from ``0x5800`` up every word whose low ten bits are a
+       limiter register offset and every sixteenth other word (15,339
+       addresses at reduced size, 17,747 at full size). Each must be answered
+       with ``PSLVERR`` and 0, as the models give, and a misaligned word of a
+       unit window in the first cycle of the access phase. Every unmapped word
+       is then written, the registers written before are read back, and the
+       reads are repeated. The models must map exactly the addresses of the
+       register table
    * - ``array_bursts``
      - 200 bursts of 1 to 16 beats on the four arrays of four slots, INCR and
        single-beat FIXED, with doorbells in between

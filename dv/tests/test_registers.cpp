@@ -1,4 +1,6 @@
 #include "common.h"
+#include "limit_common.h"
+#include "wired_common.h"
 
 namespace bc {
 
@@ -299,6 +301,248 @@ BC_TEST(apb_map, 50000) {
               "%llu remote register transfers checked", (unsigned long long)remote);
   bench.note("%zu mapped, 7 window and %zu unmapped configuration addresses, and the limiter "
              "windows", mapped.size(), unmapped.size());
+}
+
+namespace {
+
+// Every address that the register table of the configuration port maps at
+// the size built, taken from the table rather than from the model.
+std::vector<bool> table_addresses() {
+  std::vector<bool> mapped(0x10000, false);
+  for (uint32_t addr :
+       {BC_CFG_ID, BC_CFG_STATUS, BC_CFG_ERR_CTRL, BC_CFG_ERR_STATUS, BC_CFG_ERR_LOC,
+        BC_CFG_ERR_CE_COUNT, BC_CFG_ERR_UE_COUNT, BC_CFG_INJECT, BC_CFG_DB_DROP_COUNT,
+        BC_CFG_DB_ERR_COUNT, BC_CFG_REG_ERR_COUNT, BC_CFG_WIRED_DROP_COUNT, BC_CFG_BANK_IDLE,
+        BC_CFG_BANK_STATUS, BC_CFG_SRAM_READS, BC_CFG_SRAM_WRITES, BC_CFG_MOD_PRESCALE,
+        BC_CFG_REMOTE_DROP_COUNT, BC_CFG_REMOTE_ERR_COUNT, BC_CFG_RATE_PRESCALE, BC_CFG_SWAP})
+    mapped[addr] = true;
+  for (unsigned reg = 0; reg < BC_REMOTE_EN_REGS; ++reg) mapped[BC_CFG_REMOTE_EN(reg)] = true;
+  for (unsigned file = 0; file < NUM_FILES; ++file) {
+    mapped[BC_CFG_MODERATION(file)] = true;
+    mapped[BC_CFG_SLOT_FILE(file)] = true;
+  }
+  for (unsigned set = 0; set < NUM_CORE_SETS; ++set)
+    for (unsigned word = 0; word < BC_CORE_SET_WORDS; ++word)
+      mapped[BC_CFG_CORE_SET(set, word)] = true;
+  for (unsigned source = 0; source < NUM_WIRED; ++source) mapped[BC_CFG_ROUTE(source)] = true;
+  for (uint32_t base : {BC_DB_LIMIT_BASE, BC_RD_LIMIT_BASE}) {
+    for (unsigned limiter = 0; limiter < BC_NUM_LIMITERS; ++limiter) {
+      mapped[BC_LIMIT_MATCH(base, limiter)] = true;
+      mapped[BC_LIMIT_CFG(base, limiter)] = true;
+      mapped[BC_LIMIT_TOKENS(base, limiter)] = true;
+    }
+    mapped[BC_LIMIT_THROTTLED(base)] = true;
+    mapped[BC_LIMIT_THROTTLE_COUNT(base)] = true;
+  }
+  return mapped;
+}
+
+// low ten bits of a limiter register
+bool limiter_offset(uint32_t addr) {
+  return addr % 4 == 0 && (addr & 0x3FF) <= BC_LIMIT_THROTTLE_COUNT(0);
+}
+
+constexpr unsigned THROTTLING_LIMITER = 6;
+constexpr unsigned PASSING_LIMITER = 2;
+
+uint16_t limiter_device(Port port, unsigned limiter) {
+  return uint16_t(0xA000 + (port == Port::Remote ? 0x100 : 0) + limiter);
+}
+
+// every limiter enabled but one in four, each with a rate and a burst of its own
+Limiter limiter_setting(Port port, unsigned limiter) {
+  Limiter setting;
+  setting.enable = limiter % 4 != 3;
+  setting.value = limiter_device(port, limiter);
+  setting.rate = 1 + 7 * limiter;
+  setting.burst = 5 + 31 * limiter + (port == Port::Remote ? 1 : 0);
+  return setting;
+}
+
+}  // namespace
+
+// unmapped configuration addresses with every limiter register set
+BC_TEST(apb_unmapped, 2000000) {
+  WiredBench wired(bench);
+  wired.start();
+  const std::vector<bool> mapped = table_addresses();
+  const Port ports[] = {Port::Doorbell, Port::Remote};
+  const unsigned file = fold(37);
+
+  // the models map exactly the addresses of the table
+  for (uint32_t addr = 0; addr < 0x10000; ++addr) {
+    bool slverr = false;
+    if (WiredModel::owns(addr)) wired.model.apb_read(addr, slverr);
+    const bool model = WiredModel::owns(addr) ? !slverr : cfg_is_mapped(addr, built_size());
+    bench.check(model == mapped[addr], "0x%04x is %s in the register table but %s in the model",
+                addr, mapped[addr] ? "mapped" : "unmapped", model ? "mapped" : "unmapped");
+  }
+
+  // registers outside the limiter windows
+  bench.apb_write(BC_CFG_ERR_CTRL, BC_ERR_CTRL_UE_IRQ | BC_ERR_CTRL_THROTTLE_IRQ);
+  bench.apb_write(BC_CFG_BANK_IDLE, 0x5A);
+  bench.apb_write(BC_CFG_MOD_PRESCALE, 0xC35A);
+  bench.apb_write(BC_CFG_RATE_PRESCALE, 3);
+  bench.apb_write(BC_CFG_INJECT, 0x00FFFFFF);
+  for (unsigned reg = 0; reg < BC_REMOTE_EN_REGS; ++reg) {
+    uint32_t value = 0x5AC3A53Cu ^ (0x01010101u * reg);
+    if (reg == BC_REMOTE_EN_REG(file)) value |= BC_REMOTE_EN_BIT(file);
+    bench.apb_write(uint16_t(BC_CFG_REMOTE_EN(reg)), value);
+  }
+  bench.apb_write(uint16_t(BC_CFG_MODERATION(0)), BC_MOD_VALUE(0x2A5, 9, 0xC3A));
+  bench.apb_write(uint16_t(BC_CFG_MODERATION(NUM_FILES - 1)), BC_MOD_VALUE(0x15A, 6, 0x3C5));
+  wired.core_set(NUM_CORE_SETS - 1, {0, NUM_CORES - 1});
+  wired.route(NUM_WIRED - 1, Route::fixed(fold(300), 0x2A5) & ~BC_ROUTE_ENABLE);
+  bench.check(bench.apb_write(BC_CFG_SWAP, BC_SWAP_VALUE(1, 2)), "swap of slots 1 and 2 refused");
+  bool swapping = true;
+  for (unsigned poll = 0; poll < 64 && swapping; ++poll)
+    swapping = (bench.apb_read(BC_CFG_STATUS) & BC_STATUS_SWAP_BUSY) != 0;
+  bench.check(!swapping, "swap of slots 1 and 2 not done");
+
+  // every limiter of both ports
+  for (Port port : ports)
+    for (unsigned limiter = 0; limiter < BC_NUM_LIMITERS; ++limiter) {
+      Limiter setting = limiter_setting(port, limiter);
+      if (limiter == THROTTLING_LIMITER) setting.burst = 0;
+      set_limiter(bench, port, limiter, setting);
+    }
+
+  // throttled, passed, dropped and refused doorbells on both ports
+  for (Port port : ports) {
+    for (uint32_t identity : {101u, 102u, 103u})
+      ring(bench, port, file, identity, limiter_device(port, THROTTLING_LIMITER));
+    ring(bench, port, file, 201, limiter_device(port, PASSING_LIMITER));
+    ring(bench, port, file, 0, limiter_device(port, PASSING_LIMITER));
+  }
+  bench.db_read(BC_DB_PAGE(file) + BC_DB_SET, 0);
+  bench.rd_read(BC_RD_PAGE(file) + BC_RD_SET, 0);
+  bench.drain();
+  bench.step(8);
+  for (Port port : ports) {
+    set_limiter(bench, port, THROTTLING_LIMITER, limiter_setting(port, THROTTLING_LIMITER));
+    bench.check(bench.throttled(port) != 0 && bench.throttle_count(port) != 0,
+                "%s: nothing throttled", side_name(port));
+  }
+  bench.step(8);
+  for (Port port : ports)
+    for (unsigned limiter = 0; limiter < BC_NUM_LIMITERS; ++limiter)
+      bench.check(limit_tokens(bench, port, limiter) != 0, "%s: LIMIT_TOKENS[%u] reads 0",
+                  side_name(port), limiter);
+
+  // Unmapped addresses by kind. Unaligned addresses take every byte below
+  // 0x1000 and in the limiter windows, and elsewhere those of the mapped
+  // window words and of every sixteenth unmapped word.
+  enum Kind { Gap, Window, Limit, Above, KINDS };
+  const char *kind_names[KINDS] = {"below 0x1000", "unit windows and their gaps",
+                                   "limiter windows", "0x5800 and above"};
+  std::vector<uint16_t> unmapped[KINDS];
+  for (uint32_t addr = 0; addr < 0x10000; ++addr) {
+    if (mapped[addr]) continue;
+    const uint32_t word = addr & ~3u;
+    const bool aligned = addr == word;
+    if (addr < 0x1000) {
+      unmapped[Gap].push_back(uint16_t(addr));
+    } else if (addr < BC_DB_LIMIT_BASE) {
+      if (aligned || mapped[word] || (word / 4) % 16 == 0)
+        unmapped[Window].push_back(uint16_t(addr));
+    } else if (addr < BC_RD_LIMIT_BASE + 0x400) {
+      unmapped[Limit].push_back(uint16_t(addr));
+    } else if (limiter_offset(addr) || (aligned && (word / 4) % 16 == 0) ||
+               (addr & 0x3FF) == 0x3FF) {
+      unmapped[Above].push_back(uint16_t(addr));
+    }
+  }
+
+  // A misaligned word of a unit window within its index range must be
+  // answered in the first cycle of the access phase. Every other unmapped
+  // address is left to the harness's own bound on wait states.
+  auto first_cycle_rule = [&](uint16_t addr) {
+    return addr >= BC_CFG_MODERATION(0) && addr < BC_DB_LIMIT_BASE && addr % 4 != 0 &&
+           mapped[addr & ~3u];
+  };
+
+  unsigned reads = 0, writes = 0, late = 0;
+  std::vector<uint16_t> wrong;
+  auto expected_answer = [&](uint16_t addr, bool &slverr) {
+    return WiredModel::owns(addr) ? wired.model.apb_read(addr, slverr)
+                                  : wired.expect.apb_read(addr, slverr);
+  };
+  auto check_read = [&](const ApbTxn &txn) {
+    bool slverr = false;
+    const uint32_t expected = expected_answer(txn.addr, slverr);
+    if (txn.rdata != expected || txn.slverr != slverr) wrong.push_back(txn.addr);
+    if (first_cycle_rule(txn.addr) && txn.waits != 0) {
+      ++late;
+      bench.check(false, "read of 0x%04x answered after %u wait states", txn.addr, txn.waits);
+    }
+  };
+  auto sweep = [&](const std::vector<uint16_t> &addresses, bool write, bool unmapped_only) {
+    ApbPtr last;
+    for (uint16_t addr : addresses) {
+      last = bench.apb_post(write, addr, write ? uint32_t(bench.rng()) | 0x80000001u : 0);
+      if (!write && unmapped_only) last->on_done = check_read;
+    }
+    if (last) bench.wait(last, 16 * addresses.size() + 100);
+    if (unmapped_only) (write ? writes : reads) += unsigned(addresses.size());
+  };
+
+  // the wrong answers of a sweep as address ranges
+  auto report = [&](const char *what, size_t count, const char *round) {
+    std::string ranges;
+    unsigned listed = 0;
+    for (size_t at = 0; at < wrong.size() && listed < 6; ++listed) {
+      size_t end = at;
+      while (end + 1 < wrong.size() && wrong[end + 1] > wrong[end] &&
+             wrong[end + 1] - wrong[end] <= 4)
+        ++end;
+      char text[32];
+      std::snprintf(text, sizeof text, at == end ? " 0x%04x" : " 0x%04x-0x%04x", wrong[at],
+                    wrong[end]);
+      ranges += text;
+      at = end + 1;
+    }
+    bench.check(wrong.empty(),
+                "%s, %s: %zu of %zu unmapped addresses not answered PSLVERR with 0:%s%s", what,
+                round, wrong.size(), count, ranges.c_str(), listed == 6 ? " ..." : "");
+    bench.note("%s, %s: %zu unmapped addresses read, %zu wrong", what, round, count, wrong.size());
+    wrong.clear();
+  };
+
+  for (unsigned kind = 0; kind < KINDS; ++kind) {
+    sweep(unmapped[kind], false, true);
+    report(kind_names[kind], unmapped[kind].size(), "first round");
+  }
+
+  // Writes to the unmapped words and to the unaligned limiter addresses, then
+  // every mapped register that was written read back from the scoreboard's
+  // model, then the unmapped reads once more.
+  std::vector<uint16_t> written;
+  for (unsigned kind = 0; kind < KINDS; ++kind)
+    for (uint16_t addr : unmapped[kind])
+      if (addr % 4 == 0 || kind == Limit) written.push_back(addr);
+  sweep(written, true, true);
+
+  const uint64_t limit_checks = bench.sb.limit_register_checks();
+  std::vector<uint16_t> registers;
+  for (uint32_t addr = 0; addr < 0x10000; ++addr)
+    if (mapped[addr] && (addr < BC_CFG_MODERATION(0) || addr >= BC_DB_LIMIT_BASE))
+      registers.push_back(uint16_t(addr));
+  for (uint32_t addr :
+       {BC_CFG_MODERATION(0), BC_CFG_MODERATION(NUM_FILES - 1), BC_CFG_SLOT_FILE(1),
+        BC_CFG_SLOT_FILE(2), BC_CFG_SWAP, BC_CFG_CORE_SET(NUM_CORE_SETS - 1, 0),
+        BC_CFG_ROUTE(NUM_WIRED - 1)})
+    registers.push_back(uint16_t(addr));
+  sweep(registers, false, false);
+  bench.check(bench.sb.limit_register_checks() - limit_checks == 2 * (3 * BC_NUM_LIMITERS + 2),
+              "%llu limiter registers read back",
+              (unsigned long long)(bench.sb.limit_register_checks() - limit_checks));
+
+  for (unsigned kind = 0; kind < KINDS; ++kind) {
+    sweep(unmapped[kind], false, true);
+    report(kind_names[kind], unmapped[kind].size(), "after the writes");
+  }
+  bench.note("%u unmapped reads, %u of them late, %u unmapped writes, %zu registers read back",
+             reads, late, writes, registers.size());
 }
 
 // random bursts on the four arrays
