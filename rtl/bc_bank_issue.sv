@@ -290,11 +290,28 @@ module bc_bank_issue
       };
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
   // handshakes
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_pop |-> i_head_valid);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rescan_ready |-> i_rescan_valid);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_head_pop && o_rescan_ready));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_claim_valid |-> o_head_pop);
+  assert property (o_head_pop |-> i_head_valid);
+  assert property (o_rescan_ready |-> i_rescan_valid);
+  assert property (!(o_head_pop && o_rescan_ready));
+  assert property (o_claim_valid |-> o_head_pop);
 
   // the picked lookups agree with a lookup of the issuing row
   logic [WINDOW_ROWS-1:0] issue_entry;
@@ -304,8 +321,7 @@ module bc_bank_issue
     end
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && issue_op.has_row |-> window_select == issue_entry
+  assert property (issue && issue_op.has_row |-> window_select == issue_entry
           && match_read == (i_read_stage.valid && i_read_stage.has_row
               && i_read_stage.row == issue_op.row)
           && match_modify == (i_modify_stage.valid && i_modify_stage.has_row
@@ -314,12 +330,10 @@ module bc_bank_issue
               && i_write_stage.row == issue_op.row));
 
   // claims see no operation of their file in flight
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_head_pop && head_query |-> !file_busy && file_known);
+  assert property (o_head_pop && head_query |-> !file_busy && file_known);
 
   // operations name rows of this bank
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      enter_pipe |-> int'(issue_op.local_file) < FILES_PER_BANK
+  assert property (enter_pipe |-> int'(issue_op.local_file) < FILES_PER_BANK
           && (!issue_op.has_row || int'(issue_op.word) < WORDS_PER_FILE));
 
   // youngest copy of an issuing row
@@ -348,11 +362,13 @@ module bc_bank_issue
   always_ff @(posedge i_gclk) begin
     if (!i_rst_n) begin
       fill_valid_r <= 1'b0;
+      fill_corrected_r <= 1'b0;
+      fill_row_r <= '0;
     end else begin
       fill_valid_r <= i_write_stage.valid && i_write_stage.has_row;
+      fill_corrected_r <= i_write_stage.corrected;
+      fill_row_r <= i_write_stage.row;
     end
-    fill_corrected_r <= i_write_stage.corrected;
-    fill_row_r <= i_write_stage.row;
   end
 
   always_comb begin
@@ -370,25 +386,21 @@ module bc_bank_issue
 
   // back-to-back sets to one row in each stage
   cp_set_on_set_read :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_read && set_issue && i_read_stage.set);
+  cover property (take_read && set_issue && i_read_stage.set);
   cp_set_on_set_modify :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_modify && set_issue && i_modify_stage.set);
+  cover property (take_modify && set_issue && i_modify_stage.set);
   cp_set_on_set_write :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_write && set_issue && i_write_stage.set);
+  cover property (take_write && set_issue && i_write_stage.set);
 
   // corrected rows under forwarding, by source
   cp_ecc_forward_read :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) take_read && i_read_stage.corrected);
+  cover property (take_read && i_read_stage.corrected);
   cp_ecc_forward_modify :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) take_modify && i_modify_stage.corrected);
+  cover property (take_modify && i_modify_stage.corrected);
   cp_ecc_forward_write :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) take_write && i_write_stage.corrected);
+  cover property (take_write && i_write_stage.corrected);
   cp_ecc_forward_window :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_window && |(window_select & entry_corrected));
+  cover property (take_window && |(window_select & entry_corrected));
 
   // Window hits by entry. Coverage merges the points of a generate loop into
   // one, so each entry has a line of its own.
@@ -397,17 +409,13 @@ module bc_bank_issue
   end
 
   cp_window_hit_0 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_window && window_valid[0] && window_select[0]);
+  cover property (take_window && window_valid[0] && window_select[0]);
   cp_window_hit_1 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_window && window_valid[1] && window_select[1]);
+  cover property (take_window && window_valid[1] && window_select[1]);
   cp_window_hit_2 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_window && window_valid[2] && window_select[2]);
+  cover property (take_window && window_valid[2] && window_select[2]);
   cp_window_hit_3 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_window && window_valid[3] && window_select[3]);
+  cover property (take_window && window_valid[3] && window_select[3]);
 `endif
 
 endmodule

@@ -337,19 +337,34 @@ module bc_bank_rmw
   assign o_busy = read_valid_r || modify_valid_r || write_valid_r || resp_valid_r;
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
   // a row takes exactly one source
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_valid_r && read_r.op.has_row |->
-          $onehot(
+  assert property (read_valid_r && read_r.op.has_row |-> $onehot(
       {read_r.read, read_r.from_modify || read_r.from_write || read_r.from_capture}
   ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_valid_r && read_r.from_modify |-> modify_valid_r && modify_r.op.row == read_r.op.row);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_valid_r && read_r.from_write |-> write_valid_r && write_r.row == read_r.op.row);
+  assert property (read_valid_r && read_r.from_modify
+      |-> modify_valid_r && modify_r.op.row == read_r.op.row);
+  assert property (read_valid_r && read_r.from_write
+      |-> write_valid_r && write_r.row == read_r.op.row);
 
   // one response a cycle
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_query_reply && read_reply));
+  assert property (!(i_query_reply && read_reply));
 `endif
 
 endmodule

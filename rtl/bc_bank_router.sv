@@ -75,15 +75,31 @@ module bc_bank_router
   end
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant[b]))
+    assert property ($onehot0(grant[b]))
     else $error("bank %0d granted twice", b);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     |grant[b] |-> o_push_valid[b] && i_push_ready[b])
+    assert property (|grant[b] |-> o_push_valid[b] && i_push_ready[b])
     else $error("bank %0d granted without a push", b);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(pointer_r[b]) < NUM_SOURCES)
+    assert property (int'(pointer_r[b]) < NUM_SOURCES)
     else $error("bank %0d pointer out of range", b);
 
     // other sources taken while one waits, at most once each
@@ -95,8 +111,7 @@ module bc_bank_router
         else passed_r <= passed_r | grant[b];
       end
 
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                       request[b][s] && !grant[b][s] |-> (grant[b] & passed_r) == '0)
+      assert property (request[b][s] && !grant[b][s] |-> (grant[b] & passed_r) == '0)
       else $error("bank %0d took another source twice while source %0d waited", b, s);
     end
   end
@@ -106,19 +121,22 @@ module bc_bank_router
     logic waiting_q;
 
     always_ff @(posedge i_clk) begin
-      request_q <= i_req[s];
-      waiting_q <= i_rst_n && i_req_valid[s] && !o_req_ready[s];
+      if (!i_rst_n) begin
+        request_q <= '0;
+        waiting_q <= 1'b0;
+      end else begin
+        request_q <= i_req[s];
+        waiting_q <= i_req_valid[s] && !o_req_ready[s];
+      end
     end
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     i_req_valid[s] |-> int'(i_req[s].bank) < NUM_BANKS)
+    assert property (i_req_valid[s] |-> int'(i_req[s].bank) < NUM_BANKS)
     else $error("source %0d requests a missing bank", s);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready[s] |-> i_req_valid[s])
+    assert property (o_req_ready[s] |-> i_req_valid[s])
     else $error("source %0d ready without a request", s);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     waiting_q |-> i_req_valid[s] && i_req[s] == request_q)
+    assert property (waiting_q |-> i_req_valid[s] && i_req[s] == request_q)
     else $error("source %0d dropped or changed a waiting request", s);
   end
 `endif

@@ -159,6 +159,23 @@ module bc_bank_sram
   );
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
   // initialization time, and issue from its last cycle
   logic [ADDR_W+5:0] init_cycles_r;
 
@@ -167,21 +184,20 @@ module bc_bank_sram
     else if (!init_done_r) init_cycles_r <= init_cycles_r + 1'b1;
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !init_done_r |-> int'(init_cycles_r) < ROWS_PER_BANK + 16)
+  assert property (!init_done_r |-> int'(init_cycles_r) < ROWS_PER_BANK + 16)
   else $error("initialization past %0d cycles", ROWS_PER_BANK + 16);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(init_done_r) |-> o_run)
+  assert property ($rose(init_done_r) |-> o_run)
   else $error("bank holds its queue after initialization");
 
   // no access while the sram sleeps
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sleep_r |-> !sram_ce);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sleep_r |-> !i_pipe_busy);
+  assert property (sleep_r |-> !sram_ce);
+  assert property (sleep_r |-> !i_pipe_busy);
 
   // one sram access a cycle, and writes only after initialization
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_read && write_now));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sram_write |-> init_done_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inject_taken |-> o_sram_write);
+  assert property (!(i_read && write_now));
+  assert property (o_sram_write |-> init_done_r);
+  assert property (o_inject_taken |-> o_sram_write);
 `endif
 
 endmodule

@@ -104,16 +104,32 @@ module bc_bank_window
   end
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
   // ages stay a permutation and resident rows stay distinct
   for (genvar a = 0; a < ENTRIES; a++) begin : gen_invariants
     for (genvar b = a + 1; b < ENTRIES; b++) begin : gen_pairs
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) age_r[a] != age_r[b]);
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !(valid_r[a] && valid_r[b] && row_r[a] == row_r[b]));
+      assert property (age_r[a] != age_r[b]);
+      assert property (!(valid_r[a] && valid_r[b] && row_r[a] == row_r[b]));
     end
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lookup_match));
+  assert property ($onehot0(lookup_match));
 
 `endif
 

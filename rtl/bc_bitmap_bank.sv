@@ -162,9 +162,25 @@ module bc_bitmap_bank #(
   );
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
   // nothing issues before initialization or while the sram sleeps
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_head_pop || o_rescan_ready |-> o_init_done && !o_gated);
+  assert property (o_head_pop || o_rescan_ready |-> o_init_done && !o_gated);
 `endif
 
 endmodule

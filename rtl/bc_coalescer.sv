@@ -219,6 +219,23 @@ module bc_coalescer
   end
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
   logic [COUNT_W-1:0] store_count;
   logic [STORE_DEPTH-1:0] store_thermometer;
   logic [POINTER_W-1:0] store_end;
@@ -234,43 +251,40 @@ module bc_coalescer
 
   assign store_end = POINTER_W'((int'(read_pointer_r) + int'(store_count)) % STORE_DEPTH);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid_r == (count_r != '0))
+  assert property (head_valid_r == (count_r != '0))
   else $error("coalescer head valid does not match the count");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   int'(read_pointer_r) < STORE_DEPTH && int'(write_pointer_r) < STORE_DEPTH)
+  assert property (int'(read_pointer_r) < STORE_DEPTH && int'(write_pointer_r) < STORE_DEPTH)
   else $error("coalescer pointer outside the store");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) store_valid_r == store_thermometer)
+  assert property (store_valid_r == store_thermometer)
   else $error("coalescer store valid bits do not match the count");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_pointer_r == store_end)
+  assert property (write_pointer_r == store_end)
   else $error("coalescer write pointer does not follow the read pointer and count");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !store_valid_r[write_pointer_r])
+  assert property (push |-> !store_valid_r[write_pointer_r])
   else $error("push over a valid store entry");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   push && push_is_set |-> i_push_op.sets == SET_COUNT_W'(1))
+  assert property (push && push_is_set |-> i_push_op.sets == SET_COUNT_W'(1))
   else $error("pushed set does not count one");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
+  assert property (count_r <= COUNT_W'(DEPTH))
   else $error("coalescer count above depth");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({head_hit, merge_hit}))
+  assert property ($onehot0({head_hit, merge_hit}))
   else $error("set matches two mergeable entries");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_pop |-> o_head_valid)
+  assert property (i_head_pop |-> o_head_valid)
   else $error("pop of an empty coalescer");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r == (count_r == COUNT_W'(DEPTH)))
+  assert property (full_r == (count_r == COUNT_W'(DEPTH)))
   else $error("coalescer full flag does not follow the count");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push_ready == (count_r != COUNT_W'(DEPTH)))
+  assert property (o_push_ready == (count_r != COUNT_W'(DEPTH)))
   else $error("push ready does not follow the count");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_head_valid && !i_head_pop |=> o_head_valid)
+  assert property (o_head_valid && !i_head_pop |=> o_head_valid)
   else $error("head lost without a pop");
 `endif
 

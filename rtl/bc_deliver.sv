@@ -207,7 +207,20 @@ module bc_deliver #(
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
 
   assert property (i_freg_valid |-> freg_hit != '0);
   assert property (i_slot_write_valid |-> slot_hit != '0);

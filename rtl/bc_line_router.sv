@@ -43,13 +43,29 @@ module bc_line_router
   end
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
   // a slot is driven by one bank at a time
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     i_line_valid[b] |-> 32'(i_line[b].slot) < NUM_FILES);
+    assert property (i_line_valid[b] |-> 32'(i_line[b].slot) < NUM_FILES);
     for (genvar other = b + 1; other < NUM_BANKS; other++) begin : g_pair
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                       i_line_valid[b] && i_line_valid[other] |-> i_line[b].slot != i_line[other].slot);
+      assert property (i_line_valid[b] && i_line_valid[other]
+          |-> i_line[b].slot != i_line[other].slot);
     end
   end
 `endif

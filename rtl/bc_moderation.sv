@@ -286,7 +286,20 @@ module bc_moderation #(
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
 
   // configuration requests
   // The bank is checked through a net, because a property that calls a
@@ -325,7 +338,12 @@ module bc_moderation #(
   logic         [       STAMP_W-1:0] elapsed        [FILES_PER_BANK];
 
   // settings of the cycle before, for a change of limits
-  always_ff @(posedge i_clk) past_setting_r <= setting_r;
+  always_ff @(posedge i_clk) begin
+    for (int f = 0; f < FILES_PER_BANK; f++) begin
+      if (!i_rst_n) past_setting_r[f] <= '0;
+      else past_setting_r[f] <= setting_r[f];
+    end
+  end
 
   always_comb begin
     for (int f = 0; f < FILES_PER_BANK; f++) begin

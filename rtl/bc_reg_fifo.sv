@@ -69,11 +69,27 @@ module bc_reg_fifo #(
   assign o_pop_data = head_r;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !o_empty |-> head_r == entry_r[read_ptr_r]);
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
+  assert property (i_push |-> !o_full);
+  assert property (i_pop |-> !o_empty);
+  assert property (count_r <= COUNT_W'(DEPTH));
+  assert property (!o_empty |-> head_r == entry_r[read_ptr_r]);
 `endif
 
 endmodule

@@ -108,23 +108,38 @@ module bc_reg_read_buffer
   assign o_rlast       = o_rvalid && last_r[head_r];
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
   // allocation and fill rules
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> o_alloc_ready);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= (TAG_W + 1)'(SLOTS));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == '0 |-> done_r == '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rvalid && !i_rready |=> o_rvalid && $stable(
+  assert property (i_alloc_valid |-> o_alloc_ready);
+  assert property (count_r <= (TAG_W + 1)'(SLOTS));
+  assert property (count_r == '0 |-> done_r == '0);
+  assert property (o_rvalid && !i_rready |=> o_rvalid && $stable(
       {o_rid, o_rdata, o_rresp, o_rlast}
   ));
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
     // a response fills a slot that waits for it, and never the slot being allocated
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     i_resp_valid[b] |-> !done_r[i_resp[b].tag]
+    assert property (i_resp_valid[b] |-> !done_r[i_resp[b].tag]
                      && {1'b0, TAG_W'(i_resp[b].tag - head_r)} < count_r);
     for (genvar other = b + 1; other < NUM_BANKS; other++) begin : g_pair
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                       i_resp_valid[b] && i_resp_valid[other] |-> i_resp[b].tag != i_resp[other].tag);
+      assert property (i_resp_valid[b] && i_resp_valid[other]
+          |-> i_resp[b].tag != i_resp[other].tag);
     end
   end
 
