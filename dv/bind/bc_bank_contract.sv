@@ -72,13 +72,30 @@ module bc_bank_contract
     end
   end
 `else
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     push_contract :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) push_legal[b])
+    assert property (push_legal[b])
     else $error("bank %0d queue push of kind %0d breaks its contract", b, push_op[b].kind);
 
     cfg_contract :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_legal[b])
+    assert property (cfg_legal[b])
     else $error("moderation request at %h sent to bank %0d", cfg_req.addr, b);
   end
 `endif

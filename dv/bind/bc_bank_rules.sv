@@ -74,12 +74,30 @@ module bc_bank_rules
     end
   end
 `else
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
+  // assertions
   sram_access_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) one_access)
+  assert property (one_access)
   else $error("two sram accesses in one cycle, or one while asleep");
 
   row_source_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) one_source)
+  assert property (one_source)
   else $error("row %0d in the read stage does not have exactly one source", row);
 `endif
 

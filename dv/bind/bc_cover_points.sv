@@ -26,7 +26,18 @@ module bc_cover_points #(
 
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+
+  // No point is hit in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(checks_on_r));
 
   // claim and doorbell of one file at the bank router in one cycle
   // The claim's tag is kept until its bank answers, and the point is hit when
@@ -64,6 +75,10 @@ module bc_cover_points #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       meet_pending_r <= 1'b0;
+      meet_bank_r <= '0;
+      meet_tag_r <= '0;
+      meet_word_r <= '0;
+      meet_mask_r <= '0;
     end else if (claim_meets_doorbell) begin
       meet_pending_r <= 1'b1;
       meet_bank_r <= register_req.bank;
@@ -128,6 +143,8 @@ module bc_cover_points #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      remote_aw_legal_r <= '0;
+      remote_w_legal_r <= '0;
       remote_aw_head_r <= '0;
       remote_aw_tail_r <= '0;
       remote_w_head_r <= '0;

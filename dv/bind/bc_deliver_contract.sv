@@ -34,8 +34,26 @@ module bc_deliver_contract
     if (i_rst_n) slot_write_contract : assume (write_frozen);
   end
 `else
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
+  // assertions
   slot_write_contract :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_frozen)
+  assert property (write_frozen)
   else $error("slot write to local file %0d, which was not frozen for two cycles", slot_write_file);
 `endif
 

@@ -316,7 +316,13 @@ module bc_proof_checker
   end
 
   always_ff @(posedge i_clk) begin
-    if (!open_r && watch_push && watch_replies) begin
+    if (!i_rst_n) begin
+      open_kind_r     <= OP_SET;
+      open_tag_r      <= '0;
+      open_word_r     <= '0;
+      open_expect_r   <= '0;
+      open_pend_bit_r <= 1'b0;
+    end else if (!open_r && watch_push && watch_replies) begin
       open_kind_r     <= watch_op.kind;
       open_tag_r      <= watch_op.tag;
       open_word_r     <= watch_op.word;
@@ -1067,9 +1073,13 @@ module bc_proof_checker
   logic level_next_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) line_followed_r <= 1'b0;
-    else line_followed_r <= line_watched;
-    level_next_r <= view.best_known ? design_deliverable : view.level;
+    if (!i_rst_n) begin
+      line_followed_r <= 1'b0;
+      level_next_r    <= 1'b0;
+    end else begin
+      line_followed_r <= line_watched;
+      level_next_r    <= view.best_known ? design_deliverable : view.level;
+    end
   end
   assign design_deliverable = view.best_known && view.best != '0 && view.deliver_en
       && (view.threshold == '0 || view.best < view.threshold);
@@ -1170,6 +1180,18 @@ module bc_proof_checker
 `endif
   end
 `else
+  // No check starts in the first cycle after a reset, where it would compare
+  // the cleared state with values from before the reset. The sampled value
+  // keeps this to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(checks_on_r));
+
   nothing_lost_check :
   assert property (@(posedge i_clk) nothing_lost)
   else $error("set of identity %0d of file %0d lost", watch_id, watch_file);
@@ -1198,7 +1220,7 @@ module bc_proof_checker
                   && quiet_r == QUIET_W'(LINE_WAIT) && deliverable);
 
   copy_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !copies_active || copy_rule == '1)
+  assert property (@(posedge i_clk) !copies_active || copy_rule == '1)
   else $error("auxiliary invariants %b of file %0d row %0d do not hold", ~copy_rule, watch_file,
               watch_row);
 
