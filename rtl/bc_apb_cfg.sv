@@ -687,41 +687,56 @@ module bc_apb_cfg
   assign unused_inputs = ^{i_pstrb, i_pprot};
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // Attempts in the first cycle after a reset would compare the cleared state
+  // with values from before it, so they are disabled. The sampled value keeps
+  // that to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
   logic [NUM_BANKS-1:0] inject_valid_bits;
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) inject_valid_bits[b] = o_inject_valid[b];
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inject_valid_bits))
+  assert property ($onehot0(inject_valid_bits))
   else $error("injection armed for two banks");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_prescale && prescale_count_r == period_r
-                   |=> period_r == $past(
+  assert property (wr_prescale && prescale_count_r == period_r |=> period_r == $past(
       i_pwdata[PRESCALE_W-1:0]
   ))
   else $error("prescale write in the last cycle of a period not taken into the next period");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_loc_r[LOC_VALID_BIT] |-> err_status_r != '0)
+  assert property (err_loc_r[LOC_VALID_BIT] |-> err_status_r != '0)
   else $error("error location kept with the status clear");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable && !$past(
+  assert property (i_psel && i_penable && !$past(
       i_psel && i_penable && !o_pready
   ) |-> $past(
       i_psel && !i_penable
   ))
   else $error("apb access phase without a setup phase");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) prescale_count_r <= period_r)
+  assert property (prescale_count_r <= period_r)
   else $error("prescaler count past its period");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rate_tick == (rate_count_r == rate_prescale_r))
+  assert property (o_rate_tick == (rate_count_r == rate_prescale_r))
   else $error("rate tick out of step with its count");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_rate_prescale |=> rate_count_r == '0)
+  assert property (wr_rate_prescale |=> rate_count_r == '0)
   else $error("rate prescaler not restarted by its write");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property ($onehot0(
       {
         o_db_limit_write.match_write,
         o_db_limit_write.cfg_write,
@@ -733,10 +748,10 @@ module bc_apb_cfg
   ))
   else $error("two limiter writes from one transfer");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_wait_r |-> !window_start)
+  assert property (window_wait_r |-> !window_start)
   else $error("second window request while one is open");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) any_done |-> window_wait_r)
+  assert property (any_done |-> window_wait_r)
   else $error("unit answered with no request open");
 `endif
 

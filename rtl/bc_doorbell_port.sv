@@ -550,48 +550,48 @@ module bc_doorbell_port
                            i_araddr[PAGE_W-1:0]};
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   outstanding_r <= OUTSTANDING_W'(MAX_WRITES) && b_count_r <= outstanding_r)
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // Attempts in the first cycle after a reset would compare the cleared state
+  // with values from before it, so they are disabled. The sampled value keeps
+  // that to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
+  assert property (outstanding_r <= OUTSTANDING_W'(MAX_WRITES) && b_count_r <= outstanding_r)
   else $error("write response count out of range");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   aw_count_r <= HOLD_W'(HOLD_DEPTH) && w_count_r <= HOLD_W'(HOLD_DEPTH))
+  assert property (aw_count_r <= HOLD_W'(HOLD_DEPTH) && w_count_r <= HOLD_W'(HOLD_DEPTH))
   else $error("holding queue overflow");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> main_valid_r)
+  assert property (skid_valid_r |-> main_valid_r)
   else $error("skid entry without a main entry");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !i_enable |-> !o_awready && !o_wready && !o_arready)
+  assert property (!i_enable |-> !o_awready && !o_wready && !o_arready)
   else $error("ready asserted before enable");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_req_valid && !i_req_ready |=> o_req_valid && $stable(
-      o_req
-  ))
+  assert property (o_req_valid && !i_req_ready |=> o_req_valid && $stable(o_req))
   else $error("push request dropped or changed while waiting");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_bvalid && !i_bready |=> o_bvalid && $stable(
-      o_bid
-  ) && $stable(
-      o_bresp
-  ))
+  assert property (o_bvalid && !i_bready |=> o_bvalid && $stable(o_bid) && $stable(o_bresp))
   else $error("write response dropped or changed while waiting");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rvalid && !i_rready |=> o_rvalid && $stable(
-      {o_rid, o_rresp, o_rlast}
-  ))
+  assert property (o_rvalid && !i_rready |=> o_rvalid && $stable({o_rid, o_rresp, o_rlast}))
   else $error("read beat dropped or changed while waiting");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> $onehot(
-      o_req.op.data
-  ) && o_req.op.kind == OP_SET)
+  assert property (o_req_valid |-> $onehot(o_req.op.data) && o_req.op.kind == OP_SET)
   else $error("doorbell push is not a one-hot set");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_req_valid |-> int'(o_req.bank) < NUM_BANKS)
+  assert property (o_req_valid |-> int'(o_req.bank) < NUM_BANKS)
   else $error("doorbell push to a missing bank");
 
   // check stage and the entries behind the push register
@@ -602,105 +602,82 @@ module bc_doorbell_port
   assign to_skid  = check_valid_r && (main_free ? skid_valid_r : !skid_valid_r);
   assign to_spare = check_valid_r && !main_free && skid_valid_r;
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_valid_r |-> !spare_valid_r)
+  assert property (check_valid_r |-> !spare_valid_r)
   else $error("checked doorbell with no room behind the push register");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> skid_valid_r)
+  assert property (spare_valid_r |-> skid_valid_r)
   else $error("spare entry without a skid entry");
 
   // a checked doorbell keeps its place in the response order
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   to_main |=> main_valid_r && !skid_valid_r && main_r.id == $past(
-      check_r.id
-  ))
+  assert property (to_main |=> main_valid_r && !skid_valid_r && main_r.id == $past(check_r.id))
   else $error("checked doorbell lost or passed on the way to the push register");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   to_skid |=> skid_valid_r && !spare_valid_r && skid_r.id == $past(
-      check_r.id
-  ))
+  assert property (to_skid |=> skid_valid_r && !spare_valid_r && skid_r.id == $past(check_r.id))
   else $error("checked doorbell lost or passed on the way to the skid entry");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   to_spare |=> spare_valid_r && spare_r.id == $past(
-      check_r.id
-  ))
+  assert property (to_spare |=> spare_valid_r && spare_r.id == $past(check_r.id))
   else $error("checked doorbell lost or passed on the way to the spare entry");
 
   // refusals of the rate limiter
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) refuse |-> would_set)
+  assert property (refuse |-> would_set)
   else $error("limiter refused a doorbell that would not set");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   refuse && to_main |=> main_r.resp == AXI_RESP_SLVERR && main_r.throttled
+  assert property (refuse && to_main |=> main_r.resp == AXI_RESP_SLVERR && main_r.throttled
                    && !main_r.drop && !o_req_valid)
   else $error("throttled doorbell not refused in the push register");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   refuse && to_skid |=> skid_r.resp == AXI_RESP_SLVERR && skid_r.throttled
+  assert property (refuse && to_skid |=> skid_r.resp == AXI_RESP_SLVERR && skid_r.throttled
                    && !skid_r.is_set && !skid_r.drop)
   else $error("throttled doorbell not refused in the skid entry");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   refuse && to_spare |=> spare_r.resp == AXI_RESP_SLVERR && spare_r.throttled
+  assert property (refuse && to_spare |=> spare_r.resp == AXI_RESP_SLVERR && spare_r.throttled
                    && !spare_r.is_set && !spare_r.drop)
   else $error("throttled doorbell not refused in the spare entry");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   main_valid_r && main_r.throttled |-> !main_r.is_set && !o_req_valid)
+  assert property (main_valid_r && main_r.throttled |-> !main_r.is_set && !o_req_valid)
   else $error("throttled doorbell pushes a set");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_throttle |-> !write_error)
+  assert property (o_throttle |-> !write_error)
   else $error("throttled doorbell counted as an error");
 
   if (REMOTE) begin : g_check_rules
     logic closed;
     assign closed = check_valid_r && !open && check_r.resp == AXI_RESP_OKAY;
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     closed && to_main |=> main_r.resp == AXI_RESP_SLVERR && !o_req_valid)
+    assert property (closed && to_main |=> main_r.resp == AXI_RESP_SLVERR && !o_req_valid)
     else $error("legal doorbell to a closed file not refused");
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     closed && to_skid |=> skid_r.resp == AXI_RESP_SLVERR && !skid_r.is_set)
+    assert property (closed && to_skid |=> skid_r.resp == AXI_RESP_SLVERR && !skid_r.is_set)
     else $error("legal doorbell to a closed file not refused");
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     closed && to_spare |=> spare_r.resp == AXI_RESP_SLVERR && !spare_r.is_set)
+    assert property (closed && to_spare |=> spare_r.resp == AXI_RESP_SLVERR && !spare_r.is_set)
     else $error("legal doorbell to a closed file not refused");
 
     // busy marks
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     g_remote.main_mark_r |-> main_valid_r && main_r.is_set)
+    assert property (g_remote.main_mark_r |-> main_valid_r && main_r.is_set)
     else $error("busy mark on a push register without a set");
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     g_remote.skid_mark_r |-> skid_valid_r && skid_r.is_set
+    assert property (g_remote.skid_mark_r |-> skid_valid_r && skid_r.is_set
                      && (g_remote.main_mark_r || !main_r.is_set))
     else $error("busy mark on the skid entry behind an unmarked set or without a set");
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     g_remote.spare_mark_r |-> spare_valid_r && spare_r.is_set
+    assert property (g_remote.spare_mark_r |-> spare_valid_r && spare_r.is_set
                      && (g_remote.skid_mark_r || !skid_r.is_set)
                      && (g_remote.main_mark_r || !main_r.is_set))
     else $error("busy mark on the spare entry behind an unmarked set or without a set");
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     i_remote_en_write && o_req_valid && !i_req_ready |=> o_remote_busy)
+    assert property (i_remote_en_write && o_req_valid && !i_req_ready |=> o_remote_busy)
     else $error("set held across a REMOTE_EN write not shown as busy");
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     i_remote_en_write && (skid_valid_r && skid_r.is_set
+    assert property (i_remote_en_write && (skid_valid_r && skid_r.is_set
                      || spare_valid_r && spare_r.is_set
                      || check_valid_r && txn_arriving.is_set) |=> o_remote_busy)
     else $error("set held across a REMOTE_EN write not shown as busy");
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     !i_remote_en_write && !o_remote_busy |=> !o_remote_busy)
+    assert property (!i_remote_en_write && !o_remote_busy |=> !o_remote_busy)
     else $error("REMOTE_BUSY raised without a REMOTE_EN write");
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_remote_busy && !i_remote_en_write && i_req_ready
+    assert property (o_remote_busy && !i_remote_en_write && i_req_ready
                      && !(skid_valid_r && g_remote.skid_mark_r)
                      && !(spare_valid_r && g_remote.spare_mark_r) |=> !o_remote_busy)
     else $error("REMOTE_BUSY held after its last marked set left");

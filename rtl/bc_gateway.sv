@@ -377,26 +377,35 @@ module bc_gateway
                            route_entry.invert};
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_steer_valid && !i_steer_ready |=> o_steer_valid && $stable(
-      o_steer_msg
-  ))
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // Attempts in the first cycle after a reset would compare the cleared state
+  // with values from before it, so they are disabled. The sampled value keeps
+  // that to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
+  assert property (o_steer_valid && !i_steer_ready |=> o_steer_valid && $stable(o_steer_msg))
   else $error("wired message dropped or changed while steering waits");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_req_valid && !i_req_ready |=> o_req_valid && $stable(
-      o_req
-  ))
+  assert property (o_req_valid && !i_req_ready |=> o_req_valid && $stable(o_req))
   else $error("wired push request dropped or changed while waiting");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_req_valid |-> o_req.op.kind == OP_SET && $onehot(
+  assert property (o_req_valid |-> o_req.op.kind == OP_SET && $onehot(
       o_req.op.data
   ) && o_req.op.sets == SET_COUNT_W'(1) && !o_req.op.from_reg && int'(o_req.bank) < NUM_BANKS)
   else $error("wired push is not a single set");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_steered_valid |-> int'(i_steered_msg.source) < NUM_WIRED
+  assert property (i_steered_valid |-> int'(i_steered_msg.source) < NUM_WIRED
                    && (i_steered_msg.steer || !i_steered_msg.no_member))
   else $error("steering returned a bad message");
 
@@ -408,42 +417,36 @@ module bc_gateway
     else queued <= queued + int'(msg_push) - int'(msg_pop);
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   int'(msg_count_r) == int'(route_valid_r) + queued
+  assert property (int'(msg_count_r) == int'(route_valid_r) + queued
                    && int'(msg_count_r) <= MSG_DEPTH)
   else $error("wired credits out of step with the grants");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) msg_push |-> !msg_full)
+  assert property (msg_push |-> !msg_full)
   else $error("wired message queue overrun");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (grant & ~request) == '0 && (grant & level_mode & in_flight_r) == '0)
+  assert property ((grant & ~request) == '0 && (grant & level_mode & in_flight_r) == '0)
   else $error("wired source granted without a request");
 
   // no held edge lost
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (arm_r & ~arm_nxt & edge_mode & ~take) == '0)
+  assert property ((arm_r & ~arm_nxt & edge_mode & ~take) == '0)
   else $error("capture cell cleared without taking its edge");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (edge_request_r & edge_mode & ~edge_request_nxt & ~grant) == '0)
+  assert property ((edge_request_r & edge_mode & ~edge_request_nxt & ~grant) == '0)
   else $error("edge request dropped before its grant");
 
   // outstanding only from a sent level message
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (outstanding_nxt & ~outstanding_r & ~outstanding_set) == '0)
+  assert property ((outstanding_nxt & ~outstanding_r & ~outstanding_set) == '0)
   else $error("level source outstanding without a sent message");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   outstanding_set != '0 |-> steered_take && i_steered_msg.level && $onehot(
+  assert property (outstanding_set != '0 |-> steered_take && i_steered_msg.level && $onehot(
       outstanding_set
   ))
   else $error("outstanding set by a message that was not sent");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (outstanding_r & in_flight_r) == '0)
+  assert property ((outstanding_r & in_flight_r) == '0)
   else $error("level source both outstanding and on its way");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (outstanding_r & ~level_mode) == '0)
+  assert property ((outstanding_r & ~level_mode) == '0)
   else $error("outstanding message kept across a ROUTE write");
 `endif
 

@@ -109,15 +109,31 @@ module bc_gateway_route
   assign unused_addr = ^{req_r.addr[APB_ADDR_W-1:INDEX_W+2], req_r.addr[1:0]};
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> int'(index) < NUM_WIRED)
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // Attempts in the first cycle after a reset would compare the cleared state
+  // with values from before it, so they are disabled. The sampled value keeps
+  // that to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
+  assert property (req_valid_r |-> int'(index) < NUM_WIRED)
   else $error("route access beyond the table");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg_valid |-> !req_valid_r)
+  assert property (i_cfg_valid |-> !req_valid_r)
   else $error("route access while another is open");
 
   for (genvar i = 0; i < NUM_WIRED; i++) begin : g_entry_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     route_r[i].enable |-> route_r[i].id != '0 && 32'(route_r[i].id) < NUM_IDS)
+    assert property (route_r[i].enable |-> route_r[i].id != '0 && 32'(route_r[i].id) < NUM_IDS)
     else $error("route %0d enabled with a bad identity", i);
   end
 `endif

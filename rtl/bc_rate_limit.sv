@@ -172,39 +172,50 @@ module bc_rate_limit
   assign o_throttled = throttled_r;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_hit))
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // Attempts in the first cycle after a reset would compare the cleared state
+  // with values from before it, so they are disabled. The sampled value keeps
+  // that to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
+  assert property ($onehot0(o_hit))
   else $error("device %h hit two limiters", $sampled(i_device));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check_valid |-> $onehot0(i_check_hit))
+  assert property (i_check_valid |-> $onehot0(i_check_hit))
   else $error("doorbell checked against two limiters");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_refuse |-> $onehot(
-      refused
-  ) && refused == i_check_hit)
+  assert property (o_refuse |-> $onehot(refused) && refused == i_check_hit)
   else $error("refusal not for the one hit limiter");
 
   for (genvar l = 0; l < NUM_LIMITERS; l++) begin : g_bucket_rules
     // only the cycle between a LIMIT_CFG write and its fill may hold more than the burst
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     !cfg_fill[l] |-> tokens_r[l] <= burst_r[l])
+    assert property (!cfg_fill[l] |-> tokens_r[l] <= burst_r[l])
     else $error("limiter %0d holds more tokens than its burst", l);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     empty[l] && !i_tick && !cfg_fill[l] && !(i_fill && enable_r[l]) |=> empty[l])
+    assert property (empty[l] && !i_tick && !cfg_fill[l] && !(i_fill && enable_r[l]) |=> empty[l])
     else $error("empty bucket of limiter %0d gained tokens without a refill", l);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     take[l] && !i_tick && !cfg_fill[l] && !(i_fill && enable_r[l])
+    assert property (take[l] && !i_tick && !cfg_fill[l] && !(i_fill && enable_r[l])
                      |=> tokens_r[l] == $past(
         tokens_r[l]
     ) - 1'b1)
     else $error("take from limiter %0d did not remove exactly one token", l);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) refused[l] |=> throttled_r[l])
+    assert property (refused[l] |=> throttled_r[l])
     else $error("refusal by limiter %0d not recorded in THROTTLED", l);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     !throttled_r[l] && !refused[l] |=> !throttled_r[l])
+    assert property (!throttled_r[l] && !refused[l] |=> !throttled_r[l])
     else $error("THROTTLED bit of limiter %0d set without a refusal", l);
   end
 `endif

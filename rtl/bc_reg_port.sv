@@ -623,39 +623,44 @@ module bc_reg_port
   end
 
 `ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // Attempts in the first cycle after a reset would compare the cleared state
+  // with values from before it, so they are disabled. The sampled value keeps
+  // that to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
   // handshakes
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_req_valid && !i_req_ready |=> o_req_valid && $stable(
-      o_req
-  ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_bvalid && !i_bready |=> o_bvalid && $stable(
-      {o_bid, o_bresp}
-  ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !i_enable |-> !o_arready && !o_awready && !o_wready);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !o_arready && !o_awready);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drained |-> !o_req_valid);
+  assert property (o_req_valid && !i_req_ready |=> o_req_valid && $stable(o_req));
+  assert property (o_bvalid && !i_bready |=> o_bvalid && $stable({o_bid, o_bresp}));
+  assert property (!i_enable |-> !o_arready && !o_awready && !o_wready);
+  assert property (i_hold |-> !o_arready && !o_awready);
+  assert property (o_drained |-> !o_req_valid);
 
   // open transaction limits
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   reads_open_r <= COUNT_W'(MAX_READS) && writes_open_r <= COUNT_W'(MAX_WRITES));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_push |-> !b_full);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_pop |-> writes_open_r != '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_done |-> reads_open_r != '0);
+  assert property (reads_open_r <= COUNT_W'(MAX_READS) && writes_open_r <= COUNT_W'(MAX_WRITES));
+  assert property (b_push |-> !b_full);
+  assert property (b_pop |-> writes_open_r != '0);
+  assert property (r_done |-> reads_open_r != '0);
 
   // operations name a legal row
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_req_valid |-> 32'(o_req.op.word) < WORDS_PER_FILE
+  assert property (o_req_valid |-> 32'(o_req.op.word) < WORDS_PER_FILE
                    && 32'(o_req.bank) < NUM_BANKS);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   rd_valid_r |-> !rd_txn_r.write && (rd_txn_r.action == ACT_READ
+  assert property (rd_valid_r |-> !rd_txn_r.write && (rd_txn_r.action == ACT_READ
                    || rd_txn_r.action == ACT_ERROR));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   wr_valid_r |-> wr_txn_r.write && wr_txn_r.action != ACT_READ);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   hold_r |-> (held_write_r ? wr_push : rd_push));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) error_total <= 3'd3);
+  assert property (wr_valid_r |-> wr_txn_r.write && wr_txn_r.action != ACT_READ);
+  assert property (hold_r |-> (held_write_r ? wr_push : rd_push));
+  assert property (error_total <= 3'd3);
 `endif
 
 endmodule

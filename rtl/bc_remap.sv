@@ -294,7 +294,20 @@ module bc_remap
 
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+
+  // Attempts in the first cycle after a reset would compare the cleared state
+  // with values from before it, so they are disabled. The sampled value keeps
+  // that to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
 
   // the maps are inverse permutations and host slots never move
   for (genvar s = 0; s < NUM_FILES; s++) begin : g_map_check

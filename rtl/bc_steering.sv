@@ -261,7 +261,20 @@ module bc_steering
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+
+  // Attempts in the first cycle after a reset would compare the cleared state
+  // with values from before it, so they are disabled. The sampled value keeps
+  // that to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
 
   // handshakes
   assert property (i_valid && !o_ready |=> i_valid && $stable(i_msg));

@@ -81,18 +81,34 @@ module bc_wired_arbiter
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant))
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // Attempts in the first cycle after a reset would compare the cleared state
+  // with values from before it, so they are disabled. The sampled value keeps
+  // that to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
+  assert property ($onehot0(o_grant))
   else $error("wired arbiter granted more than one source");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_valid |-> int'(o_index) < NUM_WIRED && o_grant[o_index[INDEX_W-1:0]]
+  assert property (o_valid |-> int'(o_index) < NUM_WIRED && o_grant[o_index[INDEX_W-1:0]]
                    && i_request[o_index[INDEX_W-1:0]])
   else $error("wired grant without its request");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_request && i_enable |-> o_valid)
+  assert property (|i_request && i_enable |-> o_valid)
   else $error("wired request left waiting while the arbiter was enabled");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> o_grant == '0)
+  assert property (!i_enable |-> o_grant == '0)
   else $error("wired grant while the arbiter was disabled");
 `endif
 
