@@ -44,8 +44,26 @@ module bc_arbiter_wait #(
 `endif
   end
 `else
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // Attempts in the first cycle after a reset would compare the cleared state
+  // with values from before it, so they are disabled. The sampled value keeps
+  // that to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
+  // grant wait bound
   wait_bound_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_bound)
+  assert property (wait_bound)
   else $error("wired source waited behind %0d grants of other sources", LIMIT);
 `endif
 

@@ -300,11 +300,18 @@ module bc_gateway_checker
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_cfg_valid) open_req_r <= i_cfg_req;
-    if (accepted) kept_word_r[open_source] <= write_word;
-    if (level_sent) begin
-      sent_file_r <= sent_file;
-      sent_id_r   <= steered_msg.id;
+    if (!i_rst_n) begin
+      open_req_r  <= '0;
+      kept_word_r <= '{default: '0};
+      sent_file_r <= '0;
+      sent_id_r   <= '0;
+    end else begin
+      if (i_cfg_valid) open_req_r <= i_cfg_req;
+      if (accepted) kept_word_r[open_source] <= write_word;
+      if (level_sent) begin
+        sent_file_r <= sent_file;
+        sent_id_r   <= steered_msg.id;
+      end
     end
   end
 
@@ -390,24 +397,42 @@ module bc_gateway_checker
     end
   end
 `else
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // Attempts in the first cycle after a reset would compare the cleared state
+  // with values from before it, so they are disabled. The sampled value keeps
+  // that to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
+  // wired source rules
   lookup_contract :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_ok)
+  assert property (lookup_ok)
   else $error("slot lookup returned file %0d", sent_file);
 
   edge_kept_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) edge_kept)
+  assert property (edge_kept)
   else $error("wired source %0d owes %0d edges and holds %0d", watch, owed_r + 2'(catch), holding);
 
   edge_caught_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) edge_caught)
+  assert property (edge_caught)
   else $error("rising edge of wired source %0d not caught", watch);
 
   level_once_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_once)
+  assert property (level_once)
   else $error("level source %0d granted with a message outstanding or its trigger low", watch);
 
   route_whole_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) route_whole)
+  assert property (route_whole)
   else
     $error(
         "wired source %0d or message of source %0d differs from the accepted writes",
@@ -416,7 +441,7 @@ module bc_gateway_checker
     );
 
   route_answer_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) route_answer)
+  assert property (route_answer)
   else $error("route window answer: error %0b, read data %h", cfg_error, cfg_rdata);
 `endif
 

@@ -14,7 +14,18 @@ module bc_port_contract #(
 
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+
+  // Attempts in the first cycle after a reset would compare the cleared state
+  // with values from before it, so they are disabled. The sampled value keeps
+  // that to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(checks_on_r));
 
   // masters hold a valid and its payload until the port takes it
   a_db_aw_held :
@@ -55,12 +66,11 @@ module bc_port_contract #(
   // The entries and the hold are registered here and compared as plain
   // values, because Verilator cannot take $changed of an array element
   // reached by hierarchical name.
-  logic awake_r;
   logic moving_r;
 
   always_ff @(posedge i_clk) begin
-    awake_r  <= i_rst_n;
-    moving_r <= bc_top.reg_hold && bc_top.reg_drained;
+    if (!i_rst_n) moving_r <= 1'b0;
+    else moving_r <= bc_top.reg_hold && bc_top.reg_drained;
   end
 
   for (genvar s = 0; s < NUM_FILES; s++) begin : g_slot
@@ -69,10 +79,13 @@ module bc_port_contract #(
 
     assign slot_file = bc_top.u_remap.slot_file_r[s];
 
-    always_ff @(posedge i_clk) slot_file_r <= slot_file;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) slot_file_r <= FILE_W'(s);
+      else slot_file_r <= slot_file;
+    end
 
     a_slot_file_still :
-    assert property (awake_r && slot_file != slot_file_r |-> moving_r);
+    assert property (slot_file != slot_file_r |-> moving_r);
   end
 
   // bank replies answer an open read of the register port, from its own bank
@@ -92,6 +105,7 @@ module bc_port_contract #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_open_r <= '0;
+      tag_bank_r <= '{default: '0};
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (bc_top.bank_resp_valid[b]) tag_open_r[bc_top.bank_resp[b].tag] <= 1'b0;

@@ -256,30 +256,48 @@ module bc_rate_limit_checker #(
     end
   end
 `else
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // Attempts in the first cycle after a reset would compare the cleared state
+  // with values from before it, so they are disabled. The sampled value keeps
+  // that to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
+  // limiter rules
   bucket_bound_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bucket_bound)
+  assert property (bucket_bound)
   else
     $error(
         "limiter passed more doorbells than its tokens and refills allow: %b", $sampled(~in_bound)
     );
 
   token_pass_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) token_pass)
+  assert property (token_pass)
   else $error("doorbell refused while its limiter held a token");
 
   first_match_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) match_choice)
+  assert property (match_choice)
   else
     $error(
         "device %h hit %b, expected %b", $sampled(i_device), $sampled(hit), $sampled(expected_hit)
     );
 
   config_write_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) config_write)
+  assert property (config_write)
   else $error("limiter configuration write applied out of turn: %b", $sampled(~write_rule));
 
   bucket_model_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bucket_model)
+  assert property (bucket_model)
   else $error("limiter tokens, refusal, THROTTLED or read back differ from the reference");
 `endif
 

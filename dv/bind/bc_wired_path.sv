@@ -165,6 +165,7 @@ module bc_wired_path
       path_r   <= '0;
       ahead_r  <= '0;
       follow_r <= 1'b0;
+      picked_r <= '0;
     end else begin
       path_r <= path_r + PATH_W'(msg_push) - PATH_W'(steered_take);
       if (pick) begin
@@ -212,13 +213,31 @@ module bc_wired_path
     end
   end
 `else
+  default clocking @(posedge i_clk);
+  endclocking
+
+  // Attempts in the first cycle after a reset would compare the cleared state
+  // with values from before it, so they are disabled. The sampled value keeps
+  // that to one cycle in every simulator.
+  logic checks_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checks_on_r <= 1'b0;
+    else checks_on_r <= 1'b1;
+  end
+
+  default disable iff (!i_rst_n || !$sampled(
+      checks_on_r
+  ));
+
+  // latency and path
   latency_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) latency_met)
+  assert property (latency_met)
   else
     $error("wired source %0d: no bank request within %0d cycles, or not its set", watch, LATENCY);
 
   path_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) path_whole)
+  assert property (path_whole)
   else $error("wired message of source %0d changed on its way to the bank", picked_r.source);
 `endif
 
