@@ -1174,4 +1174,9 @@ the six changed lines of logic with
 Commit ``3c807ac`` is the last one before the change. Both rows name
 ``apb_unmapped``, which writes every limiter register of both ports and then
 reads unmapped addresses of each kind. The table with them was committed
-before either was run, and they have no results above yet.
+before either was run.
+
+When every assertion section gained its exclusion of the first cycle after a
+reset, the line of M45, which lies in the assertion section of ``bc_power``,
+moved from 183 to 196, and its row names the new line. No other row lies in
+an assertion section.

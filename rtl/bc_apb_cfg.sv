@@ -758,8 +758,7 @@ module bc_apb_cfg
   assert property (any_done |-> window_wait_r)
   else $error("unit answered with no request open");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_psel && i_penable && o_pready && o_pslverr |-> o_prdata == '0)
+  assert property (i_psel && i_penable && o_pready && o_pslverr |-> o_prdata == '0)
   else $error("error response with read data");
 `endif
 
