@@ -245,6 +245,12 @@ void Bench::reset(unsigned cycles) {
   reset_cycles_seen_ = 0;
   step(cycles);
   reset_low_ = false;
+
+  // A response held off by the master in the last reset cycle is gone after the edge, which a
+  // reset of one cycle would otherwise show as a dropped B or R.
+  db.abandon();
+  rd.abandon();
+  rg.abandon();
   for (Agent *agent : agents) agent->reset();
   for (AxiMaster *master : {&db, &rd, &rg}) {
     master->ready_seen_cycle = 0;
