@@ -148,7 +148,7 @@ that each file carries the load of one hot file at full size. Without that,
 the operations racing on each of the four files of the reduced size gave the
 scoreboard more than its 4,096 allowed states of a file.
 
-At mid size 192 tests run, and at reduced size 158. These tests run at full
+At mid size 195 tests run, and at reduced size 161. These tests run at full
 size only:
 
 .. list-table::
@@ -562,7 +562,18 @@ reset every ready and valid output, ``o_irq``, ``o_wake_req``, ``o_err_irq``,
 ``o_qdeny``, ``o_qactive`` and ``o_apb_pready`` must be low and ``o_qacceptn``
 high. After every reset ``STATUS`` is polled, no AXI ready may be seen while
 it reads ``INIT_DONE`` as 0, and initialization must end within 1,044 cycles
-of the reset (the specification's bound plus the polling interval).
+of the reset (the specification's bound plus the polling interval). The AXI
+masters drop any response that they held off when a reset ends, so a B or R
+that a reset of one cycle withdraws is not taken for a dropped one.
+
+A reset of one cycle has no second cycle, so the ``reset_pulse`` tests check
+the same outputs in the cycle after the edge of each of their resets. They
+show a ``STATUS`` read, a doorbell and a ``TOP`` read in that cycle, and a
+``STATUS`` read answered before ``ROWS_PER_BANK`` cycles have passed must
+read ``INIT_DONE`` as 0. Every configuration register is then compared with a
+reference model that has seen only the reset and these accesses, apart from
+``SRAM_READS``, ``SRAM_WRITES`` and ``BANK_STATUS``, which the scoreboard
+judges.
 
 Tests
 -----
@@ -672,6 +683,36 @@ R channels of both ports are held off at random.
      - five resets of 2 to 11 cycles in the middle of doorbells, claims,
        completions, ``TAKE`` bursts and armed injections, each followed by the
        first-cycle accesses of ``init_access``
+   * - ``reset_pulse_wake``
+     - one-cycle resets while the host lines of five sleeping cores (one at
+       reduced size) hold wake handshakes open, their doorbells a cycle apart
+       and the power controller acknowledging 6 cycles after each request.
+       Three resets fall at each of three phases of the first core: the
+       request just raised, the edges around its acknowledge, and the edges
+       around the fall of the request. The controller acknowledges the
+       withdrawn requests late, or holds its acknowledges through the reset.
+       After each reset every register, slot register and pending and
+       enable word of every slot must read its reset value, and every core
+       must then be woken once and its identity claimed
+   * - ``reset_pulse_random``
+     - ten resets, six of one cycle and two each of two and three cycles, at
+       random times under doorbells on both ports with errors and drops,
+       claims and completions with ``rready`` at 25 %, swaps, moderation,
+       injection and ``BANK_IDLE`` writes, armed rate limiters, 16 wired
+       sources, sleeping cores and Q-Channel requests. A reset comes only
+       while the clock runs and ``i_qreqn`` is high. After each reset every
+       configuration register and the words of the 16 slots in use must read
+       their reset values. The steered source needs three cores, so the
+       reduced size has none, and a size with fewer than two guest slots
+       runs no swap
+   * - ``reset_pulse_swap``
+     - one swap of two guest slots for each offset, with two claims, two
+       ``TOP`` reads and two array bursts accepted before the ``SWAP``
+       transfer and ``rready`` at 15 %, then a one-cycle reset 0 to 15
+       cycles after the transfer, or until the end of a swap that runs
+       longer under the same load without reset (34 cycles at full size). Every
+       configuration register and both slots must read their reset values.
+       The test is skipped at a size with fewer than two guest slots
    * - ``random_1`` to ``random_3``
      - 30,000 cycles of every register operation, doorbells, dropped and
        illegal accesses, claims, completions, configuration reads and
@@ -4746,7 +4787,35 @@ Known issues
 Every item here is listed in ``dv/known_issues.txt``. CI counts each as a
 check of its own and reports it as a known issue without failing.
 
-No item is listed at present.
+One-cycle reset
+~~~~~~~~~~~~~~~
+
+A reset of one cycle (``i_rst_n`` low at exactly one clock edge ``E``) fires
+assertions of the design at edge ``E + 1``. The interface specification,
+section Reset and initialization, sets no minimum length, so this is legal
+input. A reset of two or three cycles fires none. The scoreboard, the power
+checker and the reset value checks find no mismatch in these runs, and the
+outputs are at their reset values in the cycle after ``E``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - assertion at ``E + 1``
+     - runs
+   * - sleeping cores with asserted lines and open wake handshakes, reset at
+       the request, the acknowledge or the fall of the request
+     - ``bc_power.sv`` line 203 for the cores whose requests the reset
+       withdrew, and ``bc_deliver.sv`` lines 244 and 256
+     - ``reset_pulse_wake`` at every size
+   * - a ``SWAP`` transfer with register port reads held by ``rready``, reset
+       0 to 34 cycles after it
+     - ``bc_deliver.sv`` lines 244, 256 and 261
+     - ``reset_pulse_swap`` at every size
+   * - random traffic on every port, reset at random times
+     - ``bc_deliver.sv`` line 244, and ``bc_steering.sv`` line 297 for core
+       set 15 where a steered source is routed
+     - ``reset_pulse_random`` at every size
 
 Limitations
 -----------
