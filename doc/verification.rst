@@ -700,7 +700,9 @@ R channels of both ports are held off at random.
        claims and completions with ``rready`` at 25 %, swaps, moderation,
        injection and ``BANK_IDLE`` writes, armed rate limiters, 16 wired
        sources, sleeping cores and Q-Channel requests. A reset comes only
-       while the clock runs and ``i_qreqn`` is high. After each reset every
+       while the clock runs and ``i_qreqn`` is high. Every third reset
+       follows a quiet spell and a request, and when the request is accepted
+       it lands as the quiescence ends, with ``o_qacceptn`` still low. After each reset every
        configuration register and the words of the 16 slots in use must read
        their reset values. The steered source needs three cores, so the
        reduced size has none, and a size with fewer than two guest slots
@@ -4787,35 +4789,7 @@ Known issues
 Every item here is listed in ``dv/known_issues.txt``. CI counts each as a
 check of its own and reports it as a known issue without failing.
 
-One-cycle reset
-~~~~~~~~~~~~~~~
-
-A reset of one cycle (``i_rst_n`` low at exactly one clock edge ``E``) fires
-assertions of the design at edge ``E + 1``. The interface specification,
-section Reset and initialization, sets no minimum length, so this is legal
-input. A reset of two or three cycles fires none. The scoreboard, the power
-checker and the reset value checks find no mismatch in these runs, and the
-outputs are at their reset values in the cycle after ``E``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - input
-     - assertion at ``E + 1``
-     - runs
-   * - sleeping cores with asserted lines and open wake handshakes, reset at
-       the request, the acknowledge or the fall of the request
-     - ``bc_power.sv`` line 203 for the cores whose requests the reset
-       withdrew, and ``bc_deliver.sv`` lines 244 and 256
-     - ``reset_pulse_wake`` at every size
-   * - a ``SWAP`` transfer with register port reads held by ``rready``, reset
-       0 to 34 cycles after it
-     - ``bc_deliver.sv`` lines 244, 256 and 261
-     - ``reset_pulse_swap`` at every size
-   * - random traffic on every port, reset at random times
-     - ``bc_deliver.sv`` line 244, and ``bc_steering.sv`` line 297 for core
-       set 15 where a steered source is routed
-     - ``reset_pulse_random`` at every size
+No item is listed at present.
 
 Limitations
 -----------

@@ -588,7 +588,7 @@ BC_TEST(reset_pulse_random, 8000000) {
   };
   stimulus(true);
 
-  unsigned resets = 0, swaps = 0, requests = 0, moderation = 0, reads = 0;
+  unsigned resets = 0, swaps = 0, requests = 0, moderation = 0, reads = 0, exits = 0;
   unsigned lengths[4] = {};
   const unsigned rounds = 10;
   for (unsigned round = 0; round < rounds; ++round) {
@@ -633,6 +633,27 @@ BC_TEST(reset_pulse_random, 8000000) {
       bench.step();
     }
 
+    // Every third reset follows a quiet spell and a request. When the request is accepted,
+    // the reset lands as the quiescence ends, with the clock running, i_qreqn high again and
+    // o_qacceptn still low.
+    if (round % 3 == 1) {
+      stimulus(false);
+      bench.run_until([&] { return !wired.qchannel.busy(); }, 4000,
+                      "Q-Channel request not finished");
+      wired.wake.set_all(true);
+      bench.drain(50000);
+      bench.step(300);
+      wired.qchannel.request();
+      ++requests;
+      bench.run_until(
+          [&] {
+            return !wired.qchannel.busy() ||
+                   wired.qchannel.state() == QChannelController::State::Exit;
+          },
+          2000, "quiet request not answered");
+      exits += wired.qchannel.state() == QChannelController::State::Exit && !bench.top->o_qacceptn;
+    }
+
     const unsigned cycles = round % 5 == 3 ? 2 : round % 5 == 4 ? 3 : 1;
     ++lengths[cycles];
     Pulse pulse = pulse_reset(bench, cycles, slots[bench.rng() % slots.size()],
@@ -662,10 +683,10 @@ BC_TEST(reset_pulse_random, 8000000) {
   if (!steering) bench.note("no steered source: this size has fewer than three cores");
   bench.note("%u resets (%u of one cycle, %u of two, %u of three) under doorbells on both ports, "
              "claims with a slow rready, %u swap writes, %u moderation, injection and BANK_IDLE "
-             "rounds, %u Q-Channel requests (%llu accepted), %llu wake handshakes and %zu wired "
-             "messages; %u reads at their reset values",
+             "rounds, %u Q-Channel requests (%llu accepted, %u resets as a quiescence ended), "
+             "%llu wake handshakes and %zu wired messages; %u reads at their reset values",
              resets, lengths[1], lengths[2], lengths[3], swaps, moderation, requests,
-             (unsigned long long)wired.qchannel.accepted,
+             (unsigned long long)wired.qchannel.accepted, exits,
              (unsigned long long)wired.wake.acknowledged, wired.scoring.messages.size(), reads);
 }
 
