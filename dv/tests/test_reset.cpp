@@ -40,7 +40,6 @@ void check_early(Bench &bench, const EarlyAccess &early) {
                 (unsigned long long)master->first_accept_cycle, (unsigned long long)(done - 1));
 }
 
-
 // ready and valid outputs, lines, wake requests and the Q-Channel at their reset values
 bool outputs_at_reset(Bench &bench) {
   const Top *top = bench.top;
@@ -245,6 +244,17 @@ unsigned claim_empty(Bench &bench, Model &reference, unsigned slot) {
   return claimed;
 }
 
+// an identity that a test names, folded into the identities of the size built
+uint32_t identity_in_range(uint32_t identity) { return 1 + (identity - 1) % (NUM_IDS - 1); }
+
+std::vector<unsigned> named_cores(std::initializer_list<unsigned> named) {
+  std::vector<unsigned> cores;
+  for (unsigned core : named)
+    if (std::find(cores.begin(), cores.end(), core % NUM_CORES) == cores.end())
+      cores.push_back(core % NUM_CORES);
+  return cores;
+}
+
 }  // namespace
 
 BC_TEST(init_access, 100000) {
@@ -303,25 +313,6 @@ BC_TEST(reset_traffic, 600000) {
   bench.note("5 resets in mid-traffic, outputs at reset values, accesses held through "
              "initialization accepted in the cycle after INIT_DONE");
 }
-
-}  // namespace bc
-
-namespace bc {
-
-namespace {
-
-// an identity that a test names, folded into the identities of the size built
-uint32_t identity_in_range(uint32_t identity) { return 1 + (identity - 1) % (NUM_IDS - 1); }
-
-std::vector<unsigned> named_cores(std::initializer_list<unsigned> named) {
-  std::vector<unsigned> cores;
-  for (unsigned core : named)
-    if (std::find(cores.begin(), cores.end(), core % NUM_CORES) == cores.end())
-      cores.push_back(core % NUM_CORES);
-  return cores;
-}
-
-}  // namespace
 
 // one-cycle resets at three phases of the wake handshakes of several sleeping cores
 BC_TEST(reset_pulse_wake, 6000000) {
@@ -422,7 +413,8 @@ BC_TEST(reset_pulse_wake, 6000000) {
   }
   bench.note("%zu cores; acknowledge %llu cycles after the request, request falling %llu edges "
              "after the acknowledge; %u one-cycle resets, 3 at each of: %s, %s, %s, with "
-             "requests/acknowledges high in the cycle before each reset:%s; %u reads at their reset values",
+             "requests/acknowledges high in the cycle before each reset:%s; %u reads at their "
+             "reset values",
              cores.size(), (unsigned long long)ack_lag, (unsigned long long)fall, resets,
              phases[0], phases[1], phases[2], shown.c_str(), reads);
 }
@@ -597,8 +589,8 @@ BC_TEST(reset_pulse_random, 8000000) {
     uint64_t next_request = bench.cycle + 150 + bench.rng() % 300;
     uint64_t next_write = bench.cycle + 50 + bench.rng() % 100;
 
-    // A reset comes only while the clock runs and i_qreqn is high, the block's own reset
-    // rule, and never in the cycle in which a request is about to fall.
+    // A reset comes only while the clock runs and i_qreqn is high, as the block's own reset
+    // rule asks, and never in a cycle in which the controller is about to lower i_qreqn.
     while (bench.cycle < due || bench.clock_stopped || !bench.top->i_qreqn ||
            wired.qchannel.state() == QChannelController::State::Idle && wired.qchannel.busy()) {
       if (bench.rng() % 300 == 0)
