@@ -684,9 +684,10 @@ R channels of both ports are held off at random.
        completions, ``TAKE`` bursts and armed injections, each followed by the
        first-cycle accesses of ``init_access``
    * - ``reset_pulse_wake``
-     - one-cycle resets while the host lines of five sleeping cores (one at
-       reduced size) hold wake handshakes open, their doorbells a cycle apart
-       and the power controller acknowledging 6 cycles after each request.
+     - one-cycle resets while the host lines of five sleeping cores (fewer
+       at a size with fewer cores) hold wake handshakes open, their doorbells
+       a cycle apart and the power controller acknowledging 6 cycles after
+       each request.
        Three resets fall at each of three phases of the first core: the
        request just raised, the edges around its acknowledge, and the edges
        around the fall of the request. The controller acknowledges the
