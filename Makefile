@@ -8,6 +8,7 @@ MACRO_F := dv/macros/macros.f
 WAIVERS := rtl/lint_waivers.vlt
 BUILD ?= build
 DV ?= dv
+include $(DV)/sizes.mk
 
 PARAMS ?=
 SDC ?= syn/constraints.sdc
@@ -54,12 +55,14 @@ TEST_SIZES = $(shell $(MAKE) -s --no-print-directory -C $(DV) list-sizes)
 size_of = $(if $(findstring @,$(1)),$(lastword $(subst @, ,$(1))),full)
 # Runs start longest first, so that none is left to run alone at the end. The
 # order is random_long, the other random tests, then every other test, each
-# group at full size before mid and reduced and otherwise in list order. The
-# second argument names the groups by a part of their names.
+# group by size in the order of SIZES and otherwise in list order. The second
+# argument names the groups by a part of their names.
 LONG_RUNS ?= random_long random
-longest_first = $(shell printf '%s\n' $(1) | awk -v long='$(2)' \
-	'BEGIN { groups = split(long, word, " ") } \
-	{ name = $$0; size = /@mid$$/ ? 1 : /@reduced$$/ ? 2 : 0; sub(/@.*/, "", name); \
+longest_first = $(shell printf '%s\n' $(1) | awk -v long='$(2)' -v sizes='$(SIZES)' \
+	'BEGIN { groups = split(long, word, " "); count = split(sizes, size_name, " "); \
+	  for (i = 1; i <= count; i++) rank[size_name[i]] = i - 1 } \
+	{ name = $$0; at = index(name, "@"); size = at ? rank[substr(name, at + 1)] : 0; \
+	  sub(/@.*/, "", name); \
 	  group = groups; for (i = groups; i > 0; i--) if (index(name, word[i])) group = i - 1; \
 	  print group, size, NR, $$0 }' | sort -k1,1n -k2,2n -k3,3n | cut -d' ' -f4)
 
@@ -127,7 +130,7 @@ test-prepare:
 	@mkdir -p $(TEST_DIR)
 
 test-build-full: test-prepare
-test-build-mid test-build-reduced: test-build-full
+$(filter-out test-build-full,$(addprefix test-build-,$(SIZES))): test-build-full
 
 test-build-%:
 	@if $(TEST_DV) -s -n build SIZE=$* > /dev/null 2>&1; then \

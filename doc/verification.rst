@@ -2,7 +2,7 @@ Verification
 ============
 
 The top-level testbench is a C++ harness around ``bc_top``, built at the full
-size or at one of two smaller sizes (see Sizes). It is built with the team
+size or at one of three smaller sizes (see Sizes). It is built with the team
 simulator's Verilator front end, or with Verilator, and steps the clock one
 cycle at a time. In every cycle the bus-functional models
 drive their inputs, the combinational outputs settle, every handshake is
@@ -118,18 +118,30 @@ built in a folder of its own.
      - 4
      - 2
      - 4
+   * - ``proof``
+     - 1
+     - 2
+     - 64
+     - 2
+     - 2
+     - 1
+     - 2
 
 The full size is the design's default. The mid size keeps the structure of
 every unit, all eight banks and all wired sources at an eighth of the files,
-and the reduced size is the top of the layout. ``make test`` builds the
-full-size harness first and alone, because the team simulator builds a much
-slower form when its build step passes its limit of CPU time (see Tools), and
-then the two smaller harnesses side by side. It prints the form of each
-harness, and the CI log repeats those lines. The runs start longest first,
-so that no long run is left to the end: ``random_long``, then the other
-tests whose name contains ``random``, then the rest, each group at full size
-before mid and reduced and otherwise in list order (``LONG_RUNS`` in the top
-``Makefile``). The order of ``dv/tests/tests.list`` is not changed.
+and the reduced size is the top of the layout. The proof size is that of the
+formal proofs (``PROOF_PARAMS`` in the top ``Makefile``): one core with a host
+and a guest slot, one word of 64 identities per file and one file in each of
+two banks. Its harness builds in about 25 s with three compiler jobs.
+``make test`` builds the full-size harness first and alone, because the team
+simulator builds a much slower form when its build step passes its limit of
+CPU time (see Tools), and then the smaller harnesses side by side. It prints
+the form of each harness, and the CI log repeats those lines. The runs start
+longest first, so that no long run is left to the end: ``random_long``, then
+the other tests whose name contains ``random``, then the rest, each group by
+size in the order full, mid, reduced and proof and otherwise in list order
+(``LONG_RUNS`` in the top ``Makefile``). The order of ``dv/tests/tests.list``
+is not changed.
 
 Tests written for the full size name some files and slots above those of the
 smaller sizes. Where the number is only a choice, ``fold()`` maps it to that
@@ -139,7 +151,10 @@ order does not matter. The steering tests expect picks that follow from the
 order of the members, so their cores go through ``CoreMap``. It keeps the
 numbers when every one is a core of the size built, and otherwise spreads
 them evenly over the cores in their own order, clear of core 0 and of core
-``NUM_CORES - 1``, where the steering pointers start. A test that keeps a
+``NUM_CORES - 1``, where the steering pointers start. An identity that a
+test names for 1,024 identities goes through ``fold_id()``, which keeps it
+below ``NUM_IDS`` and maps it to ``1 + (n - 1) mod (NUM_IDS - 1)`` above, so
+that only the proof size sees a change. A test that keeps a
 backlog in one bank takes the backlog files and its own files from
 ``split_bank()``, which keeps the local indices that the test names at full
 size and gives the backlog at most half of a smaller bank. A random test with
@@ -192,6 +207,20 @@ each injection.
 
 ``inject_missing_bank`` runs at reduced size only, because the mid and full
 sizes have all eight banks that the ``INJECT`` bank field can name.
+
+At proof size 16 tests run: ``smoke``, ``apb_map``, ``same_cycle``,
+``claim_races``, ``reset_traffic``, ``random_1``, ``random_init_1``,
+``power_traffic``, the wake and Q-Channel tests ``wake_handshake``,
+``power_short_sleep``, ``q_race_doorbell``, ``q_sleep_after_accept``,
+``q_count_window``, ``q_released_timer``, ``q_open_transfers`` and
+``q_apb_hold``. The other tests are not listed there, because most of them
+name identities above 63, words above 0 or slots above 1 of a core. Of those
+tried at this size, ``same_word`` is left out because it fills word 3 of a
+file, and ``wake_late_ack``, ``wake_qactive_open`` and ``q_line_race`` because
+they use slot 2 or 3 of a core. ``q_reset_request`` expects a request held
+through a reset to be denied during initialization, which at one row per bank
+may end before the request is taken. No guest file swap is possible with one
+guest slot, so the swap tests are left out as well.
 
 Where a moderation test waits on a transfer between the operation that sets
 a bound and its look at the line, it records the first cycle in which the line

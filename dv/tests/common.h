@@ -115,6 +115,12 @@ inline std::vector<unsigned> fold(const std::vector<unsigned> &numbers) {
   return folded;
 }
 
+// An identity that a test names for 1,024 identities, folded into the
+// identities 1 to NUM_IDS - 1 of the size built. Below NUM_IDS it is unchanged.
+inline uint32_t fold_id(uint32_t identity) {
+  return identity == 0 ? 0 : 1 + (identity - 1) % (NUM_IDS - 1);
+}
+
 // Core numbers that a test names for the full size. Where every one of them
 // is a core of the size built they are kept, and otherwise they are spread
 // evenly over the cores in their own order, clear of core 0 and of core

@@ -959,7 +959,7 @@ BC_TEST(q_released_timer, 400000) {
     bench.apb_write(moderation, kind == 1 ? moderation_value(200, 0, 3000)
                                 : kind == 0 ? moderation_value(0, 0, 30)
                                             : moderation_value(0, 0, 3000));
-    bench.wait(bench.doorbell(slot, 100 + round));
+    bench.wait(bench.doorbell(slot, fold_id(100 + round)));
     if (kind == 2) bench.apb_write(moderation, moderation_value(0, 1, 3000));
     const bool line_expected = kind != 3;
     bench.check(wait_line(bench, slot, line_expected, 200), "round %u (%s): line %s", round,
@@ -983,7 +983,7 @@ BC_TEST(q_released_timer, 400000) {
     for (unsigned n = 0; n < 20 && (!top->o_qacceptn || top->o_qdeny); ++n) bench.step();
     bench.check(top->o_qacceptn && !top->o_qdeny, "round %u: request did not end", round);
 
-    expect_claims(bench, slot, slot, {100 + round});
+    expect_claims(bench, slot, slot, {fold_id(100 + round)});
     bench.apb_write(moderation, 0);
     bench.step(20);
   }

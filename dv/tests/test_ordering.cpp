@@ -83,12 +83,12 @@ BC_TEST(same_cycle, 200000) {
   tight(bench);
   const unsigned file = fold(77);
   enable_slots(bench, {file});
-  bench.wait(bench.doorbell(file, 900));
+  bench.wait(bench.doorbell(file, fold_id(900)));
 
   unsigned same = 0;
   for (unsigned trial = 0; trial < 70; ++trial) {
     int offset = int(trial % 7) - 3;
-    uint32_t identity = 8 + trial;
+    uint32_t identity = fold_id(8 + trial);
     uint64_t at = bench.cycle + 6;
     TxnPtr set = bench.doorbell(file, identity, at);
     TxnPtr claim = bench.rg_read(file, BC_RG_CLAIM, 0, 2, BURST_INCR, at + offset);
@@ -185,8 +185,8 @@ BC_TEST(claim_races, 200000) {
   for (int round = 0; round < 12; ++round) {
     unsigned file = unsigned(bench.rng() % NUM_FILES);
     enable_slots(bench, {file});
-    uint32_t worse = 512 + bench.rng() % 500;
-    uint32_t better = 1 + bench.rng() % 400;
+    uint32_t worse = NUM_IDS / 2 + bench.rng() % (NUM_IDS / 2 - 12);
+    uint32_t better = 1 + bench.rng() % (NUM_IDS * 25 / 64);
     bench.wait(bench.doorbell(file, worse));
 
     // set of a better identity just before the claim

@@ -413,7 +413,7 @@ BC_TEST(q_race_doorbell, 400000) {
     bench.drain();
     bench.step(40);
     uint64_t request = bench.cycle + 6;
-    uint32_t identity = uint32_t(100 + offset + 4);
+    uint32_t identity = fold_id(uint32_t(100 + offset + 4));
     TxnPtr doorbell = bench.doorbell(slot, identity, uint64_t(int64_t(request) + offset));
     bench.run_until([&] { return bench.cycle >= request; }, 20, "request cycle");
     uint64_t before = wired.qchannel.accepted;
@@ -507,7 +507,7 @@ BC_TEST(q_count_window, 300000) {
   wired.qchannel.hold_cycles = 30;
   bench.apb_write(BC_CFG_MOD_PRESCALE, 2000);
   bench.apb_write(uint16_t(BC_CFG_MODERATION(file)), 4u << 12);
-  bench.wait(bench.doorbell(file, 300));
+  bench.wait(bench.doorbell(file, fold_id(300)));
   bench.step(40);
   bench.check(!bench.irq(file), "held file asserted its line");
 
@@ -521,7 +521,7 @@ BC_TEST(q_count_window, 300000) {
   finish_request(bench, wired.qchannel);
   bench.check(wired.qchannel.denied == denied + 1, "request accepted with a running timer");
 
-  for (uint32_t identity : {301u, 302u, 303u}) bench.wait(bench.doorbell(file, identity));
+  for (uint32_t identity : {301u, 302u, 303u}) bench.wait(bench.doorbell(file, fold_id(identity)));
   bench.check(wait_line(bench, file, true, 32), "line not released at the count");
   for (int n = 0; n < 4; ++n) claim_now(bench, file);
   bench.apb_write(uint16_t(BC_CFG_MODERATION(file)), 0);

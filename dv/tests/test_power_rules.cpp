@@ -318,7 +318,7 @@ BC_TEST(power_short_sleep, 600000) {
   unsigned kept_open = 0, stopped_rounds = 0;
   for (unsigned round = 0; round < 48; ++round) {
     const bool stop = round % 4 == 3;
-    bench.wait(bench.doorbell(slot, 40 + round));
+    bench.wait(bench.doorbell(slot, fold_id(40 + round)));
     bench.check(wait_line(bench, slot, true, 40), "round %u: line not asserted", round);
     bench.drain();
     bench.step(stop ? 40 : 8);
@@ -401,7 +401,8 @@ BC_TEST(power_short_sleep, 600000) {
     bench.check(!request(), "round %u: o_wake_req high for an awake core", round);
 
     const uint32_t result = claim_now(bench, slot);
-    bench.check(result == claim_value(slot, 40 + round), "round %u: claim 0x%08x", round, result);
+    bench.check(result == claim_value(slot, fold_id(40 + round)), "round %u: claim 0x%08x", round,
+                result);
     bench.check(wait_line(bench, slot, false, 40), "round %u: line still asserted", round);
     bench.step(4);
   }

@@ -6,18 +6,19 @@ BC_TEST(smoke, 20000) {
   start(bench, 100);
   tight(bench);
   const unsigned file = fold(37);
+  const uint32_t worse = fold_id(300), better = fold_id(45);
 
   enable_slots(bench, {file});
   bench.check(!bench.irq(file), "line of slot %u high before any doorbell", file);
-  bench.wait(bench.doorbell(file, 300));
-  bench.wait(bench.doorbell(file, 45));
+  bench.wait(bench.doorbell(file, worse));
+  bench.wait(bench.doorbell(file, better));
   bench.check(wait_line(bench, file, true, 32), "line of slot %u not asserted", file);
 
   uint32_t first = claim_now(bench, file);
   uint32_t second = claim_now(bench, file);
   uint32_t third = claim_now(bench, file);
-  bench.check(first == claim_value(file, 45), "first claim 0x%08x", first);
-  bench.check(second == claim_value(file, 300), "second claim 0x%08x", second);
+  bench.check(first == claim_value(file, better), "first claim 0x%08x", first);
+  bench.check(second == claim_value(file, worse), "second claim 0x%08x", second);
   bench.check(third == 0, "third claim 0x%08x", third);
   bench.check(wait_line(bench, file, false, 32), "line of slot %u still asserted", file);
   bench.note("two doorbells claimed in priority order, line followed");

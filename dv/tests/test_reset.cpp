@@ -14,9 +14,9 @@ struct EarlyAccess {
 
 EarlyAccess post_early(Bench &bench, unsigned slot) {
   EarlyAccess early;
-  early.doorbell = bench.doorbell(slot, 1 + bench.rng() % 1023);
+  early.doorbell = bench.doorbell(slot, fold_id(1 + bench.rng() % 1023));
   early.claim = bench.rg_read(slot, BC_RG_CLAIM);
-  early.write = bench.rg_write32(slot, BC_RG_SET_EN, 1 + bench.rng() % 1023);
+  early.write = bench.rg_write32(slot, BC_RG_SET_EN, fold_id(1 + bench.rng() % 1023));
   early.array = bench.rg_read(slot, BC_RG_PENDING(0), 3, 3);
   return early;
 }
