@@ -208,19 +208,21 @@ each injection.
 ``inject_missing_bank`` runs at reduced size only, because the mid and full
 sizes have all eight banks that the ``INJECT`` bank field can name.
 
-At proof size 16 tests run: ``smoke``, ``apb_map``, ``same_cycle``,
-``claim_races``, ``reset_traffic``, ``random_1``, ``random_init_1``,
-``power_traffic``, the wake and Q-Channel tests ``wake_handshake``,
-``power_short_sleep``, ``q_race_doorbell``, ``q_sleep_after_accept``,
-``q_count_window``, ``q_released_timer``, ``q_open_transfers`` and
-``q_apb_hold``. The other tests are not listed there, because most of them
-name identities above 63, words above 0 or slots above 1 of a core. Of those
-tried at this size, ``same_word`` is left out because it fills word 3 of a
-file, and ``wake_late_ack``, ``wake_qactive_open`` and ``q_line_race`` because
-they use slot 2 or 3 of a core. ``q_reset_request`` expects a request held
-through a reset to be denied during initialization, which at one row per bank
-may end before the request is taken. No guest file swap is possible with one
-guest slot, so the swap tests are left out as well.
+At proof size 18 tests run: ``smoke``, ``apb_map``, ``same_cycle``,
+``claim_races``, ``reset_traffic``, ``reset_pulse_wake``,
+``reset_pulse_random``, ``random_1``, ``random_init_1``, ``power_traffic``,
+the wake and Q-Channel tests ``wake_handshake``, ``power_short_sleep``,
+``q_race_doorbell``, ``q_sleep_after_accept``, ``q_count_window``,
+``q_released_timer``, ``q_open_transfers`` and ``q_apb_hold``. The other tests
+are not listed there, because most of them name identities above 63, words
+above 0 or slots above 1 of a core. Of those tried at this size, ``same_word``
+is left out because it fills word 3 of a file, and ``wake_late_ack``,
+``wake_qactive_open`` and ``q_line_race`` because they use slot 2 or 3 of a
+core. ``q_reset_request`` expects a request held through a reset to be denied
+during initialization, which at one row per bank may end before the request is
+taken. No guest file swap is possible with one guest slot, so the swap tests
+are left out as well, ``reset_pulse_swap`` among them, which skips its checks
+at such a size.
 
 Where a moderation test waits on a transfer between the operation that sets
 a bound and its look at the line, it records the first cycle in which the line
@@ -4840,7 +4842,7 @@ outputs are at their reset values in the cycle after ``E``.
    * - a ``SWAP`` transfer with register port reads held by ``rready``, reset
        0 to 34 cycles after it
      - ``bc_deliver.sv`` lines 244, 256 and 261
-     - ``reset_pulse_swap`` at every size
+     - ``reset_pulse_swap`` at full, mid and reduced size
    * - random traffic on every port, reset at random times
      - ``bc_deliver.sv`` line 244, and ``bc_steering.sv`` line 297 for core
        set 15 where a steered source is routed

@@ -310,9 +310,6 @@ namespace bc {
 
 namespace {
 
-// an identity that a test names, folded into the identities of the size built
-uint32_t identity_in_range(uint32_t identity) { return 1 + (identity - 1) % (NUM_IDS - 1); }
-
 std::vector<unsigned> named_cores(std::initializer_list<unsigned> named) {
   std::vector<unsigned> cores;
   for (unsigned core : named)
@@ -346,7 +343,7 @@ BC_TEST(reset_pulse_wake, 6000000) {
     wakes_before = wake.wakes;
     bench.step(4);
     for (size_t n = 0; n < host_slots.size(); ++n) {
-      const uint32_t value = identity_in_range(identity + unsigned(n));
+      const uint32_t value = fold_id(identity + unsigned(n));
       reference.set(host_slots[n], value);
       bench.doorbell(host_slots[n], value, bench.cycle + n);
     }
@@ -449,7 +446,7 @@ BC_TEST(reset_pulse_swap, 8000000) {
   auto load = [&](uint32_t identity) {
     for (unsigned slot : {slot_a, slot_b}) enable_mirrored(bench, reference, slot);
     for (unsigned slot : {slot_a, slot_b})
-      for (uint32_t id : {identity_in_range(identity), identity_in_range(identity + 70)}) {
+      for (uint32_t id : {fold_id(identity), fold_id(identity + 70)}) {
         reference.set(reference.file_in_slot(slot), id);
         bench.doorbell(reference.file_in_slot(slot), id);
       }
@@ -550,7 +547,7 @@ BC_TEST(reset_pulse_random, 8000000) {
     for (unsigned source = 0; source < std::min(16u, NUM_WIRED); ++source) {
       const unsigned file = guests.empty() ? slots[source % slots.size()]
                                            : guests[source % guests.size()];
-      const unsigned identity = identity_in_range(1 + (source * 53) % 900);
+      const unsigned identity = fold_id(1 + (source * 53) % 900);
       const bool level = source % 2 == 0;
       wired.route(source, steering && source == 3
                               ? Route::steered(NUM_CORE_SETS - 1, 0, identity, level)
