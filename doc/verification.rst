@@ -716,8 +716,9 @@ R channels of both ports are held off at random.
        first-cycle accesses of ``init_access``
    * - ``reset_pulse_wake``
      - one-cycle resets while the host lines of five sleeping cores (one at
-       reduced size) hold wake handshakes open, their doorbells a cycle apart
-       and the power controller acknowledging 6 cycles after each request.
+       reduced and proof size) hold wake handshakes open, their doorbells a
+       cycle apart and the power controller acknowledging 6 cycles after each
+       request.
        Three resets fall at each of three phases of the first core: the
        request just raised, the edges around its acknowledge, and the edges
        around the fall of the request. The controller acknowledges the
@@ -734,8 +735,8 @@ R channels of both ports are held off at random.
        while the clock runs and ``i_qreqn`` is high. After each reset every
        configuration register and the words of the 16 slots in use must read
        their reset values. The steered source needs three cores, so the
-       reduced size has none, and a size with fewer than two guest slots
-       runs no swap
+       reduced and proof sizes have none, and a size with fewer than two
+       guest slots runs no swap
    * - ``reset_pulse_swap``
      - one swap of two guest slots for each offset, with two claims, two
        ``TOP`` reads and two array bursts accepted before the ``SWAP``
