@@ -68,6 +68,16 @@ for each file of a bank is asserted once for the bank, over a vector with one
 bit per file. A rule with a window of cycles keeps a cycle count per file in
 one process, and the bank's counts are asserted at once.
 
+Every assertion section of the RTL and every checker of ``dv/bind`` disables
+its properties while ``i_rst_n`` is low and in the first cycle after it,
+through a flop that reset clears (``checks_on_r``), because an attempt in
+that cycle would compare the cleared state with values from before the
+reset. The disable reads the flop's sampled value, so that Verilator and the
+team simulator leave out the same cycle. The few properties that look
+further back are guarded by counts that reset clears. The tests
+``reset_pulse_wake``, ``reset_pulse_random`` and ``reset_pulse_swap`` give
+resets of one cycle with assertions on.
+
 The test names, their seeds, the sizes they run at and extra arguments are
 listed in ``dv/tests/tests.list``. The runs ``random_init_1`` and ``random_init_2`` start
 the design from random flop and memory contents
@@ -2589,10 +2599,10 @@ laid out whole within the reduced top.
    * - ``top``
      - ``bc_top``
      - reduced
-     - 80,746
-     - 11,892
-     - 249 / 779
-     - 61.8 / 3.0
+     - 81,314
+     - 12,045
+     - 253 / 794
+     - 60.5 / 1.5
    * - ``select``
      - ``bc_select``
      - full
@@ -2659,10 +2669,10 @@ laid out whole within the reduced top.
    * - ``config``
      - ``bc_apb_cfg``
      - full
-     - 6,115
-     - 663
-     - 555 / 929
-     - 37.6 / 9.2
+     - 6,040
+     - 656
+     - 544 / 927
+     - 32.5 / 8.4
    * - ``doorbell``
      - ``bc_doorbell_port``
      - full
@@ -2699,10 +2709,11 @@ line it cannot read, a negative slack, an unrouted net or a DRC violation.
 ``make pnr-RUN`` lays out one run alone. Each run leaves its routed
 netlist, its constraints and its parameters in ``build/pnr/RUN``
 (``TOP.v``, ``TOP.sdc`` and ``params.txt``), and the whole flow's folders
-below it. Every run was laid out with the current layout constraints. The
-rows of ``top``, ``doorbell``, ``remote``, ``config``, ``power`` and
-``register`` come from runs of the design with per-device rate limiting, and
-the other nine from earlier runs of units whose RTL has not changed since.
+below it. Every run was laid out with the current layout constraints. All
+15 rows come from one run of ``make pnr`` on the design with the
+configuration port's decodes qualified by their windows. The RTL has changed
+since only inside its assertion sections, which synthesis does not read, and
+``make equiv`` proved the 15 routed netlists equal to the current RTL.
 
 Run history
 -----------
@@ -2798,6 +2809,21 @@ Every other path from the check stage (``check_r``, ``check_hit_r`` and
 select is the tightest of these paths, because the write decode and the
 512-way select of the enables share its cycle.
 
+Once the limiter register decodes of the configuration port were qualified
+by their windows, ``make synth`` gave 604,811 cells, 110,537 of them
+registers, and an area of 136,881 um2. The design meets the clock with
+12.3 ps with ideal clocks, on a path from the register port's write
+transaction register (``wr_txn_r``) to the head of bank 0's coalescer, and
+with 4 ps by the layout estimate, from the line event marks of a delivery
+slice (``mark_r`` of ``bc_deliver``) to ``o_qactive``. Neither path passes
+through the configuration port. The same target on the commit before the
+change gave the figures above again (605,138 cells, 48.5 ps and 8 ps), so
+the loss of margin comes from the way synthesis restructured the design
+around the changed decodes, not from a longer path in them. The
+configuration port alone, synthesized with the layout constraints, has
+336.7 ps of slack after the change against 354.7 ps before, and the reduced
+top 175.2 ps, with 55,750 cells.
+
 Layout
 ~~~~~~
 
@@ -2850,6 +2876,21 @@ which is below the 10 ps that the repair aims at. Its worst setup path
 (249 ps at the slow corner) runs from the APB address, through six hold
 buffers at the input and the configuration port's read select, to
 ``o_apb_prdata``.
+
+After the limiter register decodes of the configuration port were qualified
+by their windows, all 15 runs were laid out again in one call of ``make pnr``
+on 4 cores of a machine shared with other work, which took 16 minutes, from
+30 s (``router``) to 119 s (``remap``) a run. Only ``config`` and ``top``
+hold the changed unit, and the other 13 runs came out with the figures they
+had before. ``config`` went from 6,115 to 6,040 cells, with 544 ps of setup
+slack at the slow corner against 555 ps before. The reduced top went from
+80,746 to 81,314 cells, 22,327 of them hold buffers (12,585 after the clock
+tree, where the repair again stopped at the flow's limit, and 9,742 after
+global routing). Its worst setup path is the same APB read path, now with
+253 ps, and its worst hold slack at the fast corner is 1.5 ps, on the same
+kind of path from a coalescer's head register to the read-modify-write
+stage. ``make equiv`` then proved the 15 routed netlists equal to the RTL in
+one run, the reduced top in 38 s and each unit in at most 29 s.
 
 Formal proofs
 -------------
@@ -4565,6 +4606,102 @@ Formal proofs), and ``.ci/run`` has not been run again since.
 Earlier runs of ``.ci/run`` with every coverage test at full size took
 2,165 s and 2,046 s, with 315 test runs.
 
+With the limiter register decodes of the configuration port qualified by
+their windows, ``make synth`` at full size gave 604,811 cells, 110,537 of
+them registers, with 12.3 ps of setup slack with ideal clocks and 4 ps by
+the layout estimate (see Synthesis under Run history). All 15 runs of
+``make pnr`` routed every net with no DRC violation and no negative setup or
+hold slack at either corner, as ``syn/layout_figures.py`` read them (see
+Layout runs). ``make equiv`` proved the 15 routed netlists equal to the RTL
+with its assertion sections as they are now, and ``make gate`` on the new
+full-size netlist passed ``smoke`` (1,091 cycles, 3,225 scoreboard checks)
+and found all 32 control outputs known from reset. The harness build around
+the netlist took 85 s and the four-state run 2 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - top
+     - cells
+     - time of the check
+     - result
+   * - ``top``
+     - ``bc_top``, reduced
+     - 81,314
+     - 38 s
+     - proved
+   * - ``select``
+     - ``bc_select``
+     - 19,720
+     - 10 s
+     - proved
+   * - ``remap``
+     - ``bc_remap``
+     - 33,745
+     - 21 s
+     - proved
+   * - ``route``
+     - ``bc_gateway_route``
+     - 42,976
+     - 29 s
+     - proved
+   * - ``steering``
+     - ``bc_steering``
+     - 15,909
+     - 2 s
+     - proved
+   * - ``arbiter``
+     - ``bc_wired_arbiter``
+     - 2,487
+     - 1 s
+     - proved
+   * - ``moderation``
+     - ``bc_moderation``
+     - 18,805
+     - 3 s
+     - proved
+   * - ``deliver``
+     - ``bc_deliver``
+     - 29,572
+     - 5 s
+     - proved
+   * - ``lines``
+     - ``bc_line_router``
+     - 10,638
+     - 2 s
+     - proved
+   * - ``power``
+     - ``bc_power``
+     - 3,571
+     - 1 s
+     - proved
+   * - ``config``
+     - ``bc_apb_cfg``
+     - 6,040
+     - 3 s
+     - proved
+   * - ``doorbell``
+     - ``bc_doorbell_port``
+     - 17,819
+     - 3 s
+     - proved
+   * - ``remote``
+     - ``bc_doorbell_port``, ``REMOTE=1``
+     - 21,207
+     - 3 s
+     - proved
+   * - ``register``
+     - ``bc_reg_port``
+     - 27,343
+     - 2 s
+     - proved
+   * - ``router``
+     - ``bc_bank_router``
+     - 2,979
+     - 1 s
+     - proved
+
 On the design with per-device rate limiting, ``make synth`` at full size
 gave 605,138 cells, 110,537 of them registers, with 48.5 ps of setup slack
 with ideal clocks and 8 ps by the layout estimate (see Synthesis under Run
@@ -4880,8 +5017,8 @@ Build, synthesis and layout
 * The test step names the form of each harness and its build time in the
   CI log, but does not fail on a slow form (``tools/README.rst``, section
   Build margin).
-* The full-size design meets the clock by 48.5 ps with ideal
-  clocks before repair and by 8 ps in the layout estimate. Both are small
+* The full-size design meets the clock by 12.3 ps with ideal
+  clocks before repair and by 4 ps in the layout estimate. Both are small
   against the moves of about 200 ps seen between runs, and no layout covers
   the full-size paths between units.
 * The whole design is laid out only at the reduced size, with one
@@ -4889,8 +5026,10 @@ Build, synthesis and layout
   both corners. The hold repair aims at 10 ps above zero, because a repair
   to zero left the reduced top 0.26 ps short at the fast corner on a path
   of one gate in the bank's read-modify-write stage. With the margin its
-  worst hold slack is 3.0 ps. The reduced top keeps the 32 rate limiters of
-  each doorbell port, so it has 57,357 cells at synthesis and 80,746 with
+  worst hold slack is 1.5 ps, below that margin. The repair after the clock
+  tree stops there at the flow's limit on added buffers, and the repair after
+  global routing adds the rest. The reduced top keeps the 32 rate limiters of
+  each doorbell port, so it has 55,750 cells at synthesis and 81,314 with
   its hold buffers, past the 40,000 cells of a layout in one piece.
   ``route`` has 42,976 cells with its hold buffers, and fewer at synthesis.
 
