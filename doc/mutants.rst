@@ -315,7 +315,7 @@ it after the formal step.
 Results
 -------
 
-Every row of the table up to M71 was run on the design of this change. The
+Every row of the table was run on the design as it is now. The
 outcome is that of the row at its size, and the evidence is the first failing
 check.
 
@@ -794,6 +794,20 @@ check.
      - killed
      - assertion in ``bc_rate_limit_checker``, device 0 hit limiter 0, which
        is not enabled
+   * - M72
+     - ``bc_apb_cfg``
+     - control
+     - ``apb_unmapped``
+     - reduced
+     - killed
+     - assertion in ``bc_apb_cfg``, two limiter writes from one transfer
+   * - M73
+     - ``bc_apb_cfg``
+     - data
+     - ``apb_unmapped``
+     - reduced
+     - killed
+     - assertion in ``bc_apb_cfg``, two limiter writes from one transfer
 
 The rows of ``random_1`` were run at reduced size first, and all but M01
 were killed there. M01 survived at reduced size and was killed at mid size.
@@ -1174,7 +1188,11 @@ the six changed lines of logic with
 Commit ``3c807ac`` is the last one before the change. Both rows name
 ``apb_unmapped``, which writes every limiter register of both ports and then
 reads unmapped addresses of each kind. The table with them was committed
-before either was run.
+before either was run. ``apb_unmapped`` killed both in the set-up of the
+limiters, before its first unmapped read, because under either fault one
+write to the limiter window decodes as two limiter writes, which the port's
+own assertion refuses. In the CI run on the design as it is now, all 66 rows
+passed in 222 s: 62 killed, 3 proved equivalent and M12 waived.
 
 When every assertion section gained its exclusion of the first cycle after a
 reset, the line of M45, which lies in the assertion section of ``bc_power``,
