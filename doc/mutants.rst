@@ -1196,5 +1196,5 @@ passed in 222 s: 62 killed, 3 proved equivalent and M12 waived.
 
 When every assertion section gained its exclusion of the first cycle after a
 reset, the line of M45, which lies in the assertion section of ``bc_power``,
-moved from 183 to 196, and its row names the new line. No other row lies in
+moved from 183 to 195, and its row names the new line. No other row lies in
 an assertion section.

@@ -111,9 +111,8 @@ module bc_reg_read_buffer
   default clocking @(posedge i_clk);
   endclocking
 
-  // No check starts in the first cycle after a reset, where it would compare
-  // the cleared state with values from before the reset. The sampled value
-  // keeps this to one cycle in every simulator.
+  // checks start in the second cycle after reset, read through the
+  // sampled flop so that every simulator leaves out the same cycle
   logic checks_on_r;
 
   always_ff @(posedge i_clk) begin

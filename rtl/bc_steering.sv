@@ -262,9 +262,8 @@ module bc_steering
   default clocking @(posedge i_clk);
   endclocking
 
-  // Attempts in the first cycle after a reset would compare the cleared state
-  // with values from before it, so they are disabled. The sampled value keeps
-  // that to one cycle in every simulator.
+  // checks start in the second cycle after reset, read through the
+  // sampled flop so that every simulator leaves out the same cycle
   logic checks_on_r;
 
   always_ff @(posedge i_clk) begin
