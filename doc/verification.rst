@@ -2760,7 +2760,12 @@ of CPU time) and the proof-size build step 2.4 s, the tests 591 s, coverage
 593 s from its start beside the tests, ``make formal`` 852 s from its start,
 and the mutants 222 s after the proofs. The three proofs of the register
 port were the last to end, after 840 s to 852 s of wall time beside the
-other steps, each within its 600 s of CPU time.
+other steps, each within its 600 s of CPU time. The commits after it change
+the documents, the comments of the assertion sections and the line of M45 in
+the mutant table. After them ``make lint``, ``make elab``, ``smoke`` at
+reduced size, ``reset_pulse_wake`` at proof size, ``reset_pulse_swap`` at
+reduced size and the row M45 passed again, and ``make equiv`` proved the 15
+routed netlists equal to the RTL again.
 
 Synthesis
 ~~~~~~~~~
