@@ -223,17 +223,20 @@ void Bench::check_power(bool running) {
   power.cycle(sample);
 }
 
+bool Bench::outputs_at_reset() const {
+  const bool quiet = !top->o_db_awready && !top->o_db_wready && !top->o_db_arready &&
+                     !top->o_db_bvalid && !top->o_db_rvalid && !top->o_rd_awready &&
+                     !top->o_rd_wready && !top->o_rd_arready && !top->o_rd_bvalid &&
+                     !top->o_rd_rvalid && !top->o_rg_awready && !top->o_rg_wready &&
+                     !top->o_rg_arready && !top->o_rg_bvalid && !top->o_rg_rvalid &&
+                     !top->o_err_irq && !top->o_qdeny && top->o_qacceptn;
+  return quiet && !any_pin(top->o_irq, NUM_FILES) && !any_pin(top->o_wake_req, NUM_CORES);
+}
+
 void Bench::check_reset_outputs() {
   // outputs settle at the first edge of a synchronous reset, so the first cycle is not checked
   if (!reset_low_ || top->i_rst_n) return;
-  bool quiet = !top->o_db_awready && !top->o_db_wready && !top->o_db_arready &&
-               !top->o_db_bvalid && !top->o_db_rvalid && !top->o_rd_awready &&
-               !top->o_rd_wready && !top->o_rd_arready && !top->o_rd_bvalid &&
-               !top->o_rd_rvalid && !top->o_rg_awready &&
-               !top->o_rg_wready && !top->o_rg_arready && !top->o_rg_bvalid &&
-               !top->o_rg_rvalid && !top->o_apb_pready && !top->o_err_irq &&
-               !top->o_qdeny && !top->o_qactive && top->o_qacceptn;
-  quiet &= !any_pin(top->o_irq, NUM_FILES) && !any_pin(top->o_wake_req, NUM_CORES);
+  const bool quiet = outputs_at_reset() && !top->o_apb_pready && !top->o_qactive;
   if (reset_cycles_seen_ > 0)
     check(quiet, "cycle %llu: an output is not at its reset value while i_rst_n is low",
           (unsigned long long)cycle);

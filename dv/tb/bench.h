@@ -146,6 +146,9 @@ class Bench : public AxiObserver, public ApbObserver {
   bool irq(unsigned slot) const;
   bool core_line(unsigned core) const;
   bool wake_req(unsigned core) const;
+  // ready and valid outputs, lines, wake requests, o_err_irq, o_qdeny and o_qacceptn at the
+  // values that reset gives them
+  bool outputs_at_reset() const;
   bool wired(unsigned source) const;
   void set_wired(unsigned source, bool value);
 

@@ -40,18 +40,6 @@ void check_early(Bench &bench, const EarlyAccess &early) {
                 (unsigned long long)master->first_accept_cycle, (unsigned long long)(done - 1));
 }
 
-// ready and valid outputs, lines, wake requests and the Q-Channel at their reset values
-bool outputs_at_reset(Bench &bench) {
-  const Top *top = bench.top;
-  bool quiet = !top->o_db_awready && !top->o_db_wready && !top->o_db_arready &&
-               !top->o_db_bvalid && !top->o_db_rvalid && !top->o_rd_awready &&
-               !top->o_rd_wready && !top->o_rd_arready && !top->o_rd_bvalid &&
-               !top->o_rd_rvalid && !top->o_rg_awready && !top->o_rg_wready &&
-               !top->o_rg_arready && !top->o_rg_bvalid && !top->o_rg_rvalid &&
-               !top->o_err_irq && !top->o_qdeny && top->o_qacceptn;
-  return quiet && !any_pin(top->o_irq, NUM_FILES) && !any_pin(top->o_wake_req, NUM_CORES);
-}
-
 // A reset of the given length, with a STATUS read, a doorbell and a TOP read shown in the
 // first cycle after it. The harness leaves the first cycle of a reset unchecked, so the
 // outputs of a one-cycle reset are checked here, in the cycle after its edge.
@@ -74,7 +62,7 @@ Pulse pulse_reset(Bench &bench, unsigned cycles, unsigned slot,
   pulse.identity = uint32_t(1 + bench.rng() % (NUM_IDS - 1));
   pulse.release = bench.cycle + cycles;
   bench.monitors.push_back([&bench, &pulse](uint64_t cycle) {
-    if (cycle == pulse.release) pulse.outputs_quiet = outputs_at_reset(bench);
+    if (cycle == pulse.release) pulse.outputs_quiet = bench.outputs_at_reset();
   });
   bench.reset(cycles);
   if (after) after();
