@@ -2762,10 +2762,13 @@ and the mutants 222 s after the proofs. The three proofs of the register
 port were the last to end, after 840 s to 852 s of wall time beside the
 other steps, each within its 600 s of CPU time. The commits after it change
 the documents, the comments of the assertion sections and the line of M45 in
-the mutant table. After them ``make lint``, ``make elab``, ``smoke`` at
-reduced size, ``reset_pulse_wake`` at proof size, ``reset_pulse_swap`` at
-reduced size and the row M45 passed again, and ``make equiv`` proved the 15
-routed netlists equal to the RTL again.
+the mutant table, and let the one-cycle reset tests take the bench's list of
+outputs at their reset values. After them ``make lint``, ``make elab``, the
+row M45 and these runs passed again: ``reset_pulse_wake`` at full, reduced
+and proof size, ``reset_pulse_swap`` at reduced size, ``reset_pulse_random``
+at proof size, ``reset_traffic`` and ``smoke`` at mid and reduced size, and
+``reset_during_init``, ``q_reset_request`` and ``limit_reset`` at reduced
+size. ``make equiv`` proved the 15 routed netlists equal to the RTL again.
 
 Synthesis
 ~~~~~~~~~
